@@ -1,0 +1,4 @@
+rtl/common/fdb_pkg.sv
+rtl/common/fdb_ram_1r1w.sv
+rtl/common/fdb_fifo.sv
+rtl/common/fdb_mul.sv

@@ -1,0 +1,298 @@
+// ============================================================================
+// fdb_pkg.sv : Farandole-DIBR parameters, formats and types
+// ============================================================================
+
+`ifndef FDB_MAX_WIDTH
+`define FDB_MAX_WIDTH 2048
+`endif
+`ifndef FDB_BAND
+`define FDB_BAND 32
+`endif
+`ifndef FDB_DEPTH_BITS
+`define FDB_DEPTH_BITS 12
+`endif
+
+package fdb_pkg;
+
+  // ==========================================================================
+  // Build parameters
+  // ==========================================================================
+  localparam int MAX_WIDTH      = `FDB_MAX_WIDTH;
+  localparam int MAX_HEIGHT     = 2048;
+  localparam int BAND           = `FDB_BAND;
+  localparam int DEPTH_BITS     = `FDB_DEPTH_BITS;
+  localparam int RD_OUTSTANDING = 32;
+
+  // ==========================================================================
+  // Derived sizes
+  // ==========================================================================
+  localparam int X_BITS         = $clog2(MAX_WIDTH);
+  localparam int Y_BITS         = $clog2(MAX_HEIGHT);
+  localparam int DIM_BITS       = 16;
+  localparam int ROW_BITS       = 32;
+  localparam int SEQ_BITS       = 16;
+  localparam int CODE_MAX       = (1 << DEPTH_BITS) - 1;
+
+  localparam int DBAND_ROWS     = 3 * BAND;
+  localparam int TEX_ROWS       = (3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16;
+  localparam int TEX_CROWS      = TEX_ROWS / 2;
+  localparam int DBAND_SLOT_BITS = $clog2(DBAND_ROWS);
+  localparam int TEX_SLOT_BITS  = $clog2(TEX_ROWS);
+  localparam int TEX_CSLOT_BITS = $clog2(TEX_CROWS);
+
+  // ==========================================================================
+  // Sample and word formats
+  // ==========================================================================
+  localparam int PIX_BITS       = 10;
+  localparam int WORD_PIX       = 16;
+  localparam int DWORD_BITS     = WORD_PIX * DEPTH_BITS;
+  localparam int TWORD_BITS     = WORD_PIX * PIX_BITS;
+  localparam int WORDS_PER_ROW  = MAX_WIDTH / WORD_PIX;
+  localparam int WORD_IDX_BITS  = $clog2(WORDS_PER_ROW);
+  localparam int CWORDS_PER_ROW = MAX_WIDTH / 2 / (WORD_PIX / 2);
+
+  // ==========================================================================
+  // AXI
+  // ==========================================================================
+  localparam int AXI_ADDR_BITS  = 40;
+  localparam int AXI_DATA_BITS  = 256;
+  localparam int AXI_STRB_BITS  = AXI_DATA_BITS / 8;
+  localparam int AXI_LEN_BITS   = 8;
+  localparam int RD_ID_BITS     = $clog2(RD_OUTSTANDING);
+  localparam int WR_ID_BITS     = 1;
+  localparam int BURST_BYTES    = 256;
+  localparam int BURST_BEATS    = BURST_BYTES / (AXI_DATA_BITS / 8);
+  localparam int CSR_ADDR_BITS  = 12;
+  localparam int CSR_DATA_BITS  = 32;
+
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [2:0] AXI_SIZE_32B    = 3'd5;
+
+  // ==========================================================================
+  // Job register formats
+  // ==========================================================================
+  localparam int INTR_FRAC      = 16;  // fx fy cx cy, unsigned Q16.16 pixels
+  localparam int ROT_FRAC       = 30;  // rotation entries, signed Q2.30
+  localparam int TRANS_FRAC     = 20;  // translation, signed Q12.20 mm
+  localparam int PLANE_FRAC     = 16;  // near and far, unsigned Q16.16 mm
+  localparam int QDEPTH_FRAC    = 4;   // eye inverse depth, unsigned Q20.4 code units
+  localparam int QDEPTH_BITS    = 24;
+  localparam int WEIGHT_BITS    = 11;  // blend weight, 1024 is exactly one
+  localparam int WEIGHT_ONE     = 1024;
+  localparam int NUM_PLANES     = 10;
+
+  typedef enum logic [3:0] {
+    PLANE_R0_Y = 4'd0,
+    PLANE_R0_C = 4'd1,
+    PLANE_R0_D = 4'd2,
+    PLANE_R1_Y = 4'd3,
+    PLANE_R1_C = 4'd4,
+    PLANE_R1_D = 4'd5,
+    PLANE_E0_Y = 4'd6,
+    PLANE_E0_C = 4'd7,
+    PLANE_E1_Y = 4'd8,
+    PLANE_E1_C = 4'd9
+  } plane_e;
+
+  typedef struct packed {
+    logic [31:0] fx;
+    logic [31:0] fy;
+    logic [31:0] cx;
+    logic [31:0] cy;
+    logic [8:0][31:0] rot;     // row-major, rot[0] is R00
+    logic [2:0][31:0] trans;
+  } camera_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_BITS-1:0] addr;
+    logic [31:0]              stride;
+  } plane_t;
+
+  // Cameras: 0 reference 0, 1 reference 1, 2 eye 0, 3 eye 1
+  typedef struct packed {
+    logic [SEQ_BITS-1:0]            seq;
+    camera_t [3:0]                  cam;
+    logic [31:0]                    near_mm;
+    logic [31:0]                    far_mm;
+    logic [DIM_BITS-1:0]            width;
+    logic [DIM_BITS-1:0]            height;
+    logic [QDEPTH_BITS-1:0]         blend_thr;
+    logic [QDEPTH_BITS-1:0]         bg_thr;
+    logic [1:0]                     expand;
+    logic [2:0]                     narrow;
+    logic [1:0][SEQ_BITS-1:0]       isp_frame;
+    plane_t [NUM_PLANES-1:0]        plane;
+  } job_t;
+
+  // ==========================================================================
+  // Map table format
+  // ==========================================================================
+  // Entries are signed two's complement. Rows 0 and 1 carry MAP_XY_FRAC
+  // fraction bits, row 2 carries MAP_W_FRAC.
+  localparam int MAP_BITS       = 48;
+  localparam int MAP_XY_FRAC    = 28;
+  localparam int MAP_W_FRAC     = 44;
+
+  typedef logic signed [MAP_BITS-1:0] map_entry_t;
+
+  typedef struct packed {
+    map_entry_t [8:0] h0;      // base, row-major
+    map_entry_t [8:0] h1;      // increment per code, row-major
+  } map_t;
+
+  // Eye inverse depth constants of one reverse map
+  typedef struct packed {
+    logic signed [MAP_BITS-1:0] c0;   // 1 - t'z * w_far, MAP_W_FRAC
+    logic signed [MAP_BITS-1:0] c1;   // -t'z * dw, MAP_W_FRAC
+  } qconst_t;
+
+  localparam int G_BITS         = 28;  // w_far / dw, unsigned Q20.8
+  localparam int G_FRAC         = 8;
+
+  // One table bank: the shadowed job and everything derived from it.
+  // Forward map index is 2*ref + eye, reverse map index is 2*eye + ref.
+  typedef struct packed {
+    logic                           valid;
+    job_t                           job;
+    map_t [3:0]                     fwd;
+    map_t [3:0]                     rev;
+    qconst_t [3:0]                  qc;
+    logic [G_BITS-1:0]              g;
+    logic [1:0][WEIGHT_BITS-1:0]    weight;     // weight of reference 0, per eye
+    logic [3:0]                     dir_left;   // per 2*eye + ref, expansion toward -x
+    logic [3:0][15:0]               bound;      // rows, per forward map, saturated
+    logic                           pose_flag;
+  } bank_t;
+
+  // ==========================================================================
+  // Projective evaluator
+  // ==========================================================================
+  localparam int POS_FRAC       = 8;
+  localparam int POS_BITS       = 24;
+  localparam int XT_SHIFT       = MAP_XY_FRAC - 16;
+  localparam int XT_BITS        = 40;
+  localparam int W_MIN_MSB      = 30;
+  localparam int RECIP_IN_BITS  = 48;
+  localparam int RECIP_BITS     = 31;
+  localparam int RECIP_FRAC     = 30;
+  localparam int RECIP_IDX_BITS = 10;
+  localparam int RECIP_SEED_BITS = 16;
+  localparam int RESEED_PERIOD  = 64;
+
+  typedef logic signed [POS_BITS-1:0] pos_t;
+
+  // ==========================================================================
+  // Streams between units
+  // ==========================================================================
+  typedef logic [DEPTH_BITS-1:0] code_t;
+  typedef logic [PIX_BITS-1:0]   pix_t;
+  typedef logic [QDEPTH_BITS-1:0] qdepth_t;
+
+  typedef struct packed {
+    logic                     chroma;     // 0 luma plane, 1 CbCr plane
+    logic [TEX_SLOT_BITS-1:0] slot;       // ring slot, CbCr rows use the low TEX_CSLOT_BITS
+    logic [WORD_IDX_BITS-1:0] word;
+    logic [TWORD_BITS-1:0]    data;
+  } tex_wr_t;
+
+  // Reverse warper output and blender output, one eye pixel
+  typedef struct packed {
+    logic    valid;
+    pix_t    y;
+    pix_t    cb;
+    pix_t    cr;
+    qdepth_t q;
+  } epix_t;
+
+  // Hole filler output, one eye pixel; chroma is meaningful on even rows and columns
+  typedef struct packed {
+    pix_t y;
+    pix_t cb;
+    pix_t cr;
+  } opix_t;
+
+  // ==========================================================================
+  // Per-frame flags and counters
+  // ==========================================================================
+  typedef struct packed {
+    logic win_drop;
+    logic band_drop;
+    logic pose;
+    logic isp_short;
+    logic wr_err;
+    logic rd_err;
+  } fflags_t;
+
+  localparam int FFLAG_BITS = $bits(fflags_t);
+
+  // ==========================================================================
+  // Register map, byte offsets
+  // ==========================================================================
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_ID          = 12'h000;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_BUILD       = 12'h004;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CTRL        = 12'h008;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_STATUS      = 12'h00C;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_IRQ_STATUS  = 12'h010;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_IRQ_ENABLE  = 12'h014;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_ERR_FLAGS   = 12'h018;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_JOB_SEQ     = 12'h01C;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_BAND    = 12'h020;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_WIN     = 12'h024;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_RD_ERR  = 12'h028;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_WR_ERR  = 12'h02C;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_REFUSED = 12'h030;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_FRAMES  = 12'h034;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_DONE_INFO   = 12'h040;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_EYE0_ROWS   = 12'h048;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_EYE1_ROWS   = 12'h04C;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP0        = 12'h050;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP1        = 12'h054;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CAM_BASE    = 12'h100;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_NEAR        = 12'h200;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_FAR         = 12'h204;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_SIZE        = 12'h208;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_BLEND_THR   = 12'h20C;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_BG_THR      = 12'h210;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_HOLE        = 12'h214;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP_FRAME   = 12'h218;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_PLANE_BASE  = 12'h220;
+
+  localparam int CAM_STRIDE   = 'h40;
+  localparam int PLANE_STRIDE = 'h10;
+
+  localparam logic [31:0] FDB_ID = 32'h4644_4230;
+
+  localparam int CTRL_PUSH      = 0;
+  localparam int CTRL_CLR_CNT   = 1;
+  localparam int CTRL_DONE_POP  = 2;
+
+  localparam int IRQ_FRAME_DONE = 0;
+  localparam int IRQ_QUEUE_SPACE = 1;
+  localparam int IRQ_ERROR      = 2;
+  localparam int IRQ_POSE       = 3;
+  localparam int IRQ_BITS       = 4;
+
+  localparam int ERR_RD         = 0;
+  localparam int ERR_WR         = 1;
+  localparam int ERR_PUSH_FULL  = 2;
+  localparam int ERR_PUSH_BAD   = 3;
+  localparam int ERR_ISP_SHORT  = 4;
+  localparam int ERR_POSE       = 5;
+  localparam int ERR_BAND_DROP  = 6;
+  localparam int ERR_WIN_DROP   = 7;
+  localparam int ERR_BITS       = 8;
+
+  localparam int JOB_QUEUE_DEPTH = 4;
+  localparam int DONE_FIFO_DEPTH = 4;
+
+  // ==========================================================================
+  // Pipeline latencies
+  // ==========================================================================
+  localparam int MUL_LAT_WIDE   = 2;
+  localparam int RECIP_LAT      = 8;
+  localparam int PROJ_LAT       = 16;
+  localparam int PROJ_ROW_SETUP = 8;
+
+endpackage
