@@ -1,0 +1,458 @@
+// ============================================================================
+// fdb_fixed.cpp : bit-exact fixed-point datapath of the model
+// ============================================================================
+
+#include "fdb_internal.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+namespace fdb {
+
+// ============================================================================
+// Helpers
+// ============================================================================
+static i128 rhu(i128 value, int shift) { return (value + (i128(1) << (shift - 1))) >> shift; }
+
+static int leading_one(uint64_t x) { return 63 - __builtin_clzll(x); }
+
+// ============================================================================
+// Reciprocal
+// ============================================================================
+uint32_t recip_seed(int index) {
+  // floor(2^27 / (2049 + 2i) + 1/2) in integers
+  const uint64_t den = 2049 + 2 * uint64_t(index);
+  return uint32_t(((uint64_t(1) << 28) + den) / (2 * den));
+}
+
+Recip recip_fixed(uint64_t x) {
+  Recip out;
+  out.p = leading_one(x);
+  const uint64_t norm = (x << (47 - out.p)) & ((uint64_t(1) << 48) - 1);
+  const uint64_t m = norm >> 17;
+  const int index = int((m >> 20) & 0x3FF);
+  const uint64_t r0 = recip_seed(index);
+  const uint64_t t = (m * r0) >> 16;
+  const uint64_t e = (uint64_t(1) << 31) - t;
+  out.r = uint32_t((r0 * e) >> 16);
+  return out;
+}
+
+// ============================================================================
+// Projective evaluator
+// ============================================================================
+ProjFixed project_fixed(const Map& map, int x, int y, int code) {
+  ProjFixed out;
+  i128 a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    a[row] = i128(map.h0[3 * row]) * x + i128(map.h0[3 * row + 1]) * y + map.h0[3 * row + 2];
+    b[row] = i128(map.h1[3 * row]) * x + i128(map.h1[3 * row + 1]) * y + map.h1[3 * row + 2];
+  }
+  const i128 big_x = a[0] + ((i128(code) * b[0]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
+  const i128 big_y = a[1] + ((i128(code) * b[1]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
+  const i128 big_w = a[2] + i128(code) * b[2];
+
+  // W beyond the 48-bit reciprocal input is treated as not projectable
+  if (big_w <= 0 || big_w >= (i128(1) << 48)) {
+    out.w = int64_t(big_w);
+    return out;
+  }
+  out.w = int64_t(big_w);
+
+  const i128 xt = big_x >> 12;
+  const i128 yt = big_y >> 12;
+  const Recip rc = recip_fixed(uint64_t(big_w));
+  if (rc.p < 30) return out;
+
+  const int sh = rc.p - 6;
+  const i128 u = rhu(xt * rc.r, sh);
+  const i128 v = rhu(yt * rc.r, sh);
+  const i128 lo = -(i128(1) << (POS_BITS - 1));
+  const i128 hi = (i128(1) << (POS_BITS - 1)) - 1;
+  if (u < lo || u > hi || v < lo || v > hi) return out;
+
+  out.ok = true;
+  out.u = int32_t(u);
+  out.v = int32_t(v);
+  return out;
+}
+
+// ============================================================================
+// Forward warp and z-test
+// ============================================================================
+std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& depth, int width,
+                                   int height, int band, uint64_t& band_drops,
+                                   const std::vector<uint32_t>& order) {
+  std::vector<uint16_t> target(size_t(width) * height, 0);
+  const size_t count = size_t(width) * height;
+
+  for (size_t k = 0; k < count; ++k) {
+    const size_t index = order.empty() ? k : order[k];
+    const int x = int(index % width);
+    const int s = int(index / width);
+    const int code = depth[index];
+    if (code == 0) continue;
+
+    const ProjFixed pos = project_fixed(map, x, s, code);
+    if (!pos.ok) continue;
+
+    const int tx = (pos.u + 128) >> 8;
+    const int ty = (pos.v + 128) >> 8;
+    if (tx < 0 || tx >= width || ty < 0 || ty >= height) continue;
+    if (std::abs(ty - s) > band) {
+      ++band_drops;
+      continue;
+    }
+
+    uint16_t& entry = target[size_t(ty) * width + tx];
+    entry = std::max<uint16_t>(entry, uint16_t(code));
+  }
+  return target;
+}
+
+// ============================================================================
+// Median post-filter
+// ============================================================================
+std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, int height) {
+  std::vector<uint16_t> out(codes.size());
+  for (int t = 0; t < height; ++t) {
+    for (int x = 0; x < width; ++x) {
+      uint16_t window[9];
+      int n = 0;
+      for (int j = -1; j <= 1; ++j) {
+        const int row = std::clamp(t + j, 0, height - 1);
+        for (int i = -1; i <= 1; ++i) {
+          const int col = std::clamp(x + i, 0, width - 1);
+          window[n++] = codes[size_t(row) * width + col];
+        }
+      }
+      std::nth_element(window, window + 4, window + 9);
+      out[size_t(t) * width + x] = window[4];
+    }
+  }
+  return out;
+}
+
+// ============================================================================
+// Reverse warp
+// ============================================================================
+static int floor_div2(int n) { return n >> 1; }
+
+static int bilinear(int s00, int s01, int s10, int s11, int fx, int fy) {
+  const int64_t sum = int64_t(64 - fx) * (64 - fy) * s00 + int64_t(fx) * (64 - fy) * s01 +
+                      int64_t(64 - fx) * fy * s10 + int64_t(fx) * fy * s11 + 2048;
+  return int(sum >> 12);
+}
+
+std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
+                                   const std::vector<uint16_t>& codes, uint64_t& win_drops,
+                                   const std::function<void(const ReverseRecord&)>& report) {
+  const int width = ctx.width;
+  const int height = ctx.height;
+  const int band = ctx.band;
+  const int cwidth = width / 2;
+  const int cheight = height / 2;
+  const int index = 2 * eye + ref;
+  const Map& map = ctx.bank.rev[index];
+  const RefFrame& src = ctx.ref[ref];
+  std::vector<EyePixel> out(size_t(width) * height);
+
+  for (int t = 0; t < height; ++t) {
+    for (int x = 0; x < width; ++x) {
+      const int d = codes[size_t(t) * width + x];
+      const ProjFixed pos = project_fixed(map, x, t, d);
+      if (report) report(ReverseRecord{eye, ref, x, t, d, pos.ok, pos.u, pos.v});
+      if (d == 0 || !pos.ok) continue;
+
+      // Luma footprint and window
+      const int p = (pos.u + 2) >> 2;
+      const int q = (pos.v + 2) >> 2;
+      const int x0 = p >> 6, fx = p & 63;
+      const int y0 = q >> 6, fy = q & 63;
+      const int c0 = std::clamp(x0, 0, width - 1);
+      const int c1 = std::clamp(x0 + 1, 0, width - 1);
+      const int r0 = std::clamp(y0, 0, height - 1);
+      const int r1 = std::clamp(y0 + 1, 0, height - 1);
+      if (r0 < t - band - 1 || r1 > t + band + 1) {
+        ++win_drops;
+        continue;
+      }
+
+      EyePixel pix;
+      const auto luma = [&](int row, int col) { return int(src.luma[size_t(row) * width + col]); };
+      pix.y = bilinear(luma(r0, c0), luma(r0, c1), luma(r1, c0), luma(r1, c1), fx, fy);
+
+      // Chroma footprint and window on chroma sites
+      if ((x % 2) == 0 && (t % 2) == 0) {
+        const int pc = (pos.u + 4) >> 3;
+        const int qc = (pos.v + 4) >> 3;
+        const int cx0 = pc >> 6, cfx = pc & 63;
+        const int cy0 = qc >> 6, cfy = qc & 63;
+        const int cc0 = std::clamp(cx0, 0, cwidth - 1);
+        const int cc1 = std::clamp(cx0 + 1, 0, cwidth - 1);
+        const int cr0 = std::clamp(cy0, 0, cheight - 1);
+        const int cr1 = std::clamp(cy0 + 1, 0, cheight - 1);
+        if (cr0 < floor_div2(t - band - 1) || cr1 > floor_div2(t + band + 1) + 1) {
+          ++win_drops;
+          continue;
+        }
+        const auto chroma = [&](int row, int col, int k) {
+          return int(src.chroma[size_t(row) * width + 2 * col + k]);
+        };
+        pix.cb = bilinear(chroma(cr0, cc0, 0), chroma(cr0, cc1, 0), chroma(cr1, cc0, 0),
+                          chroma(cr1, cc1, 0), cfx, cfy);
+        pix.cr = bilinear(chroma(cr0, cc0, 1), chroma(cr0, cc1, 1), chroma(cr1, cc0, 1),
+                          chroma(cr1, cc1, 1), cfx, cfy);
+      }
+
+      // Eye inverse depth
+      const i128 den = i128(ctx.bank.c0[index]) + i128(d) * ctx.bank.c1[index];
+      if (den <= 0 || den >= (i128(1) << 48)) continue;
+      const Recip rd = recip_fixed(uint64_t(den));
+      const i128 w_hi = i128(pos.w) >> 24;
+      if (w_hi <= 0) continue;
+      const i128 nw = (i128(ctx.bank.g) + (i128(d) << 8)) * w_hi;
+      i128 qd = rhu(nw * rd.r, 10 + rd.p);
+      const i128 q_max = (i128(1) << QDEPTH_BITS) - 1;
+      if (qd > q_max) qd = q_max;
+      if (qd < 0) qd = 0;
+
+      pix.valid = true;
+      pix.q = int64_t(qd);
+      out[size_t(t) * width + x] = pix;
+    }
+  }
+  return out;
+}
+
+// ============================================================================
+// Blender
+// ============================================================================
+std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<EyePixel>& p0,
+                            const std::vector<EyePixel>& p1) {
+  const int width = ctx.width;
+  const int height = ctx.height;
+  const int expand = int(ctx.job.expand & 3);
+  const int64_t thr = ctx.job.blend_thr & 0xFFFFFF;
+  const int w0 = int(ctx.bank.weight[eye]);
+  const int w1 = WEIGHT_ONE - w0;
+  const std::vector<EyePixel>* in[2] = {&p0, &p1};
+  std::vector<EyePixel> out(size_t(width) * height);
+
+  for (int t = 0; t < height; ++t) {
+    const size_t row = size_t(t) * width;
+    for (int x = 0; x < width; ++x) {
+      const EyePixel& a = p0[row + x];
+      const EyePixel& b = p1[row + x];
+
+      // Expanded holes
+      bool v[2];
+      for (int r = 0; r < 2; ++r) {
+        const bool left = ctx.bank.dir_left[2 * eye + r];
+        bool hole = false;
+        for (int k = 0; k <= expand; ++k) {
+          const int col = left ? x + k : x - k;
+          if (col < 0 || col >= width) continue;
+          hole = hole || !(*in[r])[row + col].valid;
+        }
+        v[r] = !hole;
+      }
+
+      EyePixel& o = out[row + x];
+      if (w0 == WEIGHT_ONE && a.valid) {
+        o = a;
+        continue;
+      }
+      if (w1 == WEIGHT_ONE && b.valid) {
+        o = b;
+        continue;
+      }
+
+      bool c0 = v[0], c1 = v[1];
+      if (!c0 && !c1) {
+        c0 = a.valid;
+        c1 = b.valid;
+      }
+      if (c0 && c1) {
+        if (std::llabs(a.q - b.q) > thr) {
+          o = (a.q > b.q) ? a : b;
+        } else {
+          const auto mix = [&](int64_t f0, int64_t f1) { return (w0 * f0 + w1 * f1 + 512) >> 10; };
+          o.valid = true;
+          o.y = int(mix(a.y, b.y));
+          o.cb = int(mix(a.cb, b.cb));
+          o.cr = int(mix(a.cr, b.cr));
+          o.q = mix(a.q, b.q);
+        }
+      } else if (c0) {
+        o = a;
+      } else if (c1) {
+        o = b;
+      }
+    }
+  }
+  return out;
+}
+
+// ============================================================================
+// Hole filler
+// ============================================================================
+static const int RW[5] = {0, 256, 128, 85, 64};
+
+static int rs_table(int sum) {
+  // floor(2^20 / S + 1/2)
+  return int(((int64_t(1) << 21) + sum) / (2 * int64_t(sum)));
+}
+
+namespace {
+
+struct Sample {
+  int value[2];
+  int64_t q;
+  int dist;
+};
+
+struct Filled {
+  int value[2] = {0, 0};
+  int64_t q = 0;
+};
+
+// One line of runs at either resolution. `current` holds the blender samples
+// of the row, `up` the filled row above (null on the first row), `down` the
+// candidate rows below in order of distance.
+void fill_line(const std::vector<bool>& valid, const std::vector<Filled>& current,
+               const std::vector<Filled>* up, const std::vector<const std::vector<Filled>*>& down,
+               const std::vector<const std::vector<bool>*>& down_valid, int narrow, int64_t bg,
+               int planes, const Filled& black, std::vector<Filled>& out) {
+  const int width = int(valid.size());
+  out = current;
+  int a = 0;
+  while (a < width) {
+    if (valid[a]) {
+      ++a;
+      continue;
+    }
+    int b = a;
+    while (b + 1 < width && !valid[b + 1]) ++b;
+    const int length = b - a + 1;
+
+    if (a > 0 && b < width - 1 && length <= narrow) {
+      for (int x = a; x <= b; ++x) {
+        Sample cand[4];
+        int n = 0;
+        cand[n++] = {{current[a - 1].value[0], current[a - 1].value[1]}, current[a - 1].q, x - a + 1};
+        cand[n++] = {{current[b + 1].value[0], current[b + 1].value[1]}, current[b + 1].q, b + 1 - x};
+        if (up) {
+          const Filled& f = (*up)[x];
+          cand[n++] = {{f.value[0], f.value[1]}, f.q, 1};
+        }
+        for (size_t k = 0; k < down.size(); ++k) {
+          if ((*down_valid[k])[x]) {
+            const Filled& f = (*down[k])[x];
+            cand[n++] = {{f.value[0], f.value[1]}, f.q, int(k) + 1};
+            break;
+          }
+        }
+        int64_t qmin = cand[0].q;
+        for (int k = 1; k < n; ++k) qmin = std::min(qmin, cand[k].q);
+        int64_t sum = 0, num[2] = {0, 0};
+        for (int k = 0; k < n; ++k) {
+          if (cand[k].q > qmin + bg) continue;
+          const int weight = RW[cand[k].dist];
+          sum += weight;
+          for (int pl = 0; pl < planes; ++pl) num[pl] += int64_t(weight) * cand[k].value[pl];
+        }
+        const int64_t rs = rs_table(int(sum));
+        for (int pl = 0; pl < planes; ++pl)
+          out[x].value[pl] = int((num[pl] * rs + (int64_t(1) << 19)) >> 20);
+        out[x].q = qmin;
+      }
+    } else {
+      for (int x = a; x <= b; ++x) {
+        if (a == 0 && b == width - 1)
+          out[x] = up ? (*up)[x] : black;
+        else if (a == 0)
+          out[x] = current[b + 1];
+        else if (b == width - 1)
+          out[x] = current[a - 1];
+        else
+          out[x] = (current[a - 1].q < current[b + 1].q) ? current[a - 1] : current[b + 1];
+      }
+    }
+    a = b + 1;
+  }
+}
+
+}  // namespace
+
+EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
+  const int width = ctx.width;
+  const int height = ctx.height;
+  const int cwidth = width / 2;
+  const int cheight = height / 2;
+  const int narrow = int(ctx.job.narrow & 7);
+  const int cnarrow = (narrow + 1) / 2;
+  const int64_t bg = ctx.job.bg_thr & 0xFFFFFF;
+  EyeFrame out;
+  out.luma.assign(size_t(width) * height, 0);
+  out.chroma.assign(size_t(width) * cheight, 0);
+
+  // Luma rows
+  std::vector<std::vector<bool>> valid(height, std::vector<bool>(width));
+  std::vector<std::vector<Filled>> rows(height, std::vector<Filled>(width));
+  for (int t = 0; t < height; ++t)
+    for (int x = 0; x < width; ++x) {
+      const EyePixel& p = in[size_t(t) * width + x];
+      valid[t][x] = p.valid;
+      rows[t][x].value[0] = p.y;
+      rows[t][x].q = p.q;
+    }
+  Filled black_luma;
+  std::vector<Filled> prev, cur;
+  for (int t = 0; t < height; ++t) {
+    std::vector<const std::vector<Filled>*> down;
+    std::vector<const std::vector<bool>*> down_valid;
+    for (int k = 1; k <= 2 && t + k < height; ++k) {
+      down.push_back(&rows[t + k]);
+      down_valid.push_back(&valid[t + k]);
+    }
+    fill_line(valid[t], rows[t], t > 0 ? &prev : nullptr, down, down_valid, narrow, bg, 1,
+              black_luma, cur);
+    for (int x = 0; x < width; ++x) out.luma[size_t(t) * width + x] = uint16_t(cur[x].value[0]);
+    prev.swap(cur);
+  }
+
+  // Chroma rows at chroma resolution
+  std::vector<std::vector<bool>> cvalid(cheight, std::vector<bool>(cwidth));
+  std::vector<std::vector<Filled>> crows(cheight, std::vector<Filled>(cwidth));
+  for (int i = 0; i < cheight; ++i)
+    for (int j = 0; j < cwidth; ++j) {
+      const EyePixel& p = in[size_t(2 * i) * width + 2 * j];
+      cvalid[i][j] = p.valid;
+      crows[i][j].value[0] = p.cb;
+      crows[i][j].value[1] = p.cr;
+      crows[i][j].q = p.q;
+    }
+  Filled black_chroma;
+  black_chroma.value[0] = 512;
+  black_chroma.value[1] = 512;
+  prev.clear();
+  for (int i = 0; i < cheight; ++i) {
+    std::vector<const std::vector<Filled>*> down;
+    std::vector<const std::vector<bool>*> down_valid;
+    if (i + 1 < cheight) {
+      down.push_back(&crows[i + 1]);
+      down_valid.push_back(&cvalid[i + 1]);
+    }
+    fill_line(cvalid[i], crows[i], i > 0 ? &prev : nullptr, down, down_valid, cnarrow, bg, 2,
+              black_chroma, cur);
+    for (int j = 0; j < cwidth; ++j) {
+      out.chroma[size_t(i) * width + 2 * j] = uint16_t(cur[j].value[0]);
+      out.chroma[size_t(i) * width + 2 * j + 1] = uint16_t(cur[j].value[1]);
+    }
+    prev.swap(cur);
+  }
+  return out;
+}
+
+}  // namespace fdb

@@ -1,0 +1,302 @@
+// ============================================================================
+// fdb_model.cpp : model frame sequence and case folder I/O
+// ============================================================================
+
+#include "fdb_internal.h"
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <stdexcept>
+
+namespace fdb {
+
+// ============================================================================
+// Job files
+// ============================================================================
+namespace {
+
+std::map<std::string, uint64_t*> job_fields(Job& job, std::vector<uint64_t>& store) {
+  std::map<std::string, uint64_t*> fields;
+  store.assign(128, 0);
+  size_t next = 0;
+  const auto add = [&](const std::string& name) { fields[name] = &store[next++]; };
+  static const char* cam_names[] = {"FX", "FY", "CX", "CY"};
+  static const char* trans_names[] = {"TX", "TY", "TZ"};
+  for (int c = 0; c < 4; ++c) {
+    const std::string prefix = "CAM" + std::to_string(c) + "_";
+    for (const char* n : cam_names) add(prefix + n);
+    for (int i = 0; i < 3; ++i)
+      for (int j = 0; j < 3; ++j) add(prefix + "R" + std::to_string(i) + std::to_string(j));
+    for (const char* n : trans_names) add(prefix + n);
+  }
+  for (const char* n : {"NEAR", "FAR", "WIDTH", "HEIGHT", "BLEND_THR", "BG_THR", "EXPAND", "NARROW",
+                        "ISP_FRAME0", "ISP_FRAME1"})
+    add(n);
+  for (int p = 0; p < NUM_PLANES; ++p) {
+    add("PLANE" + std::to_string(p) + "_ADDR");
+    add("PLANE" + std::to_string(p) + "_STRIDE");
+  }
+  (void)job;
+  return fields;
+}
+
+void store_to_job(const std::vector<uint64_t>& v, Job& job) {
+  size_t k = 0;
+  for (int c = 0; c < 4; ++c) {
+    job.cam[c].fx = uint32_t(v[k++]);
+    job.cam[c].fy = uint32_t(v[k++]);
+    job.cam[c].cx = uint32_t(v[k++]);
+    job.cam[c].cy = uint32_t(v[k++]);
+    for (int i = 0; i < 9; ++i) job.cam[c].rot[i] = uint32_t(v[k++]);
+    for (int i = 0; i < 3; ++i) job.cam[c].trans[i] = uint32_t(v[k++]);
+  }
+  job.near_mm = uint32_t(v[k++]);
+  job.far_mm = uint32_t(v[k++]);
+  job.width = uint32_t(v[k++]);
+  job.height = uint32_t(v[k++]);
+  job.blend_thr = uint32_t(v[k++]);
+  job.bg_thr = uint32_t(v[k++]);
+  job.expand = uint32_t(v[k++]);
+  job.narrow = uint32_t(v[k++]);
+  job.isp_frame[0] = uint32_t(v[k++]);
+  job.isp_frame[1] = uint32_t(v[k++]);
+  for (int p = 0; p < NUM_PLANES; ++p) {
+    job.plane_addr[p] = v[k++] & ((uint64_t(1) << 40) - 1);
+    job.plane_stride[p] = uint32_t(v[k++]);
+  }
+}
+
+void job_to_store(const Job& job, std::vector<uint64_t>& v) {
+  size_t k = 0;
+  for (int c = 0; c < 4; ++c) {
+    v[k++] = job.cam[c].fx;
+    v[k++] = job.cam[c].fy;
+    v[k++] = job.cam[c].cx;
+    v[k++] = job.cam[c].cy;
+    for (int i = 0; i < 9; ++i) v[k++] = job.cam[c].rot[i];
+    for (int i = 0; i < 3; ++i) v[k++] = job.cam[c].trans[i];
+  }
+  for (uint64_t value : {uint64_t(job.near_mm), uint64_t(job.far_mm), uint64_t(job.width),
+                         uint64_t(job.height), uint64_t(job.blend_thr), uint64_t(job.bg_thr),
+                         uint64_t(job.expand), uint64_t(job.narrow), uint64_t(job.isp_frame[0]),
+                         uint64_t(job.isp_frame[1])})
+    v[k++] = value;
+  for (int p = 0; p < NUM_PLANES; ++p) {
+    v[k++] = job.plane_addr[p];
+    v[k++] = job.plane_stride[p];
+  }
+}
+
+}  // namespace
+
+bool read_job(const std::string& path, Job& job, std::string& error) {
+  std::ifstream in(path);
+  if (!in) {
+    error = "cannot open " + path;
+    return false;
+  }
+  std::vector<uint64_t> store;
+  auto fields = job_fields(job, store);
+  std::map<std::string, bool> seen;
+  std::string line;
+  int number = 0;
+  while (std::getline(in, line)) {
+    ++number;
+    std::istringstream words(line);
+    std::string name, text;
+    if (!(words >> name) || name[0] == '#') continue;
+    if (!(words >> text)) {
+      error = path + ":" + std::to_string(number) + ": missing value";
+      return false;
+    }
+    auto it = fields.find(name);
+    if (it == fields.end()) {
+      error = path + ":" + std::to_string(number) + ": unknown register " + name;
+      return false;
+    }
+    const bool hex = text.size() > 2 && text[0] == '0' && (text[1] == 'x' || text[1] == 'X');
+    char* end = nullptr;
+    const long long value = std::strtoll(text.c_str(), &end, hex ? 16 : 10);
+    if (*end != '\0') {
+      error = path + ":" + std::to_string(number) + ": bad value " + text;
+      return false;
+    }
+    *it->second = uint64_t(value);
+    seen[name] = true;
+  }
+  for (const auto& field : fields) {
+    if (!seen.count(field.first)) {
+      error = path + ": missing register " + field.first;
+      return false;
+    }
+  }
+  store_to_job(store, job);
+  return true;
+}
+
+bool job_accepted(const Job& job, const BuildParams& build, std::string& reason) {
+  const uint32_t width = job.width & 0xFFFF;
+  const uint32_t height = job.height & 0xFFFF;
+  const uint32_t narrow = job.narrow & 7;
+  if ((width % 64) != 0 || width < 64 || width > uint32_t(build.max_width))
+    reason = "width " + std::to_string(width);
+  else if ((height % 2) != 0 || height < 2 || height > uint32_t(MAX_HEIGHT))
+    reason = "height " + std::to_string(height);
+  else if (job.near_mm == 0 || job.near_mm >= job.far_mm)
+    reason = "near and far planes";
+  else if (narrow < 1 || narrow > 4)
+    reason = "narrow limit " + std::to_string(narrow);
+  for (int p = 0; p < NUM_PLANES && reason.empty(); ++p) {
+    if ((job.plane_addr[p] % 256) != 0 || (job.plane_stride[p] % 256) != 0 ||
+        job.plane_stride[p] < 2 * width)
+      reason = "plane " + std::to_string(p) + " address or stride";
+  }
+  for (int c = 0; c < 4 && reason.empty(); ++c) {
+    const uint32_t lo = 64u << 16, hi = 8192u << 16;
+    if (job.cam[c].fx < lo || job.cam[c].fx > hi || job.cam[c].fy < lo || job.cam[c].fy > hi)
+      reason = "focal length of camera " + std::to_string(c);
+  }
+  return reason.empty();
+}
+
+bool write_job(const std::string& path, const Job& job) {
+  Job copy = job;
+  std::vector<uint64_t> store;
+  auto fields = job_fields(copy, store);
+  job_to_store(job, store);
+  std::ofstream out(path);
+  for (const auto& field : fields) {
+    char text[32];
+    std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)*field.second);
+    out << field.first << " " << text << "\n";
+  }
+  return bool(out);
+}
+
+// ============================================================================
+// Planes
+// ============================================================================
+bool read_plane(const std::string& path, size_t count, std::vector<uint16_t>& plane) {
+  std::ifstream in(path, std::ios::binary);
+  if (!in) return false;
+  std::vector<unsigned char> bytes(2 * count);
+  in.read(reinterpret_cast<char*>(bytes.data()), std::streamsize(bytes.size()));
+  if (size_t(in.gcount()) != bytes.size()) return false;
+  plane.resize(count);
+  for (size_t i = 0; i < count; ++i) plane[i] = uint16_t(bytes[2 * i] | (bytes[2 * i + 1] << 8));
+  return true;
+}
+
+bool write_plane(const std::string& path, const std::vector<uint16_t>& plane) {
+  std::ofstream out(path, std::ios::binary);
+  std::vector<unsigned char> bytes(2 * plane.size());
+  for (size_t i = 0; i < plane.size(); ++i) {
+    bytes[2 * i] = uint8_t(plane[i] & 0xFF);
+    bytes[2 * i + 1] = uint8_t(plane[i] >> 8);
+  }
+  out.write(reinterpret_cast<const char*>(bytes.data()), std::streamsize(bytes.size()));
+  return bool(out);
+}
+
+// ============================================================================
+// Quality
+// ============================================================================
+double psnr(const std::vector<uint16_t>& image, const std::vector<uint16_t>& truth) {
+  std::vector<double> as_double(image.begin(), image.end());
+  return psnr(as_double, truth);
+}
+
+double psnr(const std::vector<double>& image, const std::vector<uint16_t>& truth) {
+  double sum = 0.0;
+  for (size_t i = 0; i < image.size(); ++i) {
+    const double delta = image[i] - double(truth[i]);
+    sum += delta * delta;
+  }
+  const double mse = sum / double(image.size());
+  if (mse == 0.0) return INFINITY;
+  return 10.0 * std::log10(double(PIX_MAX) * PIX_MAX / mse);
+}
+
+// ============================================================================
+// Frame
+// ============================================================================
+Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build,
+                 const Options& options) {
+  std::string reason;
+  if (!job_accepted(job, build, reason)) throw std::invalid_argument("job refused: " + reason);
+
+  Result result;
+  const int width = int(job.width & 0xFFFF);
+  const int height = int(job.height & 0xFFFF);
+  result.bank = generate_bank(job, build);
+  result.pose = result.bank.pose_flag;
+  const FrameContext ctx{job, result.bank, ref, width, height, build.band};
+
+  // Mapped positions on request
+  const bool want_forward = options.keep_positions || bool(options.on_forward);
+  const bool want_reverse = options.keep_positions || bool(options.on_reverse);
+  const auto report_reverse = [&](const ReverseRecord& rec) {
+    if (options.on_reverse) options.on_reverse(rec);
+    if (options.keep_positions) result.reverse_positions.push_back(rec);
+  };
+  if (want_forward) {
+    for (int r = 0; r < 2; ++r)
+      for (int e = 0; e < 2; ++e)
+        for (int s = 0; s < height; ++s)
+          for (int x = 0; x < width; ++x) {
+            const int code = ref[r].depth[size_t(s) * width + x];
+            const ProjFixed pos = project_fixed(result.bank.fwd[2 * r + e], x, s, code);
+            const ForwardRecord rec{r, e, x, s, code, pos.ok, pos.u, pos.v};
+            if (options.on_forward) options.on_forward(rec);
+            if (options.keep_positions) result.forward_positions.push_back(rec);
+          }
+  }
+
+  // Forward warp and post-filter
+  for (int r = 0; r < 2; ++r)
+    for (int e = 0; e < 2; ++e) {
+      const int f = 2 * r + e;
+      uint64_t drops = 0;
+      const auto band = forward_warp(result.bank.fwd[f], ref[r].depth, width, height, build.band,
+                                     drops);
+      result.band_drops_map[f] = drops;
+      result.band_drops += drops;
+      result.codes[f] = median3x3(band, width, height);
+    }
+
+  // Reverse warp, blend and hole fill per eye
+  for (int e = 0; e < 2; ++e) {
+    std::vector<EyePixel> pix[2];
+    for (int r = 0; r < 2; ++r) {
+      uint64_t drops = 0;
+      pix[r] = reverse_warp(ctx, e, r, result.codes[2 * r + e], drops,
+                            want_reverse ? std::function<void(const ReverseRecord&)>(report_reverse)
+                                         : std::function<void(const ReverseRecord&)>());
+      result.win_drops_map[2 * e + r] = drops;
+      result.win_drops += drops;
+    }
+    result.eye[e] = hole_fill(ctx, blend(ctx, e, pix[0], pix[1]));
+    result.eye_rows[e] = uint32_t(height);
+  }
+
+  // Double-precision path
+  if (options.run_double) {
+    const Geometry geometry(job, build);
+    for (int r = 0; r < 2; ++r)
+      for (int e = 0; e < 2; ++e) {
+        const int f = 2 * r + e;
+        result.codes_double[f] = median3x3(
+            forward_warp_double(geometry, r, e, ref[r].depth, width, height, build.band), width,
+            height);
+      }
+    for (int e = 0; e < 2; ++e)
+      result.luma_double[e] = run_double_eye(ctx, geometry, e, result.codes_double);
+  }
+  return result;
+}
+
+}  // namespace fdb

@@ -1,0 +1,468 @@
+// ============================================================================
+// fdb_model_test.cpp : self-tests of the reference model
+// ============================================================================
+
+#include "fdb_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <random>
+#include <string>
+#include <vector>
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const char* name, const char* format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("%s %s: %s\n", ok ? "PASS" : "FAIL", name, text);
+  (ok ? passed : failed)++;
+}
+
+// ============================================================================
+// Case folders
+// ============================================================================
+struct Case {
+  bool loaded = false;
+  fdb::Job job;
+  fdb::RefFrame ref[2];
+  std::vector<uint16_t> truth[2];
+  int width = 0;
+  int height = 0;
+};
+
+Case load_case(const std::string& folder, int index = 0) {
+  Case c;
+  const std::string tag = std::to_string(index);
+  std::string error;
+  if (!fdb::read_job(folder + "/job" + tag + ".txt", c.job, error)) {
+    std::printf("cannot load %s: %s\n", folder.c_str(), error.c_str());
+    return c;
+  }
+  c.width = int(c.job.width);
+  c.height = int(c.job.height);
+  const size_t luma = size_t(c.width) * c.height;
+  const size_t chroma = size_t(c.width) * (c.height / 2);
+  bool ok = true;
+  for (int r = 0; r < 2; ++r) {
+    const std::string stem = folder + "/r" + tag + "_" + std::to_string(r);
+    ok = ok && fdb::read_plane(stem + "_y.raw", luma, c.ref[r].luma);
+    ok = ok && fdb::read_plane(stem + "_c.raw", chroma, c.ref[r].chroma);
+    ok = ok && fdb::read_plane(stem + "_d.raw", luma, c.ref[r].depth);
+    ok = ok && fdb::read_plane(folder + "/t" + tag + "_" + std::to_string(r) + "_y.raw", luma,
+                               c.truth[r]);
+  }
+  c.loaded = ok;
+  if (!ok) std::printf("cannot load planes of %s\n", folder.c_str());
+  return c;
+}
+
+// ============================================================================
+// Random jobs in the operating range
+// ============================================================================
+uint32_t to_reg(double value, int frac) { return uint32_t(int64_t(std::llround(std::ldexp(value, frac)))); }
+
+void set_pose(fdb::CameraRegs& cam, double yaw, double pitch, double roll, const double t[3]) {
+  const double a = yaw * M_PI / 180, b = pitch * M_PI / 180, c = roll * M_PI / 180;
+  const double ry[9] = {cos(a), 0, sin(a), 0, 1, 0, -sin(a), 0, cos(a)};
+  const double rx[9] = {1, 0, 0, 0, cos(b), -sin(b), 0, sin(b), cos(b)};
+  const double rz[9] = {cos(c), -sin(c), 0, sin(c), cos(c), 0, 0, 0, 1};
+  double tmp[9], rot[9];
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) {
+      tmp[3 * i + j] = 0;
+      for (int k = 0; k < 3; ++k) tmp[3 * i + j] += ry[3 * i + k] * rx[3 * k + j];
+    }
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) {
+      rot[3 * i + j] = 0;
+      for (int k = 0; k < 3; ++k) rot[3 * i + j] += tmp[3 * i + k] * rz[3 * k + j];
+    }
+  for (int k = 0; k < 9; ++k) cam.rot[k] = to_reg(rot[k], 30);
+  for (int k = 0; k < 3; ++k) cam.trans[k] = to_reg(t[k], 20);
+}
+
+fdb::Job random_job(std::mt19937_64& rng, int width, int height) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const auto span = [&](double lo, double hi) { return lo + (hi - lo) * unit(rng); };
+  fdb::Job job;
+  job.width = uint32_t(width);
+  job.height = uint32_t(height);
+  const double focal = span(0.6, 1.5) * std::max(width, height);
+  for (int c = 0; c < 4; ++c) {
+    fdb::CameraRegs& cam = job.cam[c];
+    cam.fx = to_reg(focal * span(0.98, 1.02), 16);
+    cam.fy = to_reg(focal * span(0.98, 1.02), 16);
+    cam.cx = to_reg(width * span(0.4, 0.6), 16);
+    cam.cy = to_reg(height * span(0.4, 0.6), 16);
+    const double t[3] = {span(-40, 40), span(-40, 40), span(-40, 40)};
+    set_pose(cam, span(-10, 10), span(-10, 10), span(-10, 10), t);
+  }
+  const double near_mm = span(64, 2000);
+  job.near_mm = to_reg(near_mm, 16);
+  job.far_mm = to_reg(std::min(65535.0, near_mm * span(1.5, 60.0)), 16);
+  job.expand = 1;
+  job.narrow = 4;
+  return job;
+}
+
+// ============================================================================
+// Checks
+// ============================================================================
+void test_recip() {
+  const bool seeds = fdb::recip_seed(0) == 65504 && fdb::recip_seed(1023) == 32776;
+  check(seeds, "recip_seed", "SEED[0] %u SEED[1023] %u", fdb::recip_seed(0),
+        fdb::recip_seed(1023));
+
+  std::mt19937_64 rng(7);
+  double worst = 0.0;
+  for (int k = 0; k < 200000; ++k) {
+    const uint64_t x = (rng() >> 16) | 1;
+    const fdb::Recip rc = fdb::recip_fixed(x);
+    const double approx = std::ldexp(double(rc.r), 44 - rc.p - 30);
+    const double exact = std::ldexp(1.0, 44) / double(x);
+    worst = std::max(worst, std::fabs(approx / exact - 1.0));
+  }
+  // One Newton-Raphson step squares the 2^-11 error of the seed table
+  check(worst < std::ldexp(1.0, -21), "recip_accuracy", "worst relative error 2^%.2f",
+        std::log2(worst));
+}
+
+void test_identity(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/identity");
+  if (!c.loaded) {
+    check(false, "identity", "scene missing");
+    return;
+  }
+  const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
+  const fdb::Map& map = res.bank.fwd[0];
+  const bool table = map.h0[0] == (int64_t(1) << 28) && map.h0[4] == (int64_t(1) << 28) &&
+                     map.h0[8] == (int64_t(1) << 44) && map.h0[1] == 0 && map.h0[2] == 0 &&
+                     map.h0[3] == 0 && map.h0[5] == 0 && map.h0[6] == 0 && map.h0[7] == 0 &&
+                     std::all_of(map.h1, map.h1 + 9, [](int64_t v) { return v == 0; });
+  check(table, "identity_table", "forward map of reference 0 to eye 0 is the exact identity");
+  size_t luma_diff = 0, chroma_diff = 0;
+  for (size_t i = 0; i < c.ref[0].luma.size(); ++i) luma_diff += res.eye[0].luma[i] != c.ref[0].luma[i];
+  for (size_t i = 0; i < c.ref[0].chroma.size(); ++i)
+    chroma_diff += res.eye[0].chroma[i] != c.ref[0].chroma[i];
+  size_t invalid = 0;
+  for (uint16_t d : c.ref[0].depth) invalid += d == 0;
+  check(luma_diff == 0 && chroma_diff == 0 && invalid == 0, "identity_bit_exact",
+        "eye 0 differs from reference 0 in %zu luma and %zu chroma samples (%zu invalid codes)",
+        luma_diff, chroma_diff, invalid);
+}
+
+void test_rotation(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/rotation");
+  if (!c.loaded) {
+    check(false, "rotation", "scene missing");
+    return;
+  }
+  const fdb::Bank bank = fdb::generate_bank(c.job, build);
+  const fdb::Geometry geometry(c.job, build);
+  const int code_max = (1 << build.depth_bits) - 1;
+  const fdb::Map* maps[2] = {&bank.fwd[0], &bank.rev[0]};
+  bool zero_step = true;
+  for (const fdb::Map* map : maps)
+    for (int k = 0; k < 9; ++k) zero_step = zero_step && map->h1[k] == 0;
+  check(zero_step, "rotation_zero_increment", "H1 of reference 0 to eye 0 and back is zero");
+
+  int fixed_diff = 0, checked = 0;
+  double double_diff = 0.0;
+  for (int y = 0; y < c.height; y += 7)
+    for (int x = 0; x < c.width; x += 5) {
+      for (int m = 0; m < 2; ++m) {
+        const fdb::ProjFixed base = fdb::project_fixed(*maps[m], x, y, 1);
+        const fdb::PosDouble dbase = m == 0 ? geometry.forward(0, 0, x, y, 1)
+                                            : geometry.reverse(0, 0, x, y, 1);
+        for (int code = 2; code <= code_max; code += 37) {
+          const fdb::ProjFixed pos = fdb::project_fixed(*maps[m], x, y, code);
+          const fdb::PosDouble dpos = m == 0 ? geometry.forward(0, 0, x, y, code)
+                                             : geometry.reverse(0, 0, x, y, code);
+          fixed_diff += pos.ok != base.ok || pos.u != base.u || pos.v != base.v;
+          double_diff = std::max({double_diff, std::fabs(dpos.u - dbase.u),
+                                  std::fabs(dpos.v - dbase.v)});
+          ++checked;
+        }
+      }
+    }
+  check(fixed_diff == 0, "rotation_code_independent_fixed", "%d of %d positions depend on the code",
+        fixed_diff, checked);
+  check(double_diff < 1e-6, "rotation_code_independent_double", "largest spread %.3g px",
+        double_diff);
+}
+
+void test_positions(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(2026);
+  double worst = 0.0;
+  long compared = 0, ok_mismatch = 0, over = 0;
+  char where[160] = "";
+  for (int trial = 0; trial < 300; ++trial) {
+    fdb::BuildParams build = base_build;
+    // Every third job is the default build at full size
+    const bool full = (trial % 3) == 0;
+    build.depth_bits = full ? 12 : 8 + int(rng() % 5);
+    const int width = full ? 2048 : 64 * (1 + int(rng() % 32));
+    const int height = full ? 2048 : 2 * (1 + int(rng() % 1024));
+    const fdb::Job job = random_job(rng, width, height);
+    const fdb::Bank bank = fdb::generate_bank(job, build);
+    const fdb::Geometry geometry(job, build);
+    const int code_max = (1 << build.depth_bits) - 1;
+    for (int k = 0; k < 4000; ++k) {
+      const int x = int(rng() % width);
+      const int y = int(rng() % height);
+      const int code = 1 + int(rng() % code_max);
+      const int a = int(rng() % 2), b = int(rng() % 2);
+      const bool forward = (k % 2) == 0;
+      const fdb::ProjFixed pos =
+          fdb::project_fixed(forward ? bank.fwd[2 * a + b] : bank.rev[2 * a + b], x, y, code);
+      const fdb::PosDouble ref =
+          forward ? geometry.forward(a, b, x, y, code) : geometry.reverse(a, b, x, y, code);
+      // Positions far outside the frame are dropped or clamped, so only
+      // those within one frame size of it are held to the target.
+      if (!ref.ok || ref.u < -width || ref.u > 2.0 * width || ref.v < -height ||
+          ref.v > 2.0 * height)
+        continue;
+      if (!pos.ok) {
+        ++ok_mismatch;
+        continue;
+      }
+      const double err = std::max(std::fabs(pos.u / 256.0 - ref.u), std::fabs(pos.v / 256.0 - ref.v));
+      ++compared;
+      if (err > 1.0 / 32) ++over;
+      if (err > worst) {
+        worst = err;
+        std::snprintf(where, sizeof where, "%s map %d, %dx%d, pixel (%d, %d), code %d",
+                      forward ? "forward" : "reverse", 2 * a + b, width, height, x, y, code);
+      }
+    }
+  }
+  check(over == 0 && ok_mismatch == 0 && compared > 100000, "positions_1_32",
+        "%ld positions, %ld beyond 1/32 px, %ld not projected, worst %.5f px at %s", compared,
+        over, ok_mismatch, worst, where);
+}
+
+void test_bound(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(99);
+  int bad = 0, flags = 0, jobs = 0;
+  double worst_gap = 0.0;
+  for (int trial = 0; trial < 24; ++trial) {
+    fdb::BuildParams build = base_build;
+    build.depth_bits = (trial % 2) ? 8 : 12;
+    const int width = 64 * (1 + int(rng() % 4));
+    const int height = 2 * (16 + int(rng() % 112));
+    const fdb::Job job = random_job(rng, width, height);
+    const fdb::Bank bank = fdb::generate_bank(job, build);
+    const fdb::Geometry geometry(job, build);
+    const int code_max = (1 << build.depth_bits) - 1;
+    bool any_over = false;
+    for (int f = 0; f < 4; ++f) {
+      double brute = 0.0;
+      for (int s = 0; s < height; ++s)
+        for (int x = 0; x < width; ++x)
+          for (int code : {1, code_max}) {
+            const fdb::PosDouble pos = geometry.forward(f / 2, f % 2, x, s, code);
+            if (pos.ok) brute = std::max(brute, std::fabs(pos.v - s));
+          }
+      const double gap = double(bank.bound[f]) - brute;
+      worst_gap = std::max(worst_gap, gap);
+      if (gap < -1e-6 || gap > 1.0 + 1e-6) ++bad;
+      any_over = any_over || std::ceil(brute - 1e-9) > build.band;
+    }
+    flags += any_over != bank.pose_flag;
+    ++jobs;
+  }
+  check(bad == 0 && flags == 0, "bound", "%d jobs, %d bounds off the brute-force maximum, %d pose "
+        "flags wrong, largest excess %.3f rows", jobs, bad, flags, worst_gap);
+}
+
+void test_ztest(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "ztest_order", "scene missing");
+    return;
+  }
+  const fdb::Bank bank = fdb::generate_bank(c.job, build);
+  const size_t count = size_t(c.width) * c.height;
+  std::vector<uint32_t> order(count);
+  for (size_t i = 0; i < count; ++i) order[i] = uint32_t(i);
+  std::mt19937_64 rng(5);
+  int mismatches = 0, runs = 0;
+  long collisions = 0;
+  for (int f = 0; f < 4; ++f) {
+    uint64_t raster_drops = 0;
+    const auto raster = fdb::forward_warp(bank.fwd[f], c.ref[f / 2].depth, c.width, c.height,
+                                          build.band, raster_drops);
+
+    // Brute force: the largest code among all sources that land on a target
+    std::vector<std::vector<uint16_t>> lists(count);
+    for (size_t i = 0; i < count; ++i) {
+      const int code = c.ref[f / 2].depth[i];
+      const int x = int(i % c.width), s = int(i / c.width);
+      const fdb::ProjFixed pos = fdb::project_fixed(bank.fwd[f], x, s, code);
+      if (code == 0 || !pos.ok) continue;
+      const int tx = (pos.u + 128) >> 8, ty = (pos.v + 128) >> 8;
+      if (tx < 0 || tx >= c.width || ty < 0 || ty >= c.height || std::abs(ty - s) > build.band)
+        continue;
+      lists[size_t(ty) * c.width + tx].push_back(uint16_t(code));
+    }
+    std::vector<uint16_t> brute(count, 0);
+    for (size_t i = 0; i < count; ++i) {
+      for (uint16_t v : lists[i]) brute[i] = std::max(brute[i], v);
+      collisions += lists[i].size() > 1 &&
+                    *std::min_element(lists[i].begin(), lists[i].end()) != brute[i];
+    }
+    mismatches += raster != brute;
+    ++runs;
+
+    for (int k = 0; k < 3; ++k) {
+      if (k == 0)
+        std::reverse(order.begin(), order.end());
+      else
+        std::shuffle(order.begin(), order.end(), rng);
+      uint64_t drops = 0;
+      const auto shuffled = fdb::forward_warp(bank.fwd[f], c.ref[f / 2].depth, c.width, c.height,
+                                              build.band, drops, order);
+      mismatches += shuffled != raster || drops != raster_drops;
+      ++runs;
+    }
+  }
+  check(mismatches == 0 && collisions > 0, "ztest_order",
+        "%d of %d warps differ from raster order or brute force, %ld targets hit by several codes",
+        mismatches, runs, collisions);
+}
+
+void test_band_edge(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/band_edge");
+  if (!c.loaded) {
+    check(false, "band_edge", "scene missing");
+    return;
+  }
+  const fdb::Bank bank = fdb::generate_bank(c.job, build);
+  uint64_t drops_raster = 0;
+  for (int f = 0; f < 4; ++f)
+    fdb::forward_warp(bank.fwd[f], c.ref[f / 2].depth, c.width, c.height, build.band, drops_raster);
+
+  // Exactly BAND rows is kept and BAND + 1 dropped; the double path counts the same drops
+  const fdb::Geometry geometry(c.job, build);
+  uint64_t double_drops = 0;
+  int at_band = 0, over_band = 0;
+  for (int f = 0; f < 4; ++f)
+    for (int s = 0; s < c.height; ++s)
+      for (int x = 0; x < c.width; ++x) {
+        const int code = c.ref[f / 2].depth[size_t(s) * c.width + x];
+        if (code == 0) continue;
+        const fdb::PosDouble pos = geometry.forward(f / 2, f % 2, x, s, code);
+        if (!pos.ok) continue;
+        const int tx = int(std::floor(pos.u + 0.5)), ty = int(std::floor(pos.v + 0.5));
+        if (tx < 0 || tx >= c.width || ty < 0 || ty >= c.height) continue;
+        const int shift = std::abs(ty - s);
+        at_band += shift == build.band;
+        over_band += shift == build.band + 1;
+        double_drops += shift > build.band;
+      }
+  check(at_band > 0 && over_band > 0 && double_drops == drops_raster && bank.pose_flag,
+        "band_edge", "%d sources at exactly %d rows, %d at %d rows, drops fixed %llu double %llu, "
+        "pose %d", at_band, build.band, over_band, build.band + 1,
+        (unsigned long long)drops_raster, (unsigned long long)double_drops, bank.pose_flag);
+}
+
+void test_psnr(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "psnr_general", "scene missing");
+    return;
+  }
+  const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
+  for (int e = 0; e < 2; ++e) {
+    const double fixed = fdb::psnr(res.eye[e].luma, c.truth[e]);
+    const double ideal = fdb::psnr(res.luma_double[e], c.truth[e]);
+    char name[32];
+    std::snprintf(name, sizeof name, "psnr_general_eye%d", e);
+    check(fixed >= ideal - 0.1, name, "fixed %.4f dB, double %.4f dB, difference %+.4f dB", fixed,
+          ideal, fixed - ideal);
+  }
+
+  // Pose flag against the brute-force displacement of the double path
+  const fdb::Geometry geometry(c.job, build);
+  const int code_max = (1 << build.depth_bits) - 1;
+  double brute = 0.0;
+  for (int f = 0; f < 4; ++f)
+    for (int s = 0; s < c.height; ++s)
+      for (int x = 0; x < c.width; ++x)
+        for (int code : {1, code_max}) {
+          const fdb::PosDouble pos = geometry.forward(f / 2, f % 2, x, s, code);
+          if (pos.ok) brute = std::max(brute, std::fabs(pos.v - s));
+        }
+  const bool over = std::ceil(brute - 1e-9) > build.band;
+  check(res.pose == over && (over || res.band_drops == 0), "general_pose",
+        "pose %d, largest displacement %.2f rows, band drops %llu", res.pose, brute,
+        (unsigned long long)res.band_drops);
+}
+
+void test_invalid_row(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/invalid_row");
+  if (!c.loaded) {
+    check(false, "invalid_row", "scene missing");
+    return;
+  }
+  // A single invalid source row must leave no filtered row without depth
+  // beyond those of the same frame with the row restored from its neighbour.
+  bool row_empty = true;
+  for (int x = 0; x < c.width; ++x)
+    row_empty = row_empty && c.ref[0].depth[size_t(50) * c.width + x] == 0;
+  fdb::RefFrame restored[2] = {c.ref[0], c.ref[1]};
+  for (int x = 0; x < c.width; ++x)
+    restored[0].depth[size_t(50) * c.width + x] = restored[0].depth[size_t(49) * c.width + x];
+  const auto empty_rows = [&](const fdb::Result& res) {
+    int rows = 0;
+    for (int t = 0; t < c.height; ++t) {
+      bool empty = true;
+      for (int x = 0; x < c.width; ++x) empty = empty && res.codes[0][size_t(t) * c.width + x] == 0;
+      rows += empty;
+    }
+    return rows;
+  };
+  const int with_gap = empty_rows(fdb::run_frame(c.job, c.ref, build));
+  const int without_gap = empty_rows(fdb::run_frame(c.job, restored, build));
+  check(row_empty && with_gap == without_gap, "invalid_row",
+        "source row 50 empty %d, rows without depth %d, with the row restored %d", row_empty,
+        with_gap, without_gap);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 2) {
+    std::fprintf(stderr, "usage: fdb_model_test SCENES [--band N] [--depth-bits N]\n");
+    return 2;
+  }
+  const std::string scenes = argv[1];
+  fdb::BuildParams build;
+  for (int i = 2; i + 1 < argc; i += 2) {
+    const std::string arg = argv[i];
+    if (arg == "--band") build.band = std::atoi(argv[i + 1]);
+    if (arg == "--depth-bits") build.depth_bits = std::atoi(argv[i + 1]);
+  }
+
+  test_recip();
+  test_identity(scenes, build);
+  test_rotation(scenes, build);
+  test_positions(build);
+  test_bound(build);
+  test_ztest(scenes, build);
+  test_band_edge(scenes, build);
+  test_psnr(scenes, build);
+  test_invalid_row(scenes, build);
+
+  std::printf("model: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,126 @@
+// ============================================================================
+// fdb_ref.cpp : run the reference model on a case folder
+// ============================================================================
+
+#include "fdb_model.h"
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <string>
+
+namespace {
+
+void usage() {
+  std::fprintf(stderr,
+               "usage: fdb_ref [--max-width N] [--band N] [--depth-bits N] [--no-truth] CASE\n");
+}
+
+bool exists(const std::string& path) { return bool(std::ifstream(path)); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  fdb::BuildParams build;
+  bool truth = true;
+  std::string folder;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    const bool has_value = i + 1 < argc;
+    if (arg == "--max-width" && has_value)
+      build.max_width = std::atoi(argv[++i]);
+    else if (arg == "--band" && has_value)
+      build.band = std::atoi(argv[++i]);
+    else if (arg == "--depth-bits" && has_value)
+      build.depth_bits = std::atoi(argv[++i]);
+    else if (arg == "--no-truth")
+      truth = false;
+    else if (folder.empty() && arg[0] != '-')
+      folder = arg;
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (folder.empty()) {
+    usage();
+    return 2;
+  }
+
+  int jobs = 0;
+  for (int j = 0; exists(folder + "/job" + std::to_string(j) + ".txt"); ++j, ++jobs) {
+    const std::string tag = std::to_string(j);
+    fdb::Job job;
+    std::string error;
+    if (!fdb::read_job(folder + "/job" + tag + ".txt", job, error)) {
+      std::fprintf(stderr, "fdb_ref: %s\n", error.c_str());
+      return 1;
+    }
+    if (!fdb::job_accepted(job, build, error)) {
+      std::fprintf(stderr, "fdb_ref: job %d would be refused: %s\n", j, error.c_str());
+      return 1;
+    }
+    const int width = int(job.width & 0xFFFF);
+    const int height = int(job.height & 0xFFFF);
+    const size_t luma = size_t(width) * height;
+    const size_t chroma = size_t(width) * (height / 2);
+
+    fdb::RefFrame ref[2];
+    for (int r = 0; r < 2; ++r) {
+      const std::string stem = folder + "/r" + tag + "_" + std::to_string(r);
+      if (!fdb::read_plane(stem + "_y.raw", luma, ref[r].luma) ||
+          !fdb::read_plane(stem + "_c.raw", chroma, ref[r].chroma) ||
+          !fdb::read_plane(stem + "_d.raw", luma, ref[r].depth)) {
+        std::fprintf(stderr, "fdb_ref: job %d: missing or short reference planes %s\n", j,
+                     stem.c_str());
+        return 1;
+      }
+    }
+
+    const fdb::Result result = fdb::run_frame(job, ref, build);
+
+    std::ofstream counters(folder + "/m" + tag + "_counters.txt");
+    counters << "BAND_DROPS " << result.band_drops << "\n";
+    counters << "WIN_DROPS " << result.win_drops << "\n";
+    counters << "POSE " << (result.pose ? 1 : 0) << "\n";
+    for (int e = 0; e < 2; ++e) {
+      const std::string stem = tag + "_" + std::to_string(e);
+      fdb::write_plane(folder + "/m" + stem + "_y.raw", result.eye[e].luma);
+      fdb::write_plane(folder + "/m" + stem + "_c.raw", result.eye[e].chroma);
+      std::vector<uint16_t> rounded(result.luma_double[e].size());
+      for (size_t i = 0; i < rounded.size(); ++i)
+        rounded[i] = uint16_t(std::fmin(1023.0, std::fmax(0.0, std::round(result.luma_double[e][i]))));
+      fdb::write_plane(folder + "/d" + stem + "_y.raw", rounded);
+      counters << "EYE_ROWS" << e << " " << result.eye_rows[e] << "\n";
+    }
+    if (truth) {
+      char line[96];
+      for (int e = 0; e < 2; ++e) {
+        std::vector<uint16_t> true_luma;
+        const std::string path = folder + "/t" + tag + "_" + std::to_string(e) + "_y.raw";
+        if (!fdb::read_plane(path, luma, true_luma)) {
+          std::fprintf(stderr, "fdb_ref: job %d: missing true view %s\n", j, path.c_str());
+          return 1;
+        }
+        const double pd = fdb::psnr(result.luma_double[e], true_luma);
+        const double pf = fdb::psnr(result.eye[e].luma, true_luma);
+        std::snprintf(line, sizeof line, "PSNR_DOUBLE_E%d %.4f\nPSNR_FIXED_E%d %.4f\n", e, pd, e, pf);
+        counters << line;
+      }
+    }
+    if (!counters) {
+      std::fprintf(stderr, "fdb_ref: job %d: cannot write outputs\n", j);
+      return 1;
+    }
+    std::printf("fdb_ref: job %d %dx%d band drops %llu window drops %llu pose %d\n", j, width,
+                height, (unsigned long long)result.band_drops,
+                (unsigned long long)result.win_drops, result.pose ? 1 : 0);
+  }
+  if (jobs == 0) {
+    std::fprintf(stderr, "fdb_ref: no job0.txt in %s\n", folder.c_str());
+    return 1;
+  }
+  return 0;
+}

@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+# ============================================================================
+# raycast.py : ray-cast test scenes and write case folders
+# ============================================================================
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+NUM_PLANES = 10
+PIX_MAX = 1023
+
+
+# ============================================================================
+# Register formats
+# ============================================================================
+def q_unsigned(value, frac):
+    reg = int(round(value * (1 << frac)))
+    if reg < 0 or reg >= 1 << 32:
+        raise ValueError("value %g does not fit an unsigned register" % value)
+    return reg
+
+
+def q_signed(value, frac):
+    reg = int(round(value * (1 << frac)))
+    if reg < -(1 << 31) or reg >= 1 << 31:
+        raise ValueError("value %g does not fit a signed register" % value)
+    return reg & 0xFFFFFFFF
+
+
+def from_signed(reg, frac):
+    if reg >= 1 << 31:
+        reg -= 1 << 32
+    return reg / float(1 << frac)
+
+
+def rotation(yaw=0.0, pitch=0.0, roll=0.0):
+    """Camera-to-rig rotation from angles in degrees (y down, z forward)."""
+    a, b, c = (math.radians(v) for v in (yaw, pitch, roll))
+    ry = np.array([[math.cos(a), 0, math.sin(a)], [0, 1, 0], [-math.sin(a), 0, math.cos(a)]])
+    rx = np.array([[1, 0, 0], [0, math.cos(b), -math.sin(b)], [0, math.sin(b), math.cos(b)]])
+    rz = np.array([[math.cos(c), -math.sin(c), 0], [math.sin(c), math.cos(c), 0], [0, 0, 1]])
+    return ry @ rx @ rz
+
+
+# ============================================================================
+# Cameras
+# ============================================================================
+class Camera:
+    """Pinhole camera held as register contents, rendered from their values."""
+
+    def __init__(self, fx, fy, cx, cy, rot, trans):
+        self.reg_fx = q_unsigned(fx, 16)
+        self.reg_fy = q_unsigned(fy, 16)
+        self.reg_cx = q_unsigned(cx, 16)
+        self.reg_cy = q_unsigned(cy, 16)
+        self.reg_rot = [q_signed(v, 30) for v in np.asarray(rot, dtype=float).reshape(9)]
+        self.reg_trans = [q_signed(v, 20) for v in trans]
+
+    @property
+    def fx(self):
+        return self.reg_fx / 65536.0
+
+    @property
+    def fy(self):
+        return self.reg_fy / 65536.0
+
+    @property
+    def cx(self):
+        return self.reg_cx / 65536.0
+
+    @property
+    def cy(self):
+        return self.reg_cy / 65536.0
+
+    @property
+    def rot(self):
+        return np.array([from_signed(r, 30) for r in self.reg_rot]).reshape(3, 3)
+
+    @property
+    def trans(self):
+        return np.array([from_signed(r, 20) for r in self.reg_trans])
+
+    def rays(self, width, height):
+        """Rig-frame ray directions scaled so that camera z grows by one per unit."""
+        ys, xs = np.mgrid[0:height, 0:width].astype(float)
+        cam = np.stack([(xs - self.cx) / self.fx, (ys - self.cy) / self.fy, np.ones_like(xs)], -1)
+        return cam @ self.rot.T
+
+
+# ============================================================================
+# Surfaces
+# ============================================================================
+class Quad:
+    """Parallelogram p0 + u*a + v*b, u and v in [0, 1], with its own texture."""
+
+    def __init__(self, p0, a, b, material):
+        self.p0 = np.asarray(p0, dtype=float)
+        self.a = np.asarray(a, dtype=float)
+        self.b = np.asarray(b, dtype=float)
+        self.normal = np.cross(self.a, self.b)
+        self.material = material
+
+    def intersect(self, origin, dirs):
+        denom = dirs @ self.normal
+        with np.errstate(divide="ignore", invalid="ignore"):
+            lam = ((self.p0 - origin) @ self.normal) / denom
+        point = origin + dirs * lam[..., None]
+        rel = point - self.p0
+        area = self.normal @ self.normal
+        u = np.cross(rel, self.b) @ self.normal / area
+        v = np.cross(self.a, rel) @ self.normal / area
+        hit = (np.abs(denom) > 1e-12) & (lam > 0) & (u >= 0) & (u <= 1) & (v >= 0) & (v <= 1)
+        s = u * np.linalg.norm(self.a)
+        t = v * np.linalg.norm(self.b)
+        return np.where(hit, lam, np.inf), s, t
+
+
+def box(centre, size, yaw, material):
+    """Six faces of a box turned about the vertical axis."""
+    rot = rotation(yaw=yaw)
+    half = np.asarray(size, dtype=float) / 2.0
+    axes = [rot[:, k] * half[k] for k in range(3)]
+    centre = np.asarray(centre, dtype=float)
+    faces = []
+    for k in range(3):
+        i, j = [m for m in range(3) if m != k]
+        for sign in (-1.0, 1.0):
+            p0 = centre + sign * axes[k] - axes[i] - axes[j]
+            faces.append(Quad(p0, 2 * axes[i], 2 * axes[j], material + k))
+    return faces
+
+
+def texture(material, s, t):
+    """Smooth 10-bit YCbCr pattern in surface millimetres."""
+    phase = 0.7 * material
+    period = 170.0 + 50.0 * (material % 4)
+    y = (480.0 + 60.0 * (material % 5)
+         + 170.0 * np.sin(2 * np.pi * s / period + phase) * np.cos(2 * np.pi * t / (1.3 * period))
+         + 90.0 * np.sin(2 * np.pi * (s + 0.6 * t) / (2.7 * period)))
+    cb = 512.0 + 120.0 * np.sin(2 * np.pi * s / (2.1 * period) + 2 * phase) + 10.0 * material
+    cr = 512.0 + 120.0 * np.cos(2 * np.pi * t / (2.4 * period) + phase) - 8.0 * material
+    return y, cb, cr
+
+
+# ============================================================================
+# Rendering
+# ============================================================================
+def render(camera, surfaces, width, height, near, far, depth_bits):
+    dirs = camera.rays(width, height)
+    origin = camera.trans
+    best = np.full((height, width), np.inf)
+    luma = np.full((height, width), 64.0)
+    cb = np.full((height, width), 512.0)
+    cr = np.full((height, width), 512.0)
+    for quad in surfaces:
+        lam, s, t = quad.intersect(origin, dirs)
+        nearer = lam < best
+        if not nearer.any():
+            continue
+        y_q, cb_q, cr_q = texture(quad.material, s, t)
+        best = np.where(nearer, lam, best)
+        luma = np.where(nearer, y_q, luma)
+        cb = np.where(nearer, cb_q, cb)
+        cr = np.where(nearer, cr_q, cr)
+
+    # Camera z equals the ray parameter because the ray has unit camera z
+    code_max = (1 << depth_bits) - 1
+    w_far = 1.0 / far
+    dw = (1.0 / near - 1.0 / far) / code_max
+    with np.errstate(divide="ignore"):
+        w = 1.0 / best
+    code = np.clip(np.rint((w - w_far) / dw), 1, code_max)
+    valid = np.isfinite(best) & (best >= near) & (best <= far)
+    depth = np.where(valid, code, 0).astype(np.uint16)
+
+    def pix(plane):
+        return np.clip(np.rint(plane), 0, PIX_MAX).astype(np.uint16)
+
+    chroma = np.stack([pix(cb)[0::2, 0::2], pix(cr)[0::2, 0::2]], -1).reshape(height // 2, width)
+    return pix(luma), chroma, depth
+
+
+# ============================================================================
+# Jobs and case folders
+# ============================================================================
+class Frame:
+    def __init__(self, cams, surfaces, width, height, near, far, blend_thr=None, bg_thr=None,
+                 expand=1, narrow=4):
+        self.cams = cams
+        self.surfaces = surfaces
+        self.width = width
+        self.height = height
+        self.near = near
+        self.far = far
+        self.blend_thr = blend_thr
+        self.bg_thr = bg_thr
+        self.expand = expand
+        self.narrow = narrow
+        self.invalid_rows = {}
+
+
+def job_lines(frame, index, depth_bits):
+    reg_near = q_unsigned(frame.near, 16)
+    reg_far = q_unsigned(frame.far, 16)
+    code_max = (1 << depth_bits) - 1
+    blend_thr = frame.blend_thr if frame.blend_thr is not None else max(1.0, code_max / 128.0)
+    bg_thr = frame.bg_thr if frame.bg_thr is not None else max(1.0, code_max / 64.0)
+    lines = []
+    for c, cam in enumerate(frame.cams):
+        lines += ["CAM%d_FX %d" % (c, cam.reg_fx), "CAM%d_FY %d" % (c, cam.reg_fy),
+                  "CAM%d_CX %d" % (c, cam.reg_cx), "CAM%d_CY %d" % (c, cam.reg_cy)]
+        for k in range(9):
+            lines.append("CAM%d_R%d%d 0x%08x" % (c, k // 3, k % 3, cam.reg_rot[k]))
+        for k, axis in enumerate("XYZ"):
+            lines.append("CAM%d_T%s 0x%08x" % (c, axis, cam.reg_trans[k]))
+    lines += ["NEAR %d" % reg_near, "FAR %d" % reg_far, "WIDTH %d" % frame.width,
+              "HEIGHT %d" % frame.height, "BLEND_THR %d" % int(round(blend_thr * 16)),
+              "BG_THR %d" % int(round(bg_thr * 16)), "EXPAND %d" % frame.expand,
+              "NARROW %d" % frame.narrow, "ISP_FRAME0 %d" % index, "ISP_FRAME1 %d" % index]
+
+    # Every plane gets its own 256-byte aligned region, distinct per job
+    stride = (2 * frame.width + 255) // 256 * 256
+    region = (stride * frame.height + 0xFFFF) // 0x10000 * 0x10000
+    base = 0x10_0000_0000 // 16 + index * NUM_PLANES * region
+    for p in range(NUM_PLANES):
+        lines.append("PLANE%d_ADDR 0x%x" % (p, base + p * region))
+        lines.append("PLANE%d_STRIDE %d" % (p, stride))
+    return lines
+
+
+def write_case(folder, frames, depth_bits):
+    os.makedirs(folder, exist_ok=True)
+    for j, frame in enumerate(frames):
+        with open(os.path.join(folder, "job%d.txt" % j), "w") as out:
+            out.write("\n".join(job_lines(frame, j, depth_bits)) + "\n")
+        for c, cam in enumerate(frame.cams):
+            luma, chroma, depth = render(cam, frame.surfaces, frame.width, frame.height,
+                                         q_unsigned(frame.near, 16) / 65536.0,
+                                         q_unsigned(frame.far, 16) / 65536.0, depth_bits)
+            if c < 2:
+                for row in frame.invalid_rows.get(c, []):
+                    depth[row, :] = 0
+                stem = os.path.join(folder, "r%d_%d" % (j, c))
+                depth.astype("<u2").tofile(stem + "_d.raw")
+            else:
+                stem = os.path.join(folder, "t%d_%d" % (j, c - 2))
+            luma.astype("<u2").tofile(stem + "_y.raw")
+            chroma.astype("<u2").tofile(stem + "_c.raw")
+
+
+# ============================================================================
+# Named scenes
+# ============================================================================
+def room(depth_offset=0.0, box_shift=(0.0, 0.0), box_yaw=30.0):
+    """Back wall, a slanted plane and a box, in rig millimetres."""
+    surfaces = [Quad([-4000, -4000, 2600 + depth_offset], [8000, 0, 0], [0, 8000, 0], 1)]
+    surfaces.append(Quad([-900, 250, 900], [1100, 0, 0], [300, -150, 1400], 5))
+    surfaces += box([box_shift[0] + 150, box_shift[1] - 60, 1000 + depth_offset],
+                    [320, 320, 320], box_yaw, 10)
+    return surfaces
+
+
+def default_rig(size, eye_yaw=0.0, eye_pitch=0.0, eye_roll=0.0, head=(0.0, 0.0, 0.0)):
+    focal = 0.8 * size
+    centre = (size - 1) / 2.0
+    refs = [Camera(focal, focal, centre, centre, rotation(), [x, 22.0, 12.0]) for x in (-34.0, 34.0)]
+    head_rot = rotation(eye_yaw, eye_pitch, eye_roll)
+    eyes = []
+    for x in (-32.0, 32.0):
+        pos = head_rot @ np.array([x, 0.0, 0.0]) + np.asarray(head)
+        eyes.append(Camera(focal, focal, centre, centre, head_rot, pos))
+    return refs + eyes
+
+
+def scene_general(args):
+    cams = default_rig(256, eye_yaw=7.0, eye_pitch=-2.5, eye_roll=1.5, head=(12.0, -6.0, -18.0))
+    return [Frame(cams, room(), 256, 256, 700.0, 6000.0)]
+
+
+def scene_multiframe(args):
+    poses = [(5.0, 2.0, -1.0, (-10.0, 4.0, 8.0)), (-6.0, -2.0, 2.0, (15.0, -5.0, -10.0)),
+             (9.0, 1.0, 0.5, (30.0, 2.0, 20.0))]
+    frames = []
+    for k, (yaw, pitch, roll, head) in enumerate(poses):
+        cams = default_rig(128, yaw, pitch, roll, head)
+        frames.append(Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
+                                       box_yaw=30.0 + 10 * k), 128, 128, 700.0, 6000.0))
+    return frames
+
+
+def scene_identity(args):
+    size = 128
+    focal, centre = 0.8 * size, (size - 1) / 2.0
+    ref0 = Camera(focal, focal, centre, centre, rotation(), [0.0, 0.0, 0.0])
+    ref1 = Camera(focal, focal, centre, centre, rotation(), [40.0, 0.0, 0.0])
+    eye0 = Camera(focal, focal, centre, centre, rotation(), [0.0, 0.0, 0.0])
+    eye1 = Camera(focal, focal, centre, centre, rotation(), [20.0, 5.0, 0.0])
+    return [Frame([ref0, ref1, eye0, eye1], room(), size, size, 700.0, 6000.0)]
+
+
+def scene_rotation(args):
+    size = 128
+    focal, centre = 0.8 * size, (size - 1) / 2.0
+    ref0 = Camera(focal, focal, centre, centre, rotation(), [-34.0, 22.0, 12.0])
+    ref1 = Camera(focal, focal, centre, centre, rotation(), [34.0, 22.0, 12.0])
+    eye0 = Camera(focal, focal, centre, centre, rotation(8.0, -3.0, 2.0), [-34.0, 22.0, 12.0])
+    eye1 = Camera(focal, focal, centre, centre, rotation(8.0, -3.0, 2.0), [30.0, 0.0, 0.0])
+    return [Frame([ref0, ref1, eye0, eye1], room(), size, size, 700.0, 6000.0)]
+
+
+def scene_band_edge(args):
+    """Fronto-parallel walls displaced by exactly BAND and BAND + 1 rows."""
+    width, height = 128, 128
+    focal, centre = 200.0, (width - 1) / 2.0
+    shift = 40.0
+    z_band = focal * shift / args.band
+    z_over = focal * shift / (args.band + 1)
+    ref0 = Camera(focal, focal, centre, centre, rotation(), [0.0, 0.0, 0.0])
+    ref1 = Camera(focal, focal, centre, centre, rotation(), [40.0, 0.0, 0.0])
+    eye0 = Camera(focal, focal, centre, centre, rotation(), [0.0, shift, 0.0])
+    eye1 = Camera(focal, focal, centre, centre, rotation(), [40.0, -shift, 0.0])
+    surfaces = [Quad([-5000, -5000, 3 * z_band], [10000, 0, 0], [0, 10000, 0], 1),
+                Quad([-2000, -2000, z_band], [2000, 0, 0], [0, 4000, 0], 3),
+                Quad([0, -2000, z_over], [2000, 0, 0], [0, 4000, 0], 7)]
+    return [Frame([ref0, ref1, eye0, eye1], surfaces, width, height, 0.5 * z_over,
+                  8 * z_band)]
+
+
+def scene_invalid_row(args):
+    cams = default_rig(128, eye_yaw=-5.0, eye_pitch=2.0, eye_roll=-1.0, head=(-8.0, 5.0, 10.0))
+    frame = Frame(cams, room(), 128, 128, 700.0, 6000.0)
+    frame.invalid_rows = {0: [50], 1: [0, 77]}
+    return [frame]
+
+
+SCENES = {
+    "general": scene_general,
+    "multiframe": scene_multiframe,
+    "identity": scene_identity,
+    "rotation": scene_rotation,
+    "band_edge": scene_band_edge,
+    "invalid_row": scene_invalid_row,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Render named scenes into case folders.")
+    parser.add_argument("--out", required=True, help="folder that receives one folder per scene")
+    parser.add_argument("--scene", action="append", choices=sorted(SCENES), help="default: all")
+    parser.add_argument("--depth-bits", type=int, default=12)
+    parser.add_argument("--band", type=int, default=32)
+    args = parser.parse_args()
+    for name in args.scene or sorted(SCENES):
+        frames = SCENES[name](args)
+        write_case(os.path.join(args.out, name), frames, args.depth_bits)
+        print("raycast: %s, %d frame(s) of %dx%d" % (name, len(frames), frames[0].width,
+                                                    frames[0].height))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
