@@ -130,9 +130,12 @@ package fdb_pkg;
   // Map table format
   // ==========================================================================
   // Entries are signed two's complement. Rows 0 and 1 carry MAP_XY_FRAC
-  // fraction bits, row 2 carries MAP_W_FRAC.
+  // fraction bits in the base and MAP_H1_XY_FRAC in the increment, row 2
+  // carries MAP_W_FRAC in both. The increment needs the extra bits because
+  // the evaluator multiplies it by code and column together.
   localparam int MAP_BITS       = 48;
   localparam int MAP_XY_FRAC    = 28;
+  localparam int MAP_H1_XY_FRAC = 40;
   localparam int MAP_W_FRAC     = 44;
 
   typedef logic signed [MAP_BITS-1:0] map_entry_t;
@@ -293,6 +296,6 @@ package fdb_pkg;
   localparam int MUL_LAT_WIDE   = 2;
   localparam int RECIP_LAT      = 8;
   localparam int PROJ_LAT       = 16;
-  localparam int PROJ_ROW_SETUP = 8;
+  localparam int PROJ_ROW_SETUP = 16;
 
 endpackage

@@ -1,0 +1,412 @@
+==============================
+Farandole-DIBR architecture
+==============================
+
+1 Design
+========
+
+Farandole-DIBR synthesizes both eye views of a headset from two reference
+cameras by depth-image-based rendering. Each reference delivers a 10-bit YCbCr
+4:2:0 frame and a 12-bit inverse-depth map in DRAM. For every reference and
+eye the block warps the depth forward into the eye, filters the warped depth,
+and warps the texture back from the reference through it. It then blends the
+two references per eye, fills the remaining holes and writes both eye frames
+back to DRAM. The method follows "Analysis and Design of a View Synthesis
+Engine" (homographies per depth level, forward depth warping with a median
+post-filter, reverse texture warping, blending, bilinear hole interpolation and
+line buffering) and "A Real-Time High-Quality Complete System for Depth
+Image-Based Rendering on FPGA" (section III.B, hole expansion and horizontal
+background extrapolation), generalized to full projective warping because the
+cameras sit off the eyes' baseline.
+
+Rows are processed once and in order. The whole block runs on one clock
+(``i_clk``, 450 MHz in ASAP7) with one synchronous active-low reset. At one
+pixel per clock per warper it delivers 2048 × 2048 eye frames at 90 frames per
+second with 16% of the cycles left for memory stalls and row turnaround.
+
+The build parameters and their tested ranges are listed below. The frame size
+is set per job and may be smaller than the build maximum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - MAX_WIDTH
+     - 2048
+     - 256 to 2048
+     - Largest frame width in pixels
+   * - MAX_HEIGHT
+     - 2048
+     - fixed
+     - Largest frame height in rows
+   * - BAND
+     - 32
+     - 8 to 32, a multiple of 4
+     - Largest vertical displacement in rows
+   * - DEPTH_BITS
+     - 12
+     - 8 to 12
+     - Depth code width
+   * - RD_OUTSTANDING
+     - 32
+     - fixed
+     - Read bursts in flight
+
+Three builds are shipped and linted: the default, MAX_WIDTH 256 with BAND 8
+and DEPTH_BITS 8, and MAX_WIDTH 512 with BAND 8 and DEPTH_BITS 12, which is the
+build placed and routed with SRAM macros.
+
+2 Block diagram
+===============
+
+The units and their instance counts are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Count
+     - Function
+   * - Control
+     - fdb_ctrl
+     - 1
+     - Register slave, job staging and queue, ISP row counts, flags, counters, completion queue, interrupt
+   * - Transform generator
+     - fdb_xfm
+     - 1
+     - Eight maps per frame on one binary64 multiplier and adder, ping-pong banks, bound, weights
+   * - Read engine
+     - fdb_rd
+     - 1
+     - AXI4 read master for six streams, 32-slot reorder buffer, depth FIFOs
+   * - Projective evaluator
+     - fdb_proj
+     - 8
+     - Incremental map evaluation, reciprocal, position, in each warper
+   * - Forward depth warper
+     - fdb_fwd
+     - 4
+     - One per reference and eye, target pixel, band check, z-test with write-back register
+   * - Depth band
+     - fdb_dband
+     - 4
+     - Warped-depth ring of 3 × BAND rows in banked RAM
+   * - Post-filter
+     - fdb_median
+     - 4
+     - Read and clear of final rows, 3 × 3 median
+   * - Texture band
+     - fdb_tband
+     - 2
+     - Per reference luma and CbCr ring, duplicated per eye reader
+   * - Reverse texture warper
+     - fdb_rev
+     - 4
+     - One per eye and reference, source position, bilinear sampling, eye inverse depth
+   * - Blender
+     - fdb_blend
+     - 2
+     - One per eye, hole expansion, depth test, distance weights
+   * - Hole filler
+     - fdb_hfill
+     - 2
+     - One per eye, narrow-hole interpolation, wide-hole extrapolation
+   * - Write engine
+     - fdb_wr
+     - 1
+     - AXI4 write master for four streams, eye row counters, frame done
+
+Data flows from the read engine to the writer as follows::
+
+                +---------+   depth   +--------+   +---------+   +----------+
+   AXI read --->| fdb_rd  |---------->| fdb_fwd|-->|fdb_dband|-->|fdb_median|--+
+                |         |   (x4)    +--------+   +---------+   +----------+  |
+                |         |                                                    v
+                |         |  texture  +---------+  2x2 footprints  +---------+
+                |         |---------->|fdb_tband|----------------->| fdb_rev | (x4)
+                +---------+   (x2)    +---------+                  +---------+
+                                                                       |
+   AXI write <---- fdb_wr <---- fdb_hfill (x2) <---- fdb_blend (x2) <--+
+
+   fdb_ctrl (registers, queue, ISP counts) --> fdb_xfm (table banks) --> every stage
+
+3 Row pipeline and flow control
+===============================
+
+3.1 Row windows
+---------------
+
+A source row s of a reference can land only in target rows s − BAND to
+s + BAND. A target row t of the warped depth is therefore final when source
+row t + BAND has been warped and its z-test writes have all reached the band.
+The median of row t can run once row t + 1 is final.
+
+The reverse warp of eye row t reads luma rows t − BAND − 1 to t + BAND + 1 and,
+on even rows, CbCr rows ⌊(t − BAND − 1)/2⌋ to ⌊(t + BAND + 1)/2⌋ + 1, clipped to
+the frame. These two windows decide fetch gating, slot release and the window
+check of the reverse warper. The hole filler emits eye row t once blended row
+t + 2 exists, so eye row t waits for reference rows through t + BAND + 5 in all.
+Rows past the last frame row do not exist, so the last rows of a frame are
+released when its final source row is done.
+
+3.2 Rings
+---------
+
+Each depth band holds 3 × BAND rows and each texture band
+max(3 × BAND, 2 × BAND + 16) luma rows and half as many CbCr rows. Both are
+circular buffers addressed by a running row number that continues across
+frames. The slot of a row is kept by an increment-and-wrap counter. The ring
+sizes are even, so a slot has the parity of its row.
+
+The forward warper starts source row s only when the slot of target row
+s + BAND has been cleared by the post-filter. The read engine fetches texture
+row R only when R lies below the free limit reported by the texture band,
+which is the oldest row still needed by either reverse warper of that
+reference plus the ring size. At BAND 8 the texture ring leaves 13 luma rows
+and 5 CbCr rows beyond the reverse windows, so the read engine can run several
+rows ahead of the readers and hide the read latency.
+
+3.3 Credits and stalls
+----------------------
+
+Deep arithmetic pipelines never stall. Each is throttled at its input by a
+credit count equal to the free space in the FIFO at its output, so no stall
+signal fans out across a multiplier pipeline. Only short stages stall: the
+z-test port, the band arbitration and the FIFO boundaries.
+
+The read engine requests a burst only after space for all of its data has
+been reserved at the destination (a depth FIFO or a texture ring slot). The
+reorder buffer therefore never waits on a consumer, and one stream cannot
+block another through it. The write engine issues a burst address only when
+every beat of the burst is buffered. The streams of the two eyes are buffered
+separately, and neither eye waits for the other except through the shared
+depth stream of a reference, whose slack is the band's.
+
+3.4 Frame overlap
+-----------------
+
+Each stage processes one frame at a time and moves to the next as soon as its
+own work for the current frame is done. Jobs fill the two table banks
+alternately (job n fills bank n mod 2), and a stage starts frame n when bank
+n mod 2 is valid and holds job n. The transform generator fills the idle bank
+for frame n + 1 while frame n runs. A bank is released when the write engine
+completes its frame, and errors are collected per bank so that each frame's
+completion entry carries only its own flags.
+
+4 Units
+=======
+
+4.1 Transform generator
+-----------------------
+
+For a source camera S and a destination camera D with relative rotation R and
+translation t (D coordinates = R · S coordinates + t), a source pixel
+x = (u, v, 1) with inverse depth w maps to the homogeneous point
+K_D R K_S⁻¹ x + w K_D t. With w affine in the code d, the forward map is
+H(d) = H0 + d · H1 with H0 = K_D R K_S⁻¹ + w_far K_D t e3ᵀ and
+H1 = Δw K_D t e3ᵀ, whose only non-zero column is the third.
+
+The reverse map takes an eye pixel and the reference code stored for it back
+to the reference. With R′ = Rᵀ, t′ = −Rᵀt, M = K_S R′, e = K_S t′, n the third
+row of R′ and x̃ = K_D⁻¹ x, the homogeneous reference point is
+(M + w (e nᵀ − t′z M)) x̃. It is affine in w with a full increment matrix whose
+third row is zero, so its third component W = n · x̃ does not depend on the
+depth. The eye-frame inverse depth of the pixel is w W / (1 − w t′z).
+
+The generator composes the relative poses from the four camera-to-rig poses,
+inverts the intrinsics and forms the four forward and four reverse maps on one
+pipelined binary64 multiplier and one adder, sequenced by a constant microcode
+table. Reciprocals and square roots use Newton-Raphson iterations on the same
+datapath. Per frame it also computes:
+
+* the vertical displacement bound of each forward map, from the four corners
+  and the stationary point of v′ − v down each side column at both extreme
+  codes, and the pose flag when a bound exceeds BAND;
+* the blend weight of each reference per eye from its distance to the eye,
+  exactly one for a reference at zero distance and one half each when both are;
+* the constants of the eye inverse-depth formula for each reverse map;
+* the hole expansion direction of each reference and eye, from the side on
+  which the reference centre lies in the eye frame.
+
+The arithmetic formats and the operation order are given in the accuracy
+document.
+
+4.2 Read engine
+---------------
+
+Six streams are read: luma, CbCr and depth of each reference. Each request is
+a 256-byte INCR burst, shorter at a row end, whose ARID is its slot in a
+32-entry reorder buffer. A round-robin arbiter picks among streams whose next
+row is ready, whose destination space is reserved and for which a slot is free.
+Beats land in the reorder RAM and slots retire in allocation order at one beat
+per clock. Depth beats go to one FIFO per forward warper. Texture beats are
+written into the texture band of their reference. An error response replaces
+the burst's data with zeros, which reads as invalid depth or black texture.
+
+4.3 Projective evaluator and forward warper
+-------------------------------------------
+
+The evaluator computes A = H0 · (x, y, 1) and B = H1 · (x, y, 1) incrementally
+along the row, reloading the sums every 64 pixels from exact products of one
+multiplier shared within the evaluator, and forms (X, Y, W) = A + d · B with
+three multiplies. It takes 1/W from a 1024-entry table on the normalized
+mantissa and one Newton-Raphson step, and forms u = X/W and v = Y/W with two
+more multiplies. Every multiplier wider than 18 bits has at least two pipeline
+stages, and no divide is used.
+
+The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
+nearest target pixel and writes the source code there. A target outside the
+frame is dropped silently, and a target row farther than BAND from the source
+row is dropped and counted. The z-test keeps the larger code, which is the
+nearer surface: for points on one eye ray a larger reference code is nearer to
+the eye too, because every reference views the scene from in front of the eye
+plane. The band is read and written in words of 16 codes. The warper holds the
+most recent word in a write-back register, merges back-to-back hits on it
+without a RAM access, and forwards pending write data to any read of the same
+word still in flight. At the end of every source row the register is written
+back, and the row is reported warped only when every pending write has reached
+the band.
+
+4.4 Depth band and post-filter
+------------------------------
+
+Each depth band holds 3 × BAND rows of MAX_WIDTH codes in banks interleaved by
+word, each a one-read one-write RAM. The forward warper has priority. The
+post-filter reads and clears whole words of the oldest final row, taking any
+bank that the forward warper leaves free within a short look-ahead, and wins a
+bank after a bounded number of refused cycles, so both sides always progress.
+Clearing on read leaves every slot empty before its next use. After reset a
+sweep clears every band word before the first frame can start.
+
+The post-filter keeps the two previous rows in its own line buffers and
+outputs the 3 × 3 median of every pixel. Holes enter the median as code 0, so a
+pixel stays a hole when five or more of its nine neighbours are holes, and
+one-pixel cracks close. Outside the frame the window repeats the edge row or
+column.
+
+4.5 Texture band
+----------------
+
+Each reference's texture band holds its luma ring in four banks by row parity
+and word parity, so any 2 × 2 footprint touches each bank at most once. The
+banks are duplicated, one copy per eye reader, and every copy is a one-read
+one-write RAM written by the read engine. Chroma is organized the same way at
+chroma resolution. Every clock each reader receives a 2 × 2 luma footprint and,
+on chroma sites, a 2 × 2 CbCr footprint, without conflicts and without stalls.
+
+4.6 Reverse texture warper
+--------------------------
+
+The reverse warper maps each eye pixel with its filtered code back to its
+reference through the evaluator with the reverse map, then samples luma
+bilinearly with six fraction bits, and on chroma sites (even row and even
+column) Cb and Cr at half the position. A hole stays a hole. A position
+outside the frame clamps to the edge sample. A footprint outside the luma or
+CbCr window makes the pixel a hole and is counted. The warper also forms the
+pixel's eye-frame inverse depth with a reciprocal of the denominator, which
+lies near one.
+
+4.7 Blender
+-----------
+
+The blender joins the two reverse warpers of its eye pixel by pixel. It first
+expands each reference's hole map horizontally by the expansion width (0 to 3
+pixels) in that reference's expansion direction. A reference with weight
+exactly one is taken wherever it is valid, so an eye that coincides with a
+reference reproduces it. Otherwise pixels valid after expansion in both
+references are blended with the distance weights, unless their eye inverse
+depths differ by more than the depth threshold, in which case the nearer one
+is taken. A pixel valid after expansion in one reference takes that one. A
+pixel that is a hole after expansion in both takes whichever references are
+valid before expansion by the same rules, and a pixel valid in neither is a
+hole for the filler.
+
+4.8 Hole filler
+---------------
+
+The hole filler keeps the blended rows in line buffers and works on a 9 × 5
+luma window. A horizontal hole run no longer than the narrow-hole limit (at
+most 4, so that every pixel of the run sees both borders within the window)
+is filled by background-biased interpolation: the nearest valid pixels left,
+right, above (already filled) and below are taken, those nearer than the
+farthest of them by more than the background threshold are discarded, and the
+rest are combined with inverse-distance weights normalized by a constant
+reciprocal table. A longer run, or one that touches the frame edge, is filled
+by horizontal background extrapolation with the border pixel of the farther
+side (or the only side). A row with no valid pixel copies the filled row above,
+and black in the first row. Run borders and depths are recorded in a run table
+as each row enters, because the right border is not known until the run ends.
+Chroma is handled the same way at chroma resolution with a 5 × 3 window.
+
+4.9 Write engine
+----------------
+
+The write engine packs each eye's luma and CbCr rows into 256-bit beats and
+issues 256-byte bursts on one AXI ID, so responses return in order. A FIFO of
+outstanding bursts records the eye, plane, row and frame of each. An eye row
+counts as written when every burst of its luma row, and of its CbCr row on even
+rows, has its response. Each eye has a row counter and the frame's sequence
+number on ports and in a register. Frame done is raised when both eyes have
+written every row.
+
+4.10 Control
+------------
+
+Software fills a staging register set and pushes it into a four-deep job
+queue. A push to a full queue, or of a job that fails its checks, is refused
+and flagged. The transform generator takes the oldest job when a table bank is
+free, and the job's parameters are shadowed then. The control unit counts ISP
+frames and rows per reference, and each job names the ISP frame it reads.
+Status, sticky error flags, saturating counters, the completion queue and the
+per-eye row counters are readable, and one level interrupt combines the
+masked causes. The register map is in the interface document.
+
+5 Errors
+========
+
+The response to every abnormal condition is given in the interface document,
+section 7. Errors are collected per frame and reported with the frame's
+completion entry as well as in the sticky flags and counters.
+
+6 Budgets
+=========
+
+The figures below are for the default build at 2048 × 2048 and 90 frames per
+second. A frame must complete in at most 1.1 × W × H cycles, measured as the
+steady-state interval between frame-done events with back-to-back jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - Pixel rate per eye
+     - 377.5 Mpixel/s, 84% of a 450 MHz clock
+   * - DRAM reads per frame
+     - 41.9 MB (two references × luma 8.4 + CbCr 4.2 + depth 8.4)
+   * - DRAM writes per frame
+     - 25.2 MB (two eyes × luma 8.4 + CbCr 4.2)
+   * - Average read data per clock
+     - 9.1 bytes, 28% of the read channel
+   * - Average write data per clock
+     - 5.5 bytes, 17% of the write channel
+   * - Reads in flight
+     - 32 × 256 bytes, covering 900 cycles (2.0 µs) at the average read rate
+   * - Depth bands
+     - 4 × 96 × 2048 × 12 bits = 1.18 MB
+   * - Texture bands, duplicated per reader
+     - 2 × 2 × 96 × 2048 × 15 bits = 1.47 MB (32 rows at BAND 8)
+   * - Line buffers and reorder RAM
+     - about 0.1 MB
+   * - Eye row latency
+     - Reference rows through t + BAND + 5, then about six row times of pipeline at W = 256, about 43 row times against a limit of 48
+
+The SRAM total is about 2.75 MB, above the customer's 2 MB estimate, because
+the texture bands are duplicated for the two readers. The clock period is
+2.22 ns. At the slow corner a 32-bit add takes about 1.1 ns and a 16 × 16
+multiply 1.5 ns, so every pipeline stage holds at most one wide add or half of
+a wide multiply.

@@ -1,0 +1,622 @@
+=========================
+Farandole-DIBR interface
+=========================
+
+1 Overview
+==========
+
+Farandole-DIBR is a single-clock block with one AXI4-Lite slave for its
+registers, one AXI4 read master for the reference planes, one AXI4 write master
+for the eye planes, two pulse inputs per reference camera from the ISP, and a
+row counter per eye for the compositor. Software describes a frame as a job in
+the staging registers and pushes it into a four-deep queue. The block fetches
+the reference rows as the ISP reports them complete, and writes both eye frames.
+
+Every figure below that depends on the build uses the parameters of
+``fdb_pkg`` (MAX_WIDTH, BAND, DEPTH_BITS).
+
+2 Ports
+=======
+
+2.1 Clock, reset and side-band
+------------------------------
+
+The clock, reset and side-band ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock for all logic and all AXI ports, 450 MHz nominal
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_isp_frame_start[1:0]``
+     - in
+     - 2
+     - One-cycle pulse per reference: the ISP starts writing a new frame
+   * - ``i_isp_row_done[1:0]``
+     - in
+     - 2
+     - One-cycle pulse per reference: the ISP has finished one more row of all three planes
+   * - ``o_eye_rows[1:0][15:0]``
+     - out
+     - 32
+     - Per eye, rows of frame ``o_eye_seq`` written with their responses (section 6.3)
+   * - ``o_eye_seq[1:0][15:0]``
+     - out
+     - 32
+     - Per eye, job sequence number of the frame that ``o_eye_rows`` counts
+   * - ``o_frame_done``
+     - out
+     - 1
+     - One-cycle pulse when both eyes of a frame are written and acknowledged
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt causes
+
+2.2 Register slave
+------------------
+
+The register slave is AXI4-Lite with 12-bit byte addresses and 32-bit data.
+AWPROT and ARPROT are accepted and ignored. It handles one write and one read
+at a time, and AW and W may arrive in either order or together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_csr_awvalid``, ``o_csr_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``i_csr_awaddr``, ``i_csr_awprot``
+     - in
+     - 12, 3
+     - Write address, protection (ignored)
+   * - ``i_csr_wvalid``, ``o_csr_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``i_csr_wdata``, ``i_csr_wstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``o_csr_bvalid``, ``i_csr_bready``, ``o_csr_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - Write response
+   * - ``i_csr_arvalid``, ``o_csr_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``i_csr_araddr``, ``i_csr_arprot``
+     - in
+     - 12, 3
+     - Read address, protection (ignored)
+   * - ``o_csr_rvalid``, ``i_csr_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``o_csr_rdata``, ``o_csr_rresp``
+     - out
+     - 32, 2
+     - Read data and response
+
+An access to an address outside the register map of section 4 returns SLVERR,
+and a read of it returns zero. Writes to read-only registers are ignored and
+return OKAY.
+
+2.3 Read master
+---------------
+
+The read master fetches the three planes of both references. ARID is the slot
+of the block's reorder buffer, so any burst may complete in any order relative
+to bursts of other IDs. Beats of one ID must return in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_rd_arvalid``, ``i_rd_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``o_rd_arid``
+     - out
+     - 5
+     - Reorder slot, 0 to 31
+   * - ``o_rd_araddr``
+     - out
+     - 40
+     - Byte address, aligned to 32 bytes
+   * - ``o_rd_arlen``
+     - out
+     - 8
+     - Beats minus one, at most 7
+   * - ``o_rd_arsize``, ``o_rd_arburst``
+     - out
+     - 3, 2
+     - Always 5 (32 bytes) and INCR
+   * - ``i_rd_rvalid``, ``o_rd_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``i_rd_rid``, ``i_rd_rdata``, ``i_rd_rresp``, ``i_rd_rlast``
+     - in
+     - 5, 256, 2, 1
+     - Read data beat
+
+A burst is 256 bytes (eight beats), shorter only at the end of a row, and never
+crosses a 256-byte boundary. At most 32 bursts are outstanding. ``o_rd_rready``
+is high whenever the block is out of reset, because space for every burst is
+reserved before it is requested. A beat with RRESP other than OKAY marks its
+burst: the block replaces the whole burst's data with zeros, counts one read
+error and flags the frame. A zero depth code is an invalid pixel, so a failed
+depth burst leaves holes and a failed texture burst reads as black.
+
+2.4 Write master
+----------------
+
+The write master stores both eyes' luma and CbCr planes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_wr_awvalid``, ``i_wr_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``o_wr_awid``
+     - out
+     - 1
+     - Always 0
+   * - ``o_wr_awaddr``, ``o_wr_awlen``
+     - out
+     - 40, 8
+     - Byte address aligned to 32 bytes, beats minus one (at most 7)
+   * - ``o_wr_awsize``, ``o_wr_awburst``
+     - out
+     - 3, 2
+     - Always 5 and INCR
+   * - ``o_wr_wvalid``, ``i_wr_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``o_wr_wdata``, ``o_wr_wstrb``, ``o_wr_wlast``
+     - out
+     - 256, 32, 1
+     - Write data, strobes (always all ones), last beat
+   * - ``i_wr_bvalid``, ``o_wr_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``i_wr_bid``, ``i_wr_bresp``
+     - in
+     - 1, 2
+     - Response ID and status
+
+The block issues an address only when every beat of its burst is buffered, so
+W data follows AW without gaps caused by the datapath. Responses return in
+order because one ID is used. A response other than OKAY counts one write error
+and flags the frame, and the frame still completes.
+
+3 Memory formats
+================
+
+Every plane is stored as 16-bit little-endian containers with the value in the
+low bits and zeros above it. Row i of a plane starts at ``base + i * stride``.
+Only the bytes of the row are read or written, never the padding up to the
+stride.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Samples per row
+     - Rows
+     - Row bytes
+     - Value bits
+   * - Luma (reference and eye)
+     - W
+     - H
+     - 2W
+     - 10
+   * - CbCr, interleaved, Cb first (reference and eye)
+     - W/2 pairs
+     - H/2
+     - 2W
+     - 10
+   * - Depth (reference)
+     - W
+     - H
+     - 2W
+     - DEPTH_BITS
+
+Chroma pair j of CbCr row i is co-sited with luma sample (2j, 2i). The frame
+width W is a multiple of 64 from 64 to MAX_WIDTH, the height H is even from 2 to
+2048, and every base address and stride is a multiple of 256 bytes.
+
+The depth code d is linear in inverse depth. Code 0 means no depth. Code d from
+1 to 2^DEPTH_BITS − 1 stands for the inverse depth
+
+    w(d) = 1/far + d · Δw,  Δw = (1/near − 1/far) / (2^DEPTH_BITS − 1)
+
+in 1/mm, so larger codes are nearer and the largest code is the near plane.
+
+4 Registers
+===========
+
+4.1 Register map
+----------------
+
+All registers are 32 bits wide. The access types are RO (read only), RW (read
+and write), WO (write only, reads return zero) and W1C (write one to clear).
+Partial writes update the bytes enabled by WSTRB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x46444230
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [15:0] MAX_WIDTH, [23:16] BAND, [27:24] DEPTH_BITS
+   * - 0x008
+     - CTRL
+     - WO
+     - 0
+     - [0] PUSH, [1] CLR_CNT, [2] DONE_POP
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [2:0] queue level, [3] queue full, [4] idle, [5] bank 0 valid, [6] bank 1 valid, [7] completion entry available
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] FRAME_DONE, [1] QUEUE_SPACE, [2] ERROR, [3] POSE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x018
+     - ERR_FLAGS
+     - W1C
+     - 0
+     - [0] RD_ERR, [1] WR_ERR, [2] PUSH_FULL, [3] PUSH_BAD, [4] ISP_SHORT, [5] POSE, [6] BAND_DROP, [7] WIN_DROP
+   * - 0x01C
+     - JOB_SEQ
+     - RO
+     - 0
+     - [15:0] sequence number of the next accepted push
+   * - 0x020
+     - CNT_BAND
+     - RO
+     - 0
+     - Source pixels dropped beyond the band
+   * - 0x024
+     - CNT_WIN
+     - RO
+     - 0
+     - Eye pixels made holes by the reverse window check
+   * - 0x028
+     - CNT_RD_ERR
+     - RO
+     - 0
+     - Read bursts with an error response
+   * - 0x02C
+     - CNT_WR_ERR
+     - RO
+     - 0
+     - Write bursts with an error response
+   * - 0x030
+     - CNT_REFUSED
+     - RO
+     - 0
+     - Refused pushes
+   * - 0x034
+     - CNT_FRAMES
+     - RO
+     - 0
+     - Completed frames
+   * - 0x040
+     - DONE_INFO
+     - RO
+     - 0
+     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [30] overflow, [31] valid
+   * - 0x048
+     - EYE0_ROWS
+     - RO
+     - 0xFFFF0000
+     - [15:0] rows written, [31:16] job sequence number (same as the ports)
+   * - 0x04C
+     - EYE1_ROWS
+     - RO
+     - 0xFFFF0000
+     - As EYE0_ROWS for eye 1
+   * - 0x050
+     - ISP0
+     - RO
+     - 0
+     - [15:0] current ISP frame number, [30:16] rows done in it, [31] started
+   * - 0x054
+     - ISP1
+     - RO
+     - 0
+     - As ISP0 for reference 1
+   * - 0x100 + 0x40·c
+     - CAMc_FX, _FY, _CX, _CY
+     - RW
+     - 0
+     - Intrinsics at +0x0, +0x4, +0x8, +0xC, unsigned Q16.16 pixels
+   * - 0x110 + 0x40·c
+     - CAMc_R00 .. CAMc_R22
+     - RW
+     - 0
+     - Camera-to-rig rotation, nine words row-major, signed Q2.30
+   * - 0x134 + 0x40·c
+     - CAMc_TX, _TY, _TZ
+     - RW
+     - 0
+     - Camera centre in the rig, signed Q12.20 mm
+   * - 0x200
+     - NEAR
+     - RW
+     - 0
+     - Near plane, unsigned Q16.16 mm
+   * - 0x204
+     - FAR
+     - RW
+     - 0
+     - Far plane, unsigned Q16.16 mm
+   * - 0x208
+     - SIZE
+     - RW
+     - 0
+     - [15:0] width, [31:16] height
+   * - 0x20C
+     - BLEND_THR
+     - RW
+     - 0
+     - [23:0] blend depth threshold, Q20.4 code units
+   * - 0x210
+     - BG_THR
+     - RW
+     - 0
+     - [23:0] hole-filler background threshold, Q20.4 code units
+   * - 0x214
+     - HOLE
+     - RW
+     - 0
+     - [1:0] hole expansion width (0 to 3), [6:4] narrow-hole limit (1 to 4)
+   * - 0x218
+     - ISP_FRAME
+     - RW
+     - 0
+     - [15:0] ISP frame number read from reference 0, [31:16] from reference 1
+   * - 0x220 + 0x10·p
+     - PLANEp_LO
+     - RW
+     - 0
+     - Plane base address [31:0]
+   * - 0x224 + 0x10·p
+     - PLANEp_HI
+     - RW
+     - 0
+     - [7:0] plane base address [39:32]
+   * - 0x228 + 0x10·p
+     - PLANEp_STRIDE
+     - RW
+     - 0
+     - Row stride in bytes
+
+Camera index c is 0 for reference 0, 1 for reference 1, 2 for eye 0 and 3 for
+eye 1. Plane index p is 0 to 2 for the luma, CbCr and depth planes of
+reference 0, 3 to 5 for reference 1, 6 and 7 for the luma and CbCr planes of
+eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at its
+maximum and is cleared by CTRL.CLR_CNT.
+
+4.2 Job staging and the queue
+-----------------------------
+
+The registers from 0x100 up form the staging set. Writing CTRL.PUSH checks the
+staging set and, if it passes, copies it into the job queue with the next job
+sequence number (JOB_SEQ, 0 for the first accepted push after reset). The
+staging set keeps its contents, so the next job may change only what differs.
+A push is refused, counted in CNT_REFUSED and flagged in ERR_FLAGS, when:
+
+* the queue already holds four jobs (PUSH_FULL), or
+* the width is not a multiple of 64 or lies outside 64 to MAX_WIDTH, the height
+  is odd or outside 2 to 2048, a plane address or stride is not a multiple of
+  256, a stride is below twice the width, near is zero or not below far, the
+  narrow-hole limit lies outside 1 to 4, or an fx or fy lies outside 64 to 8192
+  pixels (PUSH_BAD).
+
+The transform generator takes the oldest job as soon as the table bank it will
+fill is free (job n fills bank n mod 2), shadows its parameters and computes
+the frame's tables. STATUS shows the queue level and the bank states.
+
+4.3 Completion and interrupts
+-----------------------------
+
+When a frame completes, its sequence number and the flags raised by its own
+pixels and bursts are appended to a four-entry completion queue read through
+DONE_INFO and advanced by CTRL.DONE_POP. The flags of a frame are collected
+separately from those of the frame before and after it, so an error in the
+first rows of frame n + 1 while frame n drains is reported with n + 1 only. If
+the queue is full, the new entry is lost and the overflow bit is set in the
+head entry until it is popped.
+
+IRQ_STATUS bits are set by their causes: FRAME_DONE at every completion,
+QUEUE_SPACE when the job queue leaves the full state, ERROR when any ERR_FLAGS
+bit is set, and POSE when a frame's tables show a vertical displacement beyond
+the band. ``o_irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+4.4 Concurrent events
+---------------------
+
+Where two requests meet on one register or resource in the same cycle, the
+outcome is fixed as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Outcome
+   * - Two source pixels land on one target pixel
+     - The larger code is kept, in any arrival order
+   * - PUSH in the cycle the generator takes a job
+     - Both happen. The full test uses the queue level before the take, so a push to a full queue is refused
+   * - A counter is read in the cycle it increments
+     - The read returns the value before the increment
+   * - CLR_CNT in the cycle a counter increments
+     - The counter becomes zero
+   * - A staging write and a push
+     - The slave handles one write at a time, so the push copies the staging set as it was before the later write
+   * - W1C clear of a bit in the cycle its cause occurs again
+     - The bit stays set
+   * - DONE_POP with an empty completion queue
+     - No effect
+   * - Completion while the completion queue is full
+     - The new entry is lost and the overflow bit is set
+
+5 Reference row readiness
+=========================
+
+Each reference has a frame-start pulse and a row-done pulse from the ISP. The
+block counts, per reference, the ISP frame number (the first frame start after
+reset is frame 0) and the rows done in the current frame. Row-done pulses before
+the first frame start after reset are ignored, so a reset of the block alone
+realigns with the ISP at its next frame. The ISP frame number and row count of
+both references are readable in ISP0 and ISP1.
+
+Each job names, in ISP_FRAME, the ISP frame that fills its buffers for each
+reference. A stream of reference r fetching row s of a job whose ISP frame is
+F may proceed when the ISP has started a frame later than F (in 16-bit serial
+arithmetic), or is writing frame F and has finished more than s rows. Luma and
+depth row s need more than s rows done, and CbCr row j needs more than 2j + 1.
+Software that misses an ISP frame, or whose push is refused, writes the correct
+frame number in the next job, and nothing is read before the ISP has written it.
+
+When a frame start arrives, every frame in progress whose job reads the frame
+that is ending for that reference, and whose height exceeds the rows done, is
+flagged ISP_SHORT. Its rows beyond the short frame are read as they are.
+
+6 Operation
+===========
+
+6.1 Frame flow
+--------------
+
+Rows are processed once, in order. Two frames may be in flight: the forward
+warpers start frame n + 1 while the later stages drain frame n. A frame is
+complete when both eyes have written every row and every write response has
+returned. ``o_frame_done`` then pulses for one cycle, the frame's table bank is
+released and the completion entry is queued.
+
+6.2 Pixels
+----------
+
+For each eye pixel the block outputs the blend of the two references warped to
+the eye, with the remaining holes filled. The arithmetic is bit exact and is
+specified in the accuracy and architecture documents, so a reference model can
+match the planes exactly. The invariants below hold for every frame.
+
+* Each target pixel of the warped depth holds the largest code (the nearest
+  surface) of all source pixels that land there, whatever their arrival order.
+* Every reference byte is fetched once and every eye byte written once.
+* Nothing outside the eye planes is written.
+
+6.3 Eye row counters
+--------------------
+
+``o_eye_rows[e]`` counts the rows of frame ``o_eye_seq[e]`` whose luma bursts,
+and on even rows CbCr bursts, have all returned a response, and whose earlier
+rows have too. The count keeps the previous frame's final value (its height)
+until row 0 of the next frame is complete, and then the sequence number and the
+count change in the same cycle to (n + 1, 1). A compositor reads a row of frame
+n once ``o_eye_seq`` is n and ``o_eye_rows`` exceeds it, or once ``o_eye_seq``
+is later than n. After reset the sequence number is 0xFFFF and the count 0.
+
+7 Errors and limits
+===================
+
+The block's response to each abnormal condition is listed below. Every counter
+saturates and every flag is sticky until software clears it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Response
+   * - Target row more than BAND rows from its source row
+     - Pixel dropped, CNT_BAND, BAND_DROP flag
+   * - Vertical displacement bound beyond BAND at frame start
+     - POSE flag and interrupt cause, the frame runs
+   * - Reverse footprint outside the row window
+     - Pixel becomes a hole, CNT_WIN, WIN_DROP flag
+   * - Depth code 0, or the point lies behind the camera
+     - Pixel not warped
+   * - Read error response
+     - Burst data replaced by zeros, CNT_RD_ERR, RD_ERR flag
+   * - Write error response
+     - CNT_WR_ERR, WR_ERR flag, the frame completes
+   * - Push to a full queue or of an invalid job
+     - Push refused, CNT_REFUSED, PUSH_FULL or PUSH_BAD flag
+   * - ISP frame shorter than its job's height
+     - ISP_SHORT flag, rows read as they are
+   * - Row-done pulse before the first frame start after reset
+     - Ignored
+
+8 Reset
+=======
+
+The block has one clock domain and one synchronous reset. Reset returns every
+register to the value in section 4, empties the job queue, the completion
+queue and every pipeline, and invalidates both table banks. While ``i_rst_n`` is
+low no AXI valid or ready output is high, so no port accepts a transfer. Both
+may rise in the first cycle after reset, and a register access in that cycle is
+served normally. After reset the block clears its depth bands before the first
+frame can start, and STATUS.idle stays low until that sweep is done.
+
+The AXI interconnect must be reset with the block, or be quiescent when the
+block is reset, because a response to a burst issued before the reset could
+otherwise match a slot reused after it. Software can wait for STATUS.idle
+before it resets the block.

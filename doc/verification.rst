@@ -1,0 +1,166 @@
+==============================
+Farandole-DIBR verification plan
+==============================
+
+1 Approach
+==========
+
+The block has one transaction-level reference model, written in C++ from the
+specification by engineers who do not read the RTL. It has a bit-exact
+fixed-point path, against which the eye planes, counters and flags are
+compared exactly, and a double-precision path of the same algorithm, against
+which the mapped positions and the Y-PSNR are judged. Scenes come from a NumPy
+ray caster of planes, boxes and slanted surfaces, which gives both reference
+views with depth and the true eye views. Where the model and the RTL disagree,
+the specification decides which one is fixed.
+
+A C++ harness runs the top level under Verilator, which also measures line
+and branch coverage, and under the team simulator. The hardest units
+(transform generator, forward warper with depth band, read engine, reverse
+warper with texture band, hole filler) also have testbenches of their own,
+whose expected values come from independent implementations of the
+specification written in the testbench.
+
+The make targets below run the checks. ``make lint test elab`` is the
+per-change suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``lint``
+     - Verilator -Wall and slang on each shipped build, waivers in ``rtl/lint/waivers.vlt`` with reasons
+   * - ``elab``
+     - Structural checks of each shipped build by the synthesis tool: no latch, combinational loop, undriven or multiply driven net
+   * - ``test``
+     - Every unit test and the top-level tests
+   * - ``test-<unit>``
+     - One unit's testbench
+
+2 Top-level harness
+===================
+
+The harness contains the following models and checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Behaviour
+   * - AXI memory model
+     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts
+   * - Protocol checks
+     - Stable payload while valid waits, ARSIZE and AWSIZE 5, INCR, length and 256-byte boundary, WLAST placement, ID range, at most 32 reads outstanding
+   * - Register driver
+     - AXI4-Lite with random valid and ready delays, programs and pushes jobs, reads status, counters and completion entries
+   * - ISP model
+     - Frame-start and row-done pulses per reference, paced, all at once, or late
+   * - Scoreboard
+     - Eye planes, counters and flags compared exactly with the fixed-point model
+   * - Position monitor
+     - Bound into every projective evaluator, compares each mapped position with the double-precision path
+   * - Invariant checks
+     - Each reference byte read once per frame and never before its row is ready, each eye byte written once per frame, nothing written outside the eye planes
+   * - Watchdog
+     - Fails a run that makes no progress for a set number of cycles
+
+3 Targets
+=========
+
+The customer's targets and where each is measured are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measurement
+   * - Mapped positions within 1/32 pixel of the double-precision model at every pixel
+     - Position monitor on all eight evaluators, every mapped pixel of every top-level test; evaluator unit test on random maps; model self-test over random poses within ±10° and ±40 mm
+   * - Y-PSNR no more than 0.1 dB below the double-precision model's
+     - Harness, per eye, against the ray caster's true view; model self-test on the general scene
+   * - A frame in at most 1.1 × W × H cycles
+     - Harness, interval between frame-done pulses with back-to-back jobs, reads of 200 to 600 cycles and 30% write backpressure
+   * - Each eye row within 48 row times of its reference row becoming ready
+     - Harness, per eye row, from the row-done pulse of the matching reference row to the eye row counter passing it, at MAX_WIDTH 256 and BAND 32
+
+4 Corner cases
+==============
+
+Every corner case of the requirements has a directed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Identity pose returns the input bit for bit
+     - Identity scene (eye 0 equal to reference 0, reference 1 40 mm away, a box edge in view): model self-test and top level
+   * - Pure rotation makes the mapping depth-independent
+     - Generator unit test (zero increments exactly), rotation scene in the model and at the top level
+   * - Displacements of exactly 32 and 33 rows
+     - Band-edge scene at BAND 32 and the forward warper unit test with targets at BAND and BAND + 1
+   * - A row of entirely invalid depth
+     - Invalid-row scene at the top level, hole filler unit test with whole invalid rows including the first
+   * - A pose change queued while the previous frame drains, with reference rows late
+     - Top level, three back-to-back jobs with different poses and a late ISP
+   * - Reset of the block in mid-traffic and an access in the first cycle after reset
+     - Every unit test with handshakes, and the top level
+
+5 Invariants
+============
+
+The three invariants of the block are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Check
+   * - Each target pixel's depth is the nearest of all source pixels that map there, whatever their order
+     - Forward warper unit test against a reference z-buffer with random and adversarial orders; model self-test of order independence; a bounded proof of the z-test with forwarding at small widths (planned)
+   * - Every reference pixel fetched once and every eye pixel written once per frame
+     - Byte maps in the harness memory model; read engine and write engine unit tests
+   * - Nothing outside the band is written
+     - Assertions in the forward warper on the band row range, and the band-edge tests
+
+6 Cover points
+==============
+
+The cover points below must each be hit by the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - Back-to-back z-test hits on one band word, merged in the write-back register
+     - Forward warper
+   * - Forwarding of a pending write to a read in flight of the same word
+     - Forward warper
+   * - A source row ending on a merged word
+     - Forward warper
+   * - Post-filter read refused by the forward warper and winning after the bounded wait
+     - Depth band
+   * - All 32 read slots in use
+     - Read engine
+   * - Read responses completing out of order
+     - Read engine
+   * - Read error on depth and on texture
+     - Read engine
+   * - Footprints clamped at each frame edge, window drops in luma and in CbCr
+     - Reverse warper
+   * - Narrow runs of 1 to 4, wide runs, edge runs, whole invalid rows
+     - Hole filler
+   * - Blend with weight 1024, 512, 0 and general, depth test taken both ways
+     - Blender
+   * - Write backpressure on AW, W and B at once
+     - Write engine
+   * - Push to a full queue, push in the cycle of a take, W1C colliding with a new cause, completion queue overflow
+     - Control
+
+7 Review findings
+=================
+
+Every review finding has its covering test named in the design review
+document.
