@@ -1,0 +1,851 @@
+// ============================================================================
+// tb_fdb_rd.sv : read engine unit testbench
+// ============================================================================
+
+module tb_fdb_rd;
+  import fdb_pkg::*;
+  import tb_rd_pkg::*;
+
+  localparam int WATCHDOG_IDLE = 40000;
+
+  // ==========================================================================
+  // Clock, reset and session settings
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  int lat_min;
+  int lat_max;
+  int arready_pct;
+  int gap_pct;
+  int err_pct;
+  int dep_ready_pct;
+  int tex_free_pct;
+  int isp_gap_min;
+  int isp_gap_max;
+  int bank_delay_max;
+  bit isp_all_ready;
+  bit preload_banks;
+  logic [1:0][SEQ_BITS-1:0] isp_base;
+
+  int fails;
+  int checks;
+  longint cycle;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      fails++;
+      if (fails <= 20) begin
+        $display("FAIL cycle %0d: %s", cycle, message);
+      end
+    end
+  endtask
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'($urandom % 32'(hi - lo + 1));
+  endfunction
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  bank_t   [              1:0]                 bank;
+  logic    [              1:0]                 isp_started;
+  logic    [              1:0][  SEQ_BITS-1:0] isp_frame;
+  logic    [              1:0][          15:0] isp_rows;
+  logic                                        arvalid;
+  logic                                        arready;
+  logic    [   RD_ID_BITS-1:0]                 arid;
+  logic    [AXI_ADDR_BITS-1:0]                 araddr;
+  logic    [ AXI_LEN_BITS-1:0]                 arlen;
+  logic    [              2:0]                 arsize;
+  logic    [              1:0]                 arburst;
+  logic                                        rvalid;
+  logic                                        rready;
+  logic    [   RD_ID_BITS-1:0]                 rid;
+  logic    [AXI_DATA_BITS-1:0]                 rdata;
+  logic    [              1:0]                 rresp;
+  logic                                        rlast;
+  logic    [              3:0]                 dep_valid;
+  logic    [              3:0]                 dep_ready;
+  logic    [              3:0][DWORD_BITS-1:0] dep_data;
+  logic    [              1:0]                 tex_wvalid;
+  tex_wr_t [              1:0]                 tex_wr;
+  logic    [              1:0][  ROW_BITS-1:0] tex_rows;
+  logic    [              1:0][  ROW_BITS-1:0] tex_crows;
+  logic    [              1:0][  ROW_BITS-1:0] tex_lfree;
+  logic    [              1:0][  ROW_BITS-1:0] tex_cfree;
+  logic                                        rd_err;
+  logic                                        rd_err_bank;
+  logic                                        busy;
+  int                                          outstanding;
+  int                                          slave_fails;
+
+  fdb_rd u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_bank       (bank),
+      .i_isp_started(isp_started),
+      .i_isp_frame  (isp_frame),
+      .i_isp_rows   (isp_rows),
+      .o_rd_arvalid (arvalid),
+      .i_rd_arready (arready),
+      .o_rd_arid    (arid),
+      .o_rd_araddr  (araddr),
+      .o_rd_arlen   (arlen),
+      .o_rd_arsize  (arsize),
+      .o_rd_arburst (arburst),
+      .i_rd_rvalid  (rvalid),
+      .o_rd_rready  (rready),
+      .i_rd_rid     (rid),
+      .i_rd_rdata   (rdata),
+      .i_rd_rresp   (rresp),
+      .i_rd_rlast   (rlast),
+      .o_dep_valid  (dep_valid),
+      .i_dep_ready  (dep_ready),
+      .o_dep_data   (dep_data),
+      .o_tex_wvalid (tex_wvalid),
+      .o_tex_wr     (tex_wr),
+      .o_tex_rows   (tex_rows),
+      .o_tex_crows  (tex_crows),
+      .i_tex_lfree  (tex_lfree),
+      .i_tex_cfree  (tex_cfree),
+      .o_rd_err     (rd_err),
+      .o_rd_err_bank(rd_err_bank),
+      .o_busy       (busy)
+  );
+
+  tb_rd_slave u_slave (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_lat_min    (lat_min),
+      .i_lat_max    (lat_max),
+      .i_arready_pct(arready_pct),
+      .i_gap_pct    (gap_pct),
+      .i_err_pct    (err_pct),
+      .i_arvalid    (arvalid),
+      .o_arready    (arready),
+      .i_arid       (arid),
+      .i_araddr     (araddr),
+      .i_arlen      (arlen),
+      .o_rvalid     (rvalid),
+      .i_rready     (rready),
+      .o_rid        (rid),
+      .o_rdata      (rdata),
+      .o_rresp      (rresp),
+      .o_rlast      (rlast),
+      .o_outstanding(outstanding),
+      .o_fails      (slave_fails)
+  );
+
+  // ==========================================================================
+  // Expected data
+  // ==========================================================================
+  function automatic logic [TWORD_BITS-1:0] tex_expected(int job, int plane, int row, int word);
+    logic   [TWORD_BITS-1:0] data;
+    longint                  address;
+    address = beat_addr(job, plane, row, word);
+    data    = '0;
+    if (!err_burst.exists(address & ~longint'(255))) begin
+      for (int i = 0; i < WORD_PIX; i++) begin
+        data[i*PIX_BITS+:PIX_BITS] = mem_word(address + longint'(2 * i)) [PIX_BITS-1:0];
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic logic [DWORD_BITS-1:0] dep_expected(int job, int plane, int row, int word);
+    logic   [DWORD_BITS-1:0] data;
+    longint                  address;
+    address = beat_addr(job, plane, row, word);
+    data    = '0;
+    if (!err_burst.exists(address & ~longint'(255))) begin
+      for (int i = 0; i < WORD_PIX; i++) begin
+        data[i*DEPTH_BITS+:DEPTH_BITS] = mem_word(address + longint'(2 * i)) [DEPTH_BITS-1:0];
+      end
+    end
+    return data;
+  endfunction
+
+  // ==========================================================================
+  // Job completion
+  // ==========================================================================
+  int dep_done[MAX_JOBS];
+  int tex_done[MAX_JOBS];
+  bit released[MAX_JOBS];
+  int next_job[2];
+  int load_wait[2];
+
+  function automatic bit job_complete(int job);
+    return (dep_done[job] == 4) && (tex_done[job] == 4);
+  endfunction
+
+  function automatic bank_t make_bank(int job);
+    bank_t b;
+    b = '0;
+    b.valid = 1'b1;
+    b.job.seq = SEQ_BITS'(job);
+    b.job.width = DIM_BITS'(job_width[job]);
+    b.job.height = DIM_BITS'(job_height[job]);
+    for (int r = 0; r < 2; r++) begin
+      b.job.isp_frame[r] = SEQ_BITS'(job_isp[job][r]);
+    end
+    for (int p = 0; p < PLANES; p++) begin
+      b.job.plane[p].addr   = AXI_ADDR_BITS'(job_base[job][p]);
+      b.job.plane[p].stride = 32'(job_stride[job][p]);
+    end
+    return b;
+  endfunction
+
+  // ==========================================================================
+  // Table banks
+  // ==========================================================================
+  // Bank b takes jobs b, b+2, ... once the job before it in the bank is
+  // complete at every consumer, after a random delay.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < MAX_JOBS; j++) begin
+        released[j] = 1'b0;
+      end
+      for (int b = 0; b < 2; b++) begin
+        load_wait[b] = pick(0, bank_delay_max);
+        if (preload_banks && b < job_count) begin
+          bank[b] <= make_bank(b);
+          next_job[b] = b + 2;
+        end else begin
+          bank[b] <= '0;
+          next_job[b] = b;
+        end
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank[b].valid) begin
+          if (job_complete(int'(bank[b].job.seq))) begin
+            released[int'(bank[b].job.seq)] = 1'b1;
+            bank[b].valid <= 1'b0;
+            load_wait[b] = pick(0, bank_delay_max);
+          end
+        end else if (next_job[b] < job_count) begin
+          if (load_wait[b] > 0) begin
+            load_wait[b]--;
+          end else if (next_job[b] < 2 || released[next_job[b]-2]) begin
+            bank[b] <= make_bank(next_job[b]);
+            next_job[b] = next_job[b] + 2;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ISP row counters
+  // ==========================================================================
+  int isp_job  [2];
+  int isp_timer[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) begin
+        isp_timer[r] = pick(isp_gap_min, isp_gap_max);
+        if (isp_all_ready) begin
+          isp_job[r] = job_count;
+          isp_started[r] <= 1'b1;
+          isp_frame[r]   <= isp_base[r] + SEQ_BITS'(job_count);
+          isp_rows[r]    <= '0;
+        end else begin
+          isp_job[r] = -1;
+          isp_started[r] <= 1'b0;
+          isp_frame[r]   <= '0;
+          isp_rows[r]    <= '0;
+        end
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (isp_timer[r] > 0) begin
+          isp_timer[r]--;
+        end else begin
+          isp_timer[r] = pick(isp_gap_min, isp_gap_max);
+          if (isp_job[r] < 0) begin
+            isp_job[r] = 0;
+            isp_started[r] <= 1'b1;
+            isp_frame[r]   <= isp_base[r];
+            isp_rows[r]    <= '0;
+          end else if (isp_job[r] < job_count && int'(isp_rows[r]) < job_height[isp_job[r]]) begin
+            isp_rows[r] <= isp_rows[r] + 1'b1;
+          end else if (isp_job[r] < job_count) begin
+            isp_job[r]++;
+            isp_frame[r] <= isp_frame[r] + 1'b1;
+            isp_rows[r]  <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit row_ready(int job, int plane, int row);
+    int          r;
+    int          need;
+    logic [15:0] ahead;
+    r     = plane / 3;
+    need  = (plane % 3 == 1) ? 2 * row + 1 : row;
+    ahead = isp_frame[r] - SEQ_BITS'(job_isp[job][r]);
+    return isp_started[r] && ((!ahead[15] && ahead != 0) || (ahead == 0 && int'(isp_rows[r]) > need));
+  endfunction
+
+  // ==========================================================================
+  // Read address checks
+  // ==========================================================================
+  bit     requested      [longint];
+  int     bursts;
+  longint at_free_limit;
+  longint first_ar_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requested.delete();
+      bursts         = 0;
+      at_free_limit  = 0;
+      first_ar_cycle = -1;
+    end else if (arvalid) begin
+      int job, plane, row, column;
+      bit found;
+      found = decode(longint'(araddr), job, plane, row, column);
+      if (first_ar_cycle < 0) begin
+        first_ar_cycle = cycle;
+      end
+      check(found, $sformatf("AR address %h outside every plane", araddr));
+      if (found) begin
+        check(column % 256 == 0, $sformatf("AR %h not on a 256-byte boundary", araddr));
+        check(arlen == 8'd7 || (arlen == 8'd3 && column + 128 == 2 * job_width[job]), $sformatf(
+              "AR %h length %0d not a full burst or a row tail", araddr, arlen));
+        check(column + (int'(arlen) + 1) * 32 <= 2 * job_width[job], $sformatf(
+              "AR %h reads past the row", araddr));
+        if (plane % 3 != 2) begin
+          longint run;
+          longint free_row;
+          run = longint'(row);
+          for (int j = 0; j < job; j++) begin
+            run += longint'(plane_rows(j, plane));
+          end
+          free_row = (plane % 3 == 1) ? longint'(tex_cfree[plane/3]) : longint'(tex_lfree[plane/3]);
+          check(run < free_row, $sformatf(
+                "AR %h texture row %0d at free limit %0d", araddr, run, free_row));
+          if (run == free_row - 1) begin
+            at_free_limit++;
+          end
+        end
+        check(row_ready(job, plane, row), $sformatf(
+              "AR %h job %0d plane %0d row %0d before the ISP row is ready", araddr, job, plane, row
+              ));
+      end
+      check(arsize == AXI_SIZE_32B && arburst == AXI_BURST_INCR, "AR size or burst type");
+      check(busy, "AR issued while not busy");
+      if (arready) begin
+        check(!requested.exists(longint'(araddr)), $sformatf("AR %h requested twice", araddr));
+        requested[longint'(araddr)] = 1'b1;
+        bursts++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Texture band model
+  // ==========================================================================
+  // Each texture stream writes its rows in raster order, so the checker
+  // follows one expected position per stream.
+  int     tex_job             [2][2];
+  int     tex_row             [2][2];
+  int     tex_word            [2][2];
+  longint tex_run             [2][2];
+  longint tex_expect          [2][2];
+  longint tex_freed           [2][2];
+  longint out_beats;
+  longint dep_full;
+  longint total_beats;
+  longint quarter_cycle;
+  longint three_quarter_cycle;
+  longint first_out;
+  longint last_out;
+
+  function automatic longint done_rows(int r, int kind);
+    return (kind == 0) ? longint'(tex_rows[r]) : longint'(tex_crows[r]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          tex_job[r][kind]    = 0;
+          tex_row[r][kind]    = 0;
+          tex_word[r][kind]   = 0;
+          tex_run[r][kind]    = 0;
+          tex_expect[r][kind] = 0;
+          tex_freed[r][kind]  = 0;
+        end
+        tex_lfree[r] <= ROW_BITS'(TEX_ROWS);
+        tex_cfree[r] <= ROW_BITS'(TEX_CROWS);
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        // Row counts
+        for (int kind = 0; kind < 2; kind++) begin
+          check(done_rows(r, kind) == tex_expect[r][kind], $sformatf(
+                "ref %0d %s rows %0d, expected %0d",
+                r,
+                (kind != 0) ? "CbCr" : "luma",
+                done_rows(
+                    r, kind
+                ),
+                tex_expect[r][kind]
+                ));
+        end
+
+        // Writes
+        if (tex_wvalid[r]) begin
+          int     kind;
+          int     plane;
+          int     job;
+          int     ring;
+          longint free_row;
+          kind     = int'(tex_wr[r].chroma);
+          plane    = 3 * r + kind;
+          job      = tex_job[r][kind];
+          ring     = (kind != 0) ? TEX_CROWS : TEX_ROWS;
+          free_row = (kind != 0) ? longint'(tex_cfree[r]) : longint'(tex_lfree[r]);
+          check(job < job_count, $sformatf("ref %0d texture write beyond the last job", r));
+          if (job < job_count) begin
+            check(int'(tex_wr[r].slot) == int'(tex_run[r][kind] % longint'(ring)), $sformatf(
+                  "ref %0d plane %0d slot %0d, expected row %0d",
+                  r,
+                  plane,
+                  tex_wr[r].slot,
+                  tex_run[r][kind]
+                  ));
+            check(int'(tex_wr[r].word) == tex_word[r][kind], $sformatf(
+                  "ref %0d plane %0d word %0d, expected %0d",
+                  r,
+                  plane,
+                  tex_wr[r].word,
+                  tex_word[r][kind]
+                  ));
+            check(tex_run[r][kind] < free_row, $sformatf(
+                  "ref %0d plane %0d row %0d written at free limit %0d",
+                  r,
+                  plane,
+                  tex_run[r][kind],
+                  free_row
+                  ));
+            check(tex_wr[r].data == tex_expected(job, plane, tex_row[r][kind], tex_word[r][kind]),
+                  $sformatf(
+                  "ref %0d plane %0d job %0d row %0d word %0d data mismatch",
+                  r,
+                  plane,
+                  job,
+                  tex_row[r][kind],
+                  tex_word[r][kind]
+                  ));
+            tex_word[r][kind]++;
+            if (tex_word[r][kind] == row_beats(job)) begin
+              tex_word[r][kind] = 0;
+              tex_row[r][kind]++;
+              tex_run[r][kind]++;
+              tex_expect[r][kind] = tex_run[r][kind];
+              if (tex_row[r][kind] == plane_rows(job, plane)) begin
+                tex_row[r][kind] = 0;
+                tex_done[job]++;
+                tex_job[r][kind]++;
+              end
+            end
+          end
+        end
+
+        // Consumer releases complete rows at its own pace
+        for (int kind = 0; kind < 2; kind++) begin
+          if (tex_freed[r][kind] < done_rows(r, kind) && pick(0, 99) < tex_free_pct) begin
+            tex_freed[r][kind]++;
+          end
+        end
+        tex_lfree[r] <= ROW_BITS'(tex_freed[r][0] + TEX_ROWS);
+        tex_cfree[r] <= ROW_BITS'(tex_freed[r][1] + TEX_CROWS);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Depth consumers
+  // ==========================================================================
+  int dep_job [4];
+  int dep_row [4];
+  int dep_word[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < 4; d++) begin
+        dep_job[d]  = 0;
+        dep_row[d]  = 0;
+        dep_word[d] = 0;
+        dep_ready[d] <= 1'b0;
+      end
+    end else begin
+      for (int d = 0; d < 4; d++) begin
+        if (dep_valid[d] && dep_ready[d]) begin
+          int job;
+          int plane;
+          job   = dep_job[d];
+          plane = 3 * (d / 2) + 2;
+          check(job < job_count, $sformatf("depth %0d beat beyond the last job", d));
+          if (job < job_count) begin
+            check(
+                dep_data[d] == dep_expected(job, plane, dep_row[d], dep_word[d]), $sformatf(
+                "depth %0d job %0d row %0d word %0d data mismatch", d, job, dep_row[d], dep_word[d]
+                ));
+            dep_word[d]++;
+            if (dep_word[d] == row_beats(job)) begin
+              dep_word[d] = 0;
+              dep_row[d]++;
+              if (dep_row[d] == plane_rows(job, plane)) begin
+                dep_row[d] = 0;
+                dep_done[job]++;
+                dep_job[d]++;
+              end
+            end
+          end
+        end
+        dep_ready[d] <= (pick(0, 99) < dep_ready_pct);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Error pulses and handshake rules
+  // ==========================================================================
+  int err_seen [2];
+  bit in_reset;
+
+  // Output beats: texture writes and depth beats of eye 0 of each reference
+  always @(posedge clk) begin
+    int beats;
+    beats = int'(tex_wvalid[0]) + int'(tex_wvalid[1]) + int'(dep_valid[0] && dep_ready[0]) +
+            int'(dep_valid[2] && dep_ready[2]);
+    if (!rst_n) begin
+      out_beats = 0;
+      first_out = -1;
+      last_out  = -1;
+      dep_full  = 0;
+    end else if (beats != 0) begin
+      if (out_beats < total_beats / 4 && out_beats + longint'(beats) >= total_beats / 4) begin
+        quarter_cycle = cycle;
+      end
+      if (out_beats < 3 * total_beats / 4 && out_beats + longint'(beats) >= 3 * total_beats / 4) begin
+        three_quarter_cycle = cycle;
+      end
+      out_beats += longint'(beats);
+      if (first_out < 0) begin
+        first_out = cycle;
+      end
+      last_out = cycle;
+    end
+    if (rst_n && u_dut.dep_space != 2'b11) begin
+      dep_full++;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      err_seen[0] = 0;
+      err_seen[1] = 0;
+      if (in_reset) begin
+        check(!arvalid && !rready, "read channel valid or ready during reset");
+      end
+      in_reset = 1'b1;
+    end else begin
+      in_reset = 1'b0;
+      if (rd_err) begin
+        err_seen[int'(rd_err_bank)]++;
+      end
+      if (dep_valid != '0 || tex_wvalid != '0) begin
+        check(busy, "output beat while not busy");
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sessions
+  // ==========================================================================
+  longint release_cycle;
+
+  function automatic void add_job(input int width, input int height);
+    int j;
+    int beats;
+    j = job_count;
+    job_count++;
+    job_width[j]  = width;
+    job_height[j] = height;
+    dep_done[j]   = 0;
+    tex_done[j]   = 0;
+    beats         = 2 * (2 * height + height / 2) * (width / 16);
+    total_beats += longint'(beats);
+    for (int r = 0; r < 2; r++) begin
+      job_isp[j][r] = int'(SEQ_BITS'(isp_base[r] + SEQ_BITS'(j)));
+    end
+    for (int p = 0; p < PLANES; p++) begin
+      int blocks;
+      int region;
+      blocks = (2 * width + 255) / 256 + pick(0, 3);
+      region = j * PLANES + p + 1;
+      job_base[j][p] = (longint'(region) << 30) + longint'(pick(0, 15) * 256) +
+          ((j % 2 == 1) ? (longint'(1) << 39) : 64'd0);
+      job_stride[j][p] = longint'(blocks * 256);
+    end
+  endfunction
+
+  // Reset is asserted before the next session's jobs replace the tables, so
+  // no checker sees old traffic against new jobs.
+  task automatic enter_reset();
+    @(negedge clk);
+    fails += slave_fails;
+    rst_n = 1'b0;
+    @(negedge clk);
+    clear_session();
+    total_beats = 0;
+  endtask
+
+  task automatic leave_reset();
+    repeat (4) @(negedge clk);
+    release_cycle = cycle;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic dump_state();
+    for (int j = 0; j < job_count; j++) begin
+      $display("  job %0d: %0dx%0d depth done %0d texture done %0d", j, job_width[j],
+               job_height[j], dep_done[j], tex_done[j]);
+    end
+    for (int b = 0; b < 2; b++) begin
+      $display("  bank %0d: valid %0d seq %0d", b, bank[b].valid, bank[b].job.seq);
+    end
+    for (int r = 0; r < 2; r++) begin
+      $display("  isp %0d: started %0d frame %0d rows %0d; luma %0d/%0d CbCr %0d/%0d rows/free", r,
+               isp_started[r], isp_frame[r], isp_rows[r], tex_rows[r], tex_lfree[r], tex_crows[r],
+               tex_cfree[r]);
+    end
+    for (int d = 0; d < 4; d++) begin
+      $display("  depth %0d: job %0d row %0d word %0d valid %0d", d, dep_job[d], dep_row[d],
+               dep_word[d], dep_valid[d]);
+    end
+    $display("  outstanding %0d busy %0d", outstanding, busy);
+  endtask
+
+  // Runs until every job is complete at every consumer, then checks idle.
+  task automatic finish_session(input string name, input longint limit);
+    longint start;
+    longint idle;
+    longint seen;
+    bit     complete;
+    start    = cycle;
+    idle     = 0;
+    seen     = out_beats;
+    complete = 1'b0;
+    while (!complete && cycle - start < limit && idle < longint'(WATCHDOG_IDLE)) begin
+      @(posedge clk);
+      complete = 1'b1;
+      for (int j = 0; j < job_count; j++) begin
+        complete = complete && job_complete(j);
+      end
+      idle = (out_beats == seen) ? idle + 1 : 0;
+      seen = out_beats;
+    end
+    check(complete, $sformatf(
+          "%s: jobs not complete after %0d cycles (watchdog)", name, cycle - start));
+    if (!complete) begin
+      dump_state();
+    end
+    repeat (20) @(posedge clk);
+    check(!busy, $sformatf("%s: busy after every job completed", name));
+    check(outstanding == 0, $sformatf("%s: bursts left outstanding", name));
+    check(err_seen[0] == err_injected[0] && err_seen[1] == err_injected[1], $sformatf(
+          "%s: error pulses %0d/%0d, injected %0d/%0d",
+          name,
+          err_seen[0],
+          err_seen[1],
+          err_injected[0],
+          err_injected[1]
+          ));
+    $display("rd: %s: %0d jobs, %0d bursts, %0d errors, %0d output beats in %0d cycles", name,
+             job_count, bursts, err_injected[0] + err_injected[1], out_beats, cycle - start);
+    $display("rd: %s: %0d texture bursts at the free limit, %0d cycles of full depth FIFOs", name,
+             at_free_limit, dep_full);
+  endtask
+
+  function automatic void traffic_random();
+    lat_min        = 200;
+    lat_max        = 600;
+    arready_pct    = 70;
+    gap_pct        = 20;
+    err_pct        = 4;
+    dep_ready_pct  = 40;
+    tex_free_pct   = 30;
+    isp_gap_min    = 20;
+    isp_gap_max    = 400;
+    bank_delay_max = 300;
+    isp_all_ready  = 1'b0;
+    preload_banks  = 1'b0;
+    isp_base[0]    = 16'd0;
+    isp_base[1]    = 16'd0;
+  endfunction
+
+  function automatic void traffic_open(input int latency_min, input int latency_max);
+    lat_min        = latency_min;
+    lat_max        = latency_max;
+    arready_pct    = 100;
+    gap_pct        = 0;
+    err_pct        = 0;
+    dep_ready_pct  = 100;
+    tex_free_pct   = 100;
+    isp_gap_min    = 1;
+    isp_gap_max    = 1;
+    bank_delay_max = 0;
+    isp_all_ready  = 1'b1;
+    preload_banks  = 1'b1;
+    isp_base[0]    = 16'd0;
+    isp_base[1]    = 16'd0;
+  endfunction
+
+  int  seed;
+  real rate;
+
+  // The middle half of the output beats gives the steady rate, free of the
+  // pipeline fill and drain.
+  task automatic report_rate(input string latency);
+    real whole;
+    whole = real'(out_beats) / real'(last_out - first_out + 1);
+    rate  = real'(total_beats / 2) / real'(three_quarter_cycle - quarter_cycle);
+    $display("rd: throughput %.3f beats per clock steady, %.3f over the session, %s cycle reads",
+             rate, whole, latency);
+  endtask
+  longint wait_start;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    fails  = 0;
+    checks = 0;
+    cycle  = 0;
+    clear_session();
+    traffic_random();
+
+    // Mixed sizes, late ISP, errors and backpressure
+    enter_reset();
+    traffic_random();
+    add_job(MAX_WIDTH, 6);
+    add_job(64, 10);
+    add_job(192, 8);
+    add_job(128, 4);
+    add_job(256, 2);
+    leave_reset();
+    finish_session("random", 3000000);
+
+    // Reset while bursts are outstanding
+    enter_reset();
+    traffic_random();
+    isp_gap_min = 5;
+    isp_gap_max = 40;
+    add_job(MAX_WIDTH, 8);
+    add_job(128, 6);
+    leave_reset();
+    wait_start = cycle;
+    while (!(outstanding >= 16 && out_beats > 0) && cycle - wait_start < 100000) begin
+      @(posedge clk);
+    end
+    check(outstanding >= 16 && out_beats > 0, "no traffic to reset into");
+    repeat (pick(0, 50)) @(posedge clk);
+    $display("rd: reset with %0d bursts outstanding after %0d output beats", outstanding,
+             out_beats);
+
+    // First access right after reset, ISP counters near wrap
+    enter_reset();
+    traffic_random();
+    isp_all_ready = 1'b1;
+    preload_banks = 1'b1;
+    arready_pct   = 100;
+    isp_base[0]   = 16'hFFFD;
+    isp_base[1]   = 16'h7FFE;
+    add_job(256, 4);
+    add_job(64, 12);
+    add_job(MAX_WIDTH, 2);
+    leave_reset();
+    wait_start = cycle;
+    while (first_ar_cycle < 0 && cycle - wait_start < 100) begin
+      @(posedge clk);
+    end
+    check(first_ar_cycle >= 0 && first_ar_cycle - release_cycle <= 4, $sformatf(
+          "first read address %0d cycles after reset", first_ar_cycle - release_cycle));
+    finish_session("after reset", 3000000);
+
+    // Late ISP rows with wrapping frame numbers
+    enter_reset();
+    traffic_random();
+    isp_base[0] = 16'hFFFF;
+    isp_base[1] = 16'h0000;
+    isp_gap_min = 200;
+    isp_gap_max = 900;
+    add_job(128, 6);
+    add_job(256, 6);
+    leave_reset();
+    finish_session("late ISP", 3000000);
+
+    // Slow texture consumer wrapping the ring several times
+    enter_reset();
+    traffic_random();
+    isp_gap_min  = 1;
+    isp_gap_max  = 30;
+    tex_free_pct = 2;
+    lat_min      = 20;
+    lat_max      = 60;
+    add_job(64, 2 * TEX_ROWS + 2);
+    add_job(128, TEX_ROWS);
+    leave_reset();
+    finish_session("texture ring", 3000000);
+    check(at_free_limit > 0, "texture ring: free limit never reached");
+    check(dep_full > 0, "texture ring: depth FIFOs never full");
+
+    // Throughput with short reads, nothing throttled
+    enter_reset();
+    traffic_open(20, 40);
+    add_job(MAX_WIDTH, 16);
+    add_job(MAX_WIDTH, 16);
+    leave_reset();
+    finish_session("open short", 3000000);
+    report_rate("20-40");
+    check(rate >= 0.95, "throughput below one beat per clock with short reads");
+
+    // Throughput at the specified read latency
+    enter_reset();
+    traffic_open(200, 600);
+    add_job(MAX_WIDTH, 16);
+    add_job(MAX_WIDTH, 16);
+    leave_reset();
+    finish_session("open long", 3000000);
+    report_rate("200-600");
+    // In-order retirement holds each slot up to the longest latency.
+    check(rate >= real'(RD_OUTSTANDING * BURST_BEATS) / real'(lat_max + 40),
+          "throughput with 200-600 cycle reads below 32 bursts per longest latency");
+
+    fails += slave_fails;
+    $display("rd: %0d passed, %0d failed", checks - fails, fails);
+    if (fails != 0) begin
+      $fatal(1, "rd: test failed");
+    end
+    $finish;
+  end
+
+endmodule

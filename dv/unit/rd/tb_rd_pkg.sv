@@ -1,0 +1,80 @@
+// ============================================================================
+// tb_rd_pkg.sv : read engine testbench memory and job tables
+// ============================================================================
+
+package tb_rd_pkg;
+
+  localparam int MAX_JOBS = 8;
+  localparam int PLANES = 6;
+
+  // ==========================================================================
+  // Jobs of the running session
+  // ==========================================================================
+  int job_count;
+  int job_width[MAX_JOBS];
+  int job_height[MAX_JOBS];
+  longint job_base[MAX_JOBS][PLANES];
+  longint job_stride[MAX_JOBS][PLANES];
+  int job_isp[MAX_JOBS][2];
+
+  // Bursts answered with an error response, by burst address
+  bit err_burst[longint];
+  int err_injected[2];
+
+  // ==========================================================================
+  // Memory contents
+  // ==========================================================================
+  // Every 16-bit container holds a hash of its address, upper bits included,
+  // so a read engine that keeps container bits above the sample width fails.
+  function automatic logic [15:0] mem_word(longint addr);
+    logic [63:0] x;
+    x = 64'(addr) * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 32);
+    return x[15:0];
+  endfunction
+
+  function automatic int plane_rows(int job, int plane);
+    return (plane % 3 == 1) ? job_height[job] / 2 : job_height[job];
+  endfunction
+
+  function automatic int row_beats(int job);
+    return job_width[job] / 16;
+  endfunction
+
+  function automatic longint beat_addr(int job, int plane, int row, int word);
+    return job_base[job][plane] + longint'(row) * job_stride[job][plane] + longint'(word) * 32;
+  endfunction
+
+  // Finds the job, plane, row and byte column of an address, or returns 0.
+  function automatic bit decode(longint addr, output int job, output int plane, output int row,
+                                output int column);
+    for (int j = 0; j < job_count; j++) begin
+      for (int p = 0; p < PLANES; p++) begin
+        longint offset;
+        offset = addr - job_base[j][p];
+        if (offset >= 0 && offset < longint'(plane_rows(j, p)) * job_stride[j][p]) begin
+          job    = j;
+          plane  = p;
+          row    = int'(offset / job_stride[j][p]);
+          column = int'(offset % job_stride[j][p]);
+          return 1'b1;
+        end
+      end
+    end
+    job    = -1;
+    plane  = -1;
+    row    = -1;
+    column = -1;
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_session();
+    job_count = 0;
+    err_burst.delete();
+    err_injected[0] = 0;
+    err_injected[1] = 0;
+  endfunction
+
+endpackage

@@ -1,0 +1,550 @@
+// ============================================================================
+// fdb_rd.sv : reference read engine with reorder buffer
+// ============================================================================
+
+module fdb_rd
+  import fdb_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  bank_t   [              1:0]                 i_bank,
+    input  logic    [              1:0]                 i_isp_started,
+    input  logic    [              1:0][  SEQ_BITS-1:0] i_isp_frame,
+    input  logic    [              1:0][          15:0] i_isp_rows,
+    // AXI4 read address
+    output logic                                        o_rd_arvalid,
+    input  logic                                        i_rd_arready,
+    output logic    [   RD_ID_BITS-1:0]                 o_rd_arid,
+    output logic    [AXI_ADDR_BITS-1:0]                 o_rd_araddr,
+    output logic    [ AXI_LEN_BITS-1:0]                 o_rd_arlen,
+    output logic    [              2:0]                 o_rd_arsize,
+    output logic    [              1:0]                 o_rd_arburst,
+    // AXI4 read data, container bits above the sample width are never read
+    input  logic                                        i_rd_rvalid,
+    output logic                                        o_rd_rready,
+    input  logic    [   RD_ID_BITS-1:0]                 i_rd_rid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [AXI_DATA_BITS-1:0]                 i_rd_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [              1:0]                 i_rd_rresp,
+    input  logic                                        i_rd_rlast,
+    // Depth beats, index 2*ref + eye
+    output logic    [              3:0]                 o_dep_valid,
+    input  logic    [              3:0]                 i_dep_ready,
+    output logic    [              3:0][DWORD_BITS-1:0] o_dep_data,
+    // Texture band writes and row counts, per reference
+    output logic    [              1:0]                 o_tex_wvalid,
+    output tex_wr_t [              1:0]                 o_tex_wr,
+    output logic    [              1:0][  ROW_BITS-1:0] o_tex_rows,
+    output logic    [              1:0][  ROW_BITS-1:0] o_tex_crows,
+    input  logic    [              1:0][  ROW_BITS-1:0] i_tex_lfree,
+    input  logic    [              1:0][  ROW_BITS-1:0] i_tex_cfree,
+    // Status
+    output logic                                        o_rd_err,
+    output logic                                        o_rd_err_bank,
+    output logic                                        o_busy
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int STREAMS = 6;
+  localparam int STREAM_BITS = 3;
+  localparam int KIND_LUMA = 0;
+  localparam int KIND_CHROMA = 1;
+  localparam int KIND_DEPTH = 2;
+  localparam int SLOT_BITS = RD_ID_BITS;
+  localparam int COUNT_BITS = SLOT_BITS + 1;
+  localparam int BEAT_BITS = $clog2(BURST_BEATS);
+  localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
+  localparam int SAMPLE_BITS = (DEPTH_BITS > PIX_BITS) ? DEPTH_BITS : PIX_BITS;
+  localparam int ROB_WIDTH = WORD_PIX * SAMPLE_BITS;
+  localparam int ROB_DEPTH = RD_OUTSTANDING * BURST_BEATS;
+  localparam int DEP_FIFO_BEATS = 64;
+  localparam int DEP_USED_BITS = $clog2(DEP_FIFO_BEATS + 1);
+  localparam int DEP_FIFOS = 4;
+
+  // ==========================================================================
+  // Streams, index 3*ref + plane kind (same as the job plane index)
+  // ==========================================================================
+  logic [STREAMS-1:0]                    stream_request;
+  logic [STREAMS-1:0]                    stream_active;
+  logic [STREAMS-1:0]                    stream_grant;
+  logic [STREAMS-1:0][AXI_ADDR_BITS-1:0] stream_addr;
+  logic [STREAMS-1:0][    BEAT_BITS-1:0] stream_last_beat;
+  logic [STREAMS-1:0][   BLOCK_BITS-1:0] stream_block;
+  logic [STREAMS-1:0][TEX_SLOT_BITS-1:0] stream_ring;
+  logic [STREAMS-1:0]                    stream_row_end;
+  logic [STREAMS-1:0]                    stream_bank;
+
+  for (genvar k = 0; k < STREAMS; k++) begin : g_stream
+    localparam int REF = k / 3;
+    localparam int KIND = k % 3;
+
+    logic [ROW_BITS-1:0] free_limit;
+
+    if (KIND == KIND_LUMA) begin : g_luma
+      assign free_limit = i_tex_lfree[REF];
+    end else if (KIND == KIND_CHROMA) begin : g_chroma
+      assign free_limit = i_tex_cfree[REF];
+    end else begin : g_depth
+      assign free_limit = '0;
+    end
+
+    fdb_rd_stream #(
+        .PLANE(k)
+    ) u_stream (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_bank       (i_bank),
+        .i_isp_started(i_isp_started[REF]),
+        .i_isp_frame  (i_isp_frame[REF]),
+        .i_isp_rows   (i_isp_rows[REF]),
+        .i_free       (free_limit),
+        .i_grant      (stream_grant[k]),
+        .o_request    (stream_request[k]),
+        .o_active     (stream_active[k]),
+        .o_addr       (stream_addr[k]),
+        .o_last_beat  (stream_last_beat[k]),
+        .o_word_block (stream_block[k]),
+        .o_ring_slot  (stream_ring[k]),
+        .o_row_end    (stream_row_end[k]),
+        .o_bank       (stream_bank[k])
+    );
+  end
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+  logic [  DEP_FIFOS-1:0][DEP_USED_BITS-1:0] dep_used_r;
+  logic [            1:0]                    dep_space;
+  logic [    STREAMS-1:0]                    eligible;
+  logic [STREAM_BITS-1:0]                    last_grant_r;
+  logic [STREAM_BITS-1:0]                    grant_index;
+  logic                                      grant_any;
+  logic                                      issue_open;
+  logic                                      arvalid_r;
+  logic [ COUNT_BITS-1:0]                    count_r;
+  logic [  SLOT_BITS-1:0]                    alloc_ptr_r;
+
+  // The two warpers of a reference drain at their own pace, so a depth burst
+  // waits until the fuller of its two FIFOs can take a whole burst.
+  for (genvar r = 0; r < 2; r++) begin : g_dep_space
+    assign dep_space[r] =
+        (int'(dep_used_r[2*r])   <= DEP_FIFO_BEATS - BURST_BEATS) &&
+        (int'(dep_used_r[2*r+1]) <= DEP_FIFO_BEATS - BURST_BEATS);
+  end
+
+  always_comb begin
+    for (int k = 0; k < STREAMS; k++) begin
+      eligible[k] = stream_request[k] && ((k % 3 != KIND_DEPTH) || dep_space[k/3]);
+    end
+  end
+
+  assign issue_open = (int'(count_r) < RD_OUTSTANDING) && (!arvalid_r || i_rd_arready);
+
+  // Round robin, starting after the last stream granted
+  always_comb begin
+    int candidate;
+    grant_any   = 1'b0;
+    grant_index = '0;
+    for (int offset = 1; offset <= STREAMS; offset++) begin
+      candidate = int'(last_grant_r) + offset;
+      if (candidate >= STREAMS) begin
+        candidate = candidate - STREAMS;
+      end
+      if (!grant_any && eligible[candidate]) begin
+        grant_any   = 1'b1;
+        grant_index = STREAM_BITS'(candidate);
+      end
+    end
+    grant_any = grant_any && issue_open;
+  end
+
+  always_comb begin
+    stream_grant = '0;
+    stream_grant[grant_index] = grant_any;
+  end
+
+  // ==========================================================================
+  // Read address channel
+  // ==========================================================================
+  logic [    SLOT_BITS-1:0] arid_r;
+  logic [AXI_ADDR_BITS-1:0] araddr_r;
+  logic [    BEAT_BITS-1:0] arlast_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arvalid_r    <= 1'b0;
+      last_grant_r <= STREAM_BITS'(STREAMS - 1);
+    end else begin
+      if (grant_any) begin
+        arvalid_r    <= 1'b1;
+        last_grant_r <= grant_index;
+      end else if (i_rd_arready) begin
+        arvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      arid_r   <= alloc_ptr_r;
+      araddr_r <= stream_addr[grant_index];
+      arlast_r <= stream_last_beat[grant_index];
+    end
+  end
+
+  assign o_rd_arvalid = arvalid_r;
+  assign o_rd_arid    = arid_r;
+  assign o_rd_araddr  = araddr_r;
+  assign o_rd_arlen   = AXI_LEN_BITS'(arlast_r);
+  assign o_rd_arsize  = AXI_SIZE_32B;
+  assign o_rd_arburst = AXI_BURST_INCR;
+
+  // ==========================================================================
+  // Slot table
+  // ==========================================================================
+  logic [  STREAM_BITS-1:0] meta_stream_r [RD_OUTSTANDING];
+  logic [    BEAT_BITS-1:0] meta_last_r   [RD_OUTSTANDING];
+  logic [   BLOCK_BITS-1:0] meta_block_r  [RD_OUTSTANDING];
+  logic [TEX_SLOT_BITS-1:0] meta_ring_r   [RD_OUTSTANDING];
+  logic                     meta_row_end_r[RD_OUTSTANDING];
+  logic                     meta_bank_r   [RD_OUTSTANDING];
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      meta_stream_r [alloc_ptr_r] <= grant_index;
+      meta_last_r   [alloc_ptr_r] <= stream_last_beat[grant_index];
+      meta_block_r  [alloc_ptr_r] <= stream_block[grant_index];
+      meta_ring_r   [alloc_ptr_r] <= stream_ring[grant_index];
+      meta_row_end_r[alloc_ptr_r] <= stream_row_end[grant_index];
+      meta_bank_r   [alloc_ptr_r] <= stream_bank[grant_index];
+    end
+  end
+
+  // ==========================================================================
+  // Read data channel
+  // ==========================================================================
+  logic                      rready_r;
+  logic                      beat_valid_r;
+  logic [     SLOT_BITS-1:0] beat_id_r;
+  logic                      beat_last_r;
+  logic                      beat_err_r;
+  logic [     ROB_WIDTH-1:0] beat_data_r;
+  logic [     ROB_WIDTH-1:0] beat_data;
+  logic [     BEAT_BITS-1:0] fill_beat_r  [RD_OUTSTANDING];
+  logic [RD_OUTSTANDING-1:0] done_r;
+  logic [RD_OUTSTANDING-1:0] err_r;
+
+  always_comb begin
+    for (int i = 0; i < WORD_PIX; i++) begin
+      beat_data[i*SAMPLE_BITS+:SAMPLE_BITS] = i_rd_rdata[16*i+:SAMPLE_BITS];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r     <= 1'b0;
+      beat_valid_r <= 1'b0;
+    end else begin
+      rready_r     <= 1'b1;
+      beat_valid_r <= i_rd_rvalid && rready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_id_r   <= i_rd_rid;
+    beat_last_r <= i_rd_rlast;
+    beat_err_r  <= (i_rd_rresp != AXI_RESP_OKAY);
+    beat_data_r <= beat_data;
+  end
+
+  assign o_rd_rready = rready_r;
+
+  // ==========================================================================
+  // Reorder RAM
+  // ==========================================================================
+  logic [SLOT_BITS-1:0] retire_ptr_r;
+  logic [BEAT_BITS-1:0] retire_beat_r;
+  logic                 retire_fire;
+  logic                 retire_last;
+  logic [ROB_WIDTH-1:0] rob_rdata;
+
+  fdb_ram_1r1w #(
+      .WIDTH(ROB_WIDTH),
+      .DEPTH(ROB_DEPTH)
+  ) u_rob (
+      .i_clk  (i_clk),
+      .i_wen  (beat_valid_r),
+      .i_waddr({beat_id_r, fill_beat_r[beat_id_r]}),
+      .i_wdata(beat_data_r),
+      .i_ren  (retire_fire),
+      .i_raddr({retire_ptr_r, retire_beat_r}),
+      .o_rdata(rob_rdata)
+  );
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  assign retire_fire = done_r[retire_ptr_r];
+  assign retire_last = (retire_beat_r == meta_last_r[retire_ptr_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ptr_r   <= '0;
+      retire_ptr_r  <= '0;
+      retire_beat_r <= '0;
+      count_r       <= '0;
+      done_r        <= '0;
+      err_r         <= '0;
+      for (int s = 0; s < RD_OUTSTANDING; s++) begin
+        fill_beat_r[s] <= '0;
+      end
+    end else begin
+      if (grant_any) begin
+        alloc_ptr_r        <= alloc_ptr_r + 1'b1;
+        err_r[alloc_ptr_r] <= 1'b0;
+      end
+
+      if (beat_valid_r) begin
+        fill_beat_r[beat_id_r] <= beat_last_r ? '0 : fill_beat_r[beat_id_r] + 1'b1;
+        if (beat_err_r) begin
+          err_r[beat_id_r] <= 1'b1;
+        end
+        if (beat_last_r) begin
+          done_r[beat_id_r] <= 1'b1;
+        end
+      end
+
+      if (retire_fire) begin
+        retire_beat_r <= retire_last ? '0 : retire_beat_r + 1'b1;
+        if (retire_last) begin
+          retire_ptr_r         <= retire_ptr_r + 1'b1;
+          done_r[retire_ptr_r] <= 1'b0;
+        end
+      end
+
+      count_r <= count_r + COUNT_BITS'(grant_any) - COUNT_BITS'(retire_fire && retire_last);
+    end
+  end
+
+  // ==========================================================================
+  // Retire stage
+  // ==========================================================================
+  logic                     out_valid_r;
+  logic [  STREAM_BITS-1:0] out_stream_r;
+  logic [WORD_IDX_BITS-1:0] out_word_r;
+  logic [TEX_SLOT_BITS-1:0] out_ring_r;
+  logic                     out_row_last_r;
+  logic                     out_bank_r;
+  logic                     out_err_r;
+  logic                     out_first_r;
+  logic [    ROB_WIDTH-1:0] out_samples;
+  logic [  STREAM_BITS-1:0] out_ref;
+  logic [  STREAM_BITS-1:0] out_kind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= retire_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_stream_r   <= meta_stream_r[retire_ptr_r];
+    out_word_r     <= {meta_block_r[retire_ptr_r], retire_beat_r};
+    out_ring_r     <= meta_ring_r[retire_ptr_r];
+    out_row_last_r <= meta_row_end_r[retire_ptr_r] && retire_last;
+    out_bank_r     <= meta_bank_r[retire_ptr_r];
+    out_err_r      <= err_r[retire_ptr_r];
+    out_first_r    <= (retire_beat_r == '0);
+  end
+
+  // A burst with any error response is delivered as zeros from its first beat.
+  assign out_samples = out_err_r ? '0 : rob_rdata;
+
+  always_comb begin
+    out_ref  = '0;
+    out_kind = out_stream_r;
+    if (int'(out_stream_r) >= 3) begin
+      out_ref  = STREAM_BITS'(1);
+      out_kind = out_stream_r - STREAM_BITS'(3);
+    end
+  end
+
+  // ==========================================================================
+  // Depth FIFOs
+  // ==========================================================================
+  logic [ DEP_FIFOS-1:0] dep_push;
+  logic [ DEP_FIFOS-1:0] dep_empty;
+  logic [DWORD_BITS-1:0] dep_beat;
+  logic [           1:0] dep_grant;
+
+  always_comb begin
+    for (int i = 0; i < WORD_PIX; i++) begin
+      dep_beat[i*DEPTH_BITS+:DEPTH_BITS] = out_samples[i*SAMPLE_BITS+:DEPTH_BITS];
+    end
+  end
+
+  assign dep_grant[0] = stream_grant[KIND_DEPTH];
+  assign dep_grant[1] = stream_grant[3+KIND_DEPTH];
+
+  for (genvar d = 0; d < DEP_FIFOS; d++) begin : g_dep
+    assign dep_push[d] = out_valid_r && (int'(out_kind) == KIND_DEPTH) && (int'(out_ref) == d / 2);
+
+    fdb_rd_dfifo #(
+        .WIDTH(DWORD_BITS),
+        .DEPTH(DEP_FIFO_BEATS)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(dep_push[d]),
+        .i_data (dep_beat),
+        .o_valid(o_dep_valid[d]),
+        .i_ready(i_dep_ready[d]),
+        .o_data (o_dep_data[d]),
+        .o_empty(dep_empty[d])
+    );
+
+    // Reserved beats: granted bursts not yet taken by the warper
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dep_used_r[d] <= '0;
+      end else begin
+        dep_used_r[d] <= dep_used_r[d]
+                       + (dep_grant[d/2] ? DEP_USED_BITS'(stream_last_beat[3*(d/2)+KIND_DEPTH]) + 1'b1 : '0)
+                       - DEP_USED_BITS'(o_dep_valid[d] && i_dep_ready[d]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Texture writes and row counts
+  // ==========================================================================
+  logic    [           1:0]               tex_valid_r;
+  tex_wr_t [           1:0]               tex_wr_r;
+  logic    [           1:0]               row_done_r;
+  logic    [           1:0]               crow_done_r;
+  logic    [           1:0][ROW_BITS-1:0] rows_r;
+  logic    [           1:0][ROW_BITS-1:0] crows_r;
+  logic    [TWORD_BITS-1:0]               tex_beat;
+
+  always_comb begin
+    for (int i = 0; i < WORD_PIX; i++) begin
+      tex_beat[i*PIX_BITS+:PIX_BITS] = out_samples[i*SAMPLE_BITS+:PIX_BITS];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tex_valid_r <= '0;
+      row_done_r  <= '0;
+      crow_done_r <= '0;
+      rows_r      <= '0;
+      crows_r     <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        tex_valid_r[r] <= out_valid_r && (int'(out_ref) == r) && (int'(out_kind) != KIND_DEPTH);
+        row_done_r[r]  <= out_valid_r && out_row_last_r && (int'(out_ref) == r) &&
+                          (int'(out_kind) == KIND_LUMA);
+        crow_done_r[r] <= out_valid_r && out_row_last_r && (int'(out_ref) == r) &&
+                          (int'(out_kind) == KIND_CHROMA);
+        rows_r[r] <= rows_r[r] + ROW_BITS'(row_done_r[r]);
+        crows_r[r] <= crows_r[r] + ROW_BITS'(crow_done_r[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < 2; r++) begin
+      tex_wr_r[r].chroma <= (int'(out_kind) == KIND_CHROMA);
+      tex_wr_r[r].slot   <= out_ring_r;
+      tex_wr_r[r].word   <= out_word_r;
+      tex_wr_r[r].data   <= tex_beat;
+    end
+  end
+
+  // Rows count one cycle after their last write, once it is in the band.
+  assign o_tex_wvalid = tex_valid_r;
+  assign o_tex_wr     = tex_wr_r;
+  assign o_tex_rows   = rows_r;
+  assign o_tex_crows  = crows_r;
+
+  // ==========================================================================
+  // Errors and status
+  // ==========================================================================
+  logic err_pulse_r;
+  logic err_bank_r;
+  logic busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_pulse_r <= 1'b0;
+      err_bank_r  <= 1'b0;
+      busy_r      <= 1'b0;
+    end else begin
+      err_pulse_r <= out_valid_r && out_first_r && out_err_r;
+      if (out_valid_r && out_first_r && out_err_r) begin
+        err_bank_r <= out_bank_r;
+      end
+      busy_r <= (|stream_active) || (count_r != '0) || out_valid_r ||
+                (|tex_valid_r) || (|row_done_r) || (|crow_done_r) || !(&dep_empty);
+    end
+  end
+
+  assign o_rd_err      = err_pulse_r;
+  assign o_rd_err_bank = err_bank_r;
+  assign o_busy        = busy_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [SLOT_BITS-1:0] beat_age;
+
+  assign beat_age = beat_id_r - retire_ptr_r;
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_arvalid && !i_rd_arready) |=>
+      (o_rd_arvalid && $stable(
+      o_rd_arid
+  ) && $stable(
+      o_rd_araddr
+  ) && $stable(
+      o_rd_arlen
+  )))
+  else $error("read address changed before it was accepted");
+  a_ar_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_arvalid |-> ((o_rd_araddr[7:0] == '0) &&
+                      ((o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS - 1)) ||
+                       (o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS / 2 - 1)))))
+  else $error("burst not aligned to 256 bytes or of an unexpected length");
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= RD_OUTSTANDING)
+  else $error("more bursts outstanding than slots");
+  a_beat_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> ((COUNT_BITS'(beat_age) < count_r) && !done_r[beat_id_r]))
+  else $error("read beat for a slot with no burst outstanding");
+  a_beat_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> (beat_last_r == (fill_beat_r[beat_id_r] == meta_last_r[beat_id_r])))
+  else $error("RLAST does not match the burst length");
+  a_dep_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(dep_used_r[0]) <= DEP_FIFO_BEATS) && (int'(dep_used_r[1]) <= DEP_FIFO_BEATS) &&
+    (int'(dep_used_r[2]) <= DEP_FIFO_BEATS) && (int'(dep_used_r[3]) <= DEP_FIFO_BEATS))
+  else $error("depth reservation beyond the FIFO");
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stream_grant))
+  else $error("more than one stream granted");
+  a_no_rready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (!o_rd_rready && !o_rd_arvalid))
+  else $error("read channel active during reset");
+`endif
+
+endmodule

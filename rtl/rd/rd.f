@@ -1,0 +1,3 @@
+rtl/rd/fdb_rd_stream.sv
+rtl/rd/fdb_rd_dfifo.sv
+rtl/rd/fdb_rd.sv
