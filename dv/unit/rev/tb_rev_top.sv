@@ -1,0 +1,152 @@
+// ============================================================================
+// tb_rev_top.sv : texture band and two reverse warpers under test
+// ============================================================================
+
+module tb_rev_top
+  import fdb_pkg::*;
+  import fdb_rev_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic        i_cfg_we,
+    input logic [ 6:0] i_cfg_addr,
+    input logic [63:0] i_cfg_data,
+
+    input  logic                     i_tex_wvalid,
+    input  logic                     i_tex_chroma,
+    input  logic [TEX_SLOT_BITS-1:0] i_tex_slot,
+    input  logic [WORD_IDX_BITS-1:0] i_tex_word,
+    input  logic [   TWORD_BITS-1:0] i_tex_data,
+    input  logic [     ROW_BITS-1:0] i_tex_rows,
+    input  logic [     ROW_BITS-1:0] i_tex_crows,
+    output logic [     ROW_BITS-1:0] o_lfree,
+    output logic [     ROW_BITS-1:0] o_cfree,
+
+    input  logic [1:0]                 i_med_valid,
+    output logic [1:0]                 o_med_ready,
+    input  logic [1:0][DEPTH_BITS-1:0] i_med_code,
+
+    output logic [1:0]                  o_pix_valid,
+    input  logic [1:0]                  i_pix_ready,
+    output logic [1:0]                  o_pix_v,
+    output logic [1:0][   PIX_BITS-1:0] o_pix_y,
+    output logic [1:0][   PIX_BITS-1:0] o_pix_cb,
+    output logic [1:0][   PIX_BITS-1:0] o_pix_cr,
+    output logic [1:0][QDEPTH_BITS-1:0] o_pix_q,
+    output logic [1:0]                  o_win_drop,
+    output logic [1:0]                  o_win_drop_bank
+);
+
+  // ==========================================================================
+  // Table banks from a word-addressed configuration store
+  // ==========================================================================
+  // Per bank of 64 words: 0 valid, 1 seq, 2 width, 3 height, 4 g,
+  // 8 + 2k c0 and 9 + 2k c1 of reverse map k, 16 + 18m the map of eye m
+  // (reverse map index 2m), base entries then increments.
+  localparam int CFG_WORDS = 128;
+
+  logic  [63:0] cfg_r[CFG_WORDS];
+  bank_t [ 1:0] bank;
+
+  // The store is the testbench's own and takes writes during reset, which
+  // clears only the two valid words.
+  always_ff @(posedge i_clk) begin
+    if (i_cfg_we) begin
+      cfg_r[i_cfg_addr] <= i_cfg_data;
+    end
+    if (!i_rst_n) begin
+      cfg_r[0]  <= '0;
+      cfg_r[64] <= '0;
+    end
+  end
+
+  // The bank is one wide vector and is cleared whole before its fields are set
+  /* verilator lint_off WIDTHCONCAT */
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank[b]            = '0;
+      bank[b].valid      = cfg_r[64*b][0];
+      bank[b].job.seq    = SEQ_BITS'(cfg_r[64*b+1]);
+      bank[b].job.width  = DIM_BITS'(cfg_r[64*b+2]);
+      bank[b].job.height = DIM_BITS'(cfg_r[64*b+3]);
+      bank[b].g          = G_BITS'(cfg_r[64*b+4]);
+      for (int k = 0; k < 4; k++) begin
+        bank[b].qc[k].c0 = MAP_BITS'(cfg_r[64*b+8+2*k]);
+        bank[b].qc[k].c1 = MAP_BITS'(cfg_r[64*b+9+2*k]);
+      end
+      for (int m = 0; m < 2; m++) begin
+        for (int k = 0; k < 9; k++) begin
+          bank[b].rev[2*m].h0[k] = MAP_BITS'(cfg_r[64*b+16+18*m+k]);
+          bank[b].rev[2*m].h1[k] = MAP_BITS'(cfg_r[64*b+25+18*m+k]);
+        end
+      end
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  // ==========================================================================
+  // Texture band and the readers of reference 0
+  // ==========================================================================
+  tex_wr_t                  tex_wr;
+  tex_req_t  [         1:0] req;
+  tex_rsp_t  [         1:0] rsp;
+  tex_need_t [         1:0] need;
+  logic      [ROW_BITS-1:0] rows;
+  logic      [ROW_BITS-1:0] crows;
+  epix_t     [         1:0] pix;
+
+  always_comb begin
+    tex_wr        = '0;
+    tex_wr.chroma = i_tex_chroma;
+    tex_wr.slot   = i_tex_slot;
+    tex_wr.word   = i_tex_word;
+    tex_wr.data   = i_tex_data;
+  end
+
+  fdb_tband u_tband (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tex_wvalid(i_tex_wvalid),
+      .i_tex_wr    (tex_wr),
+      .i_tex_rows  (i_tex_rows),
+      .i_tex_crows (i_tex_crows),
+      .o_lfree     (o_lfree),
+      .o_cfree     (o_cfree),
+      .o_rows      (rows),
+      .o_crows     (crows),
+      .i_req       (req),
+      .o_rsp       (rsp),
+      .i_need      (need)
+  );
+
+  for (genvar eye = 0; eye < 2; eye++) begin : g_eye
+    fdb_rev #(
+        .INDEX(2 * eye)
+    ) u_rev (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_bank         (bank),
+        .i_med_valid    (i_med_valid[eye]),
+        .o_med_ready    (o_med_ready[eye]),
+        .i_med_code     (i_med_code[eye]),
+        .o_pix_valid    (o_pix_valid[eye]),
+        .i_pix_ready    (i_pix_ready[eye]),
+        .o_pix          (pix[eye]),
+        .o_win_drop     (o_win_drop[eye]),
+        .o_win_drop_bank(o_win_drop_bank[eye]),
+        .o_tex_req      (req[eye]),
+        .i_tex_rsp      (rsp[eye]),
+        .o_tex_need     (need[eye]),
+        .i_tex_rows     (rows),
+        .i_tex_crows    (crows)
+    );
+
+    assign o_pix_v[eye]  = pix[eye].valid;
+    assign o_pix_y[eye]  = pix[eye].y;
+    assign o_pix_cb[eye] = pix[eye].cb;
+    assign o_pix_cr[eye] = pix[eye].cr;
+    assign o_pix_q[eye]  = pix[eye].q;
+  end
+
+endmodule

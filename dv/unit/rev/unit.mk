@@ -1,0 +1,38 @@
+# ============================================================================
+# unit.mk : texture band and reverse warper unit test
+# ============================================================================
+
+REV_DV       := $(ROOT)/dv/unit/rev
+REV_OUT      := $(BUILD)/rev
+REV_EVAL     := $(filter %/fdb_recip.sv %/fdb_proj.sv,$(shell cat $(ROOT)/rtl/fwd/fwd.f))
+REV_FILES    := $(shell cat $(ROOT)/rtl/common.f) $(REV_EVAL) $(shell cat $(ROOT)/rtl/rev/rev.f)
+REV_SRC      := $(addprefix $(ROOT)/,$(REV_FILES)) $(REV_DV)/tb_rev_top.sv $(REV_DV)/tb_rev.cpp
+REV_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) \
+                -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique \
+                $(ROOT)/rtl/lint/waivers.vlt
+
+.PHONY: test-rev
+TEST_TARGETS += test-rev
+
+# $(call rev_rule,BUILD,MAX_WIDTH,BAND,DEPTH_BITS) builds and runs the
+# testbench at one build as the phony target rev-BUILD.
+define rev_rule
+.PHONY: rev-$(1)
+rev-$(1):
+	@mkdir -p $(REV_OUT)/$(1)
+	@echo "rev: build $(1)"
+	@$(VERILATOR) $(REV_VFLAGS) -Mdir $(REV_OUT)/$(1) --top-module tb_rev_top -o tb_rev \
+	  +define+FDB_MAX_WIDTH=$(2) +define+FDB_BAND=$(3) +define+FDB_DEPTH_BITS=$(4) \
+	  -CFLAGS "-I$(REV_DV) -DMAX_WIDTH=$(2) -DBAND=$(3) -DDEPTH_BITS=$(4)" \
+	  $(REV_SRC) > $(REV_OUT)/$(1)/build.log 2>&1 || { cat $(REV_OUT)/$(1)/build.log; exit 1; }
+	@echo "rev: run $(1)"
+	@$(REV_OUT)/$(1)/tb_rev +verilator+seed+11 +verilator+rand+reset+2 > $(REV_OUT)/$(1)/run.log 2>&1; \
+	  status=$$$$?; tail -n 4 $(REV_OUT)/$(1)/run.log; exit $$$$status
+test-rev: rev-$(1)
+endef
+
+$(eval $(call rev_rule,default,2048,32,12))
+$(eval $(call rev_rule,small,256,8,8))
+
+test-rev:
+	@echo "rev: all unit tests passed"

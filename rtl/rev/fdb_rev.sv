@@ -1,0 +1,404 @@
+// ============================================================================
+// fdb_rev.sv : reverse texture warper of one eye and reference
+// ============================================================================
+
+module fdb_rev
+  import fdb_pkg::*;
+  import fdb_rev_pkg::*;
+#(
+    parameter int INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input bank_t [1:0] i_bank,
+
+    input  logic  i_med_valid,
+    output logic  o_med_ready,
+    input  code_t i_med_code,
+
+    output logic  o_pix_valid,
+    input  logic  i_pix_ready,
+    output epix_t o_pix,
+
+    output logic o_win_drop,
+    output logic o_win_drop_bank,
+
+    output tex_req_t                 o_tex_req,
+    input  tex_rsp_t                 i_tex_rsp,
+    output tex_need_t                o_tex_need,
+    input  logic      [ROW_BITS-1:0] i_tex_rows,
+    input  logic      [ROW_BITS-1:0] i_tex_crows
+);
+
+  localparam int TEX_LAT = REV_ADDR_LAT + TBAND_LAT + REV_INTERP_LAT;
+  localparam int ALIGN_LAT = REV_Q_LAT - TEX_LAT;
+  localparam int SIDE_LAT = REV_Q_LAT - REV_ADDR_LAT;
+
+  logic                  pop;
+
+  // ==========================================================================
+  // Frame and row control
+  // ==========================================================================
+  logic                  row_valid;
+  logic     [Y_BITS-1:0] row_y;
+  map_t                  row_map;
+  logic                  in_valid;
+  logic     [X_BITS-1:0] in_x;
+  code_t                 in_code;
+  rev_tag_t              in_tag;
+
+  fdb_rev_row #(
+      .INDEX(INDEX)
+  ) u_row (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bank     (i_bank),
+      .i_med_valid(i_med_valid),
+      .o_med_ready(o_med_ready),
+      .i_med_code (i_med_code),
+      .i_tex_rows (i_tex_rows),
+      .i_tex_crows(i_tex_crows),
+      .i_pop      (pop),
+      .o_row_valid(row_valid),
+      .o_row_y    (row_y),
+      .o_map      (row_map),
+      .o_valid    (in_valid),
+      .o_x        (in_x),
+      .o_code     (in_code),
+      .o_tag      (in_tag)
+  );
+
+  // ==========================================================================
+  // Reverse map evaluation
+  // ==========================================================================
+  logic                           ev_valid;
+  logic                           ev_ok;
+  pos_t                           ev_u;
+  pos_t                           ev_v;
+  logic signed [    MAP_BITS-1:0] ev_w;
+  code_t                          ev_code;
+  // Only the column parity of the evaluator's x is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      X_BITS-1:0] ev_x;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      Y_BITS-1:0] ev_y;
+  logic        [REV_TAG_BITS-1:0] ev_tag_bits;
+  rev_tag_t                       ev_tag;
+
+  fdb_proj #(
+      .TAG_BITS(REV_TAG_BITS),
+      .INDEX   (4 + INDEX)
+  ) u_proj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_map      (row_map),
+      .i_row_valid(row_valid),
+      .i_row_y    (row_y),
+      .i_valid    (in_valid),
+      .i_x        (in_x),
+      .i_code     (in_code),
+      .i_tag      (in_tag),
+      .o_valid    (ev_valid),
+      .o_ok       (ev_ok),
+      .o_u        (ev_u),
+      .o_v        (ev_v),
+      .o_w        (ev_w),
+      .o_code     (ev_code),
+      .o_x        (ev_x),
+      .o_y        (ev_y),
+      .o_tag      (ev_tag_bits)
+  );
+
+  assign ev_tag = rev_tag_t'(ev_tag_bits);
+
+  // ==========================================================================
+  // Footprint addresses
+  // ==========================================================================
+  logic       ad_valid;
+  logic       ad_hole;
+  logic       ad_csite;
+  logic       ad_sel;
+  logic       ad_row_last;
+  logic       ad_frame_last;
+  logic [5:0] ad_lfx;
+  logic [5:0] ad_lfy;
+  logic [3:0] ad_lcol0;
+  logic [3:0] ad_lcol1;
+  logic       ad_lnext;
+  logic [5:0] ad_cfx;
+  logic [5:0] ad_cfy;
+  logic [2:0] ad_ccol0;
+  logic [2:0] ad_ccol1;
+  logic       ad_cnext;
+
+  fdb_rev_addr u_addr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bank      (i_bank),
+      .i_valid     (ev_valid),
+      .i_ok        (ev_ok),
+      .i_u         (ev_u),
+      .i_v         (ev_v),
+      .i_code      (ev_code),
+      .i_x_odd     (ev_x[0]),
+      .i_y         (ev_y),
+      .i_tag       (ev_tag),
+      .o_req       (o_tex_req),
+      .o_valid     (ad_valid),
+      .o_hole      (ad_hole),
+      .o_csite     (ad_csite),
+      .o_sel       (ad_sel),
+      .o_row_last  (ad_row_last),
+      .o_frame_last(ad_frame_last),
+      .o_lfx       (ad_lfx),
+      .o_lfy       (ad_lfy),
+      .o_lcol0     (ad_lcol0),
+      .o_lcol1     (ad_lcol1),
+      .o_lnext     (ad_lnext),
+      .o_cfx       (ad_cfx),
+      .o_cfy       (ad_cfy),
+      .o_ccol0     (ad_ccol0),
+      .o_ccol1     (ad_ccol1),
+      .o_cnext     (ad_cnext),
+      .o_win_drop  (o_win_drop)
+  );
+
+  assign o_win_drop_bank = ad_sel;
+
+  // ==========================================================================
+  // Eye inverse depth
+  // ==========================================================================
+  logic    q_valid;
+  logic    q_hole;
+  qdepth_t q;
+
+  fdb_rev_q u_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ev_valid),
+      .i_code (ev_code),
+      .i_w    (ev_w),
+      .i_qc   (i_bank[ev_tag.sel].qc[INDEX]),
+      .i_g    (i_bank[ev_tag.sel].g),
+      .o_valid(q_valid),
+      .o_hole (q_hole),
+      .o_q    (q)
+  );
+
+  // ==========================================================================
+  // Bilinear sampling
+  // ==========================================================================
+  // Selection fields wait for the band's read latency
+  typedef struct packed {
+    logic [5:0] lfx;
+    logic [5:0] lfy;
+    logic [3:0] lcol0;
+    logic [3:0] lcol1;
+    logic       lnext;
+    logic [5:0] cfx;
+    logic [5:0] cfy;
+    logic [2:0] ccol0;
+    logic [2:0] ccol1;
+    logic       cnext;
+  } pick_t;
+
+  pick_t pick_r[TBAND_LAT];
+
+  always_ff @(posedge i_clk) begin
+    pick_r[0] <= '{
+        lfx: ad_lfx,
+        lfy: ad_lfy,
+        lcol0: ad_lcol0,
+        lcol1: ad_lcol1,
+        lnext: ad_lnext,
+        cfx: ad_cfx,
+        cfy: ad_cfy,
+        ccol0: ad_ccol0,
+        ccol1: ad_ccol1,
+        cnext: ad_cnext
+    };
+    for (int stage = 1; stage < TBAND_LAT; stage++) begin
+      pick_r[stage] <= pick_r[stage-1];
+    end
+  end
+
+  pix_t ip_y;
+  pix_t ip_cb;
+  pix_t ip_cr;
+
+  fdb_rev_interp u_interp (
+      .i_clk  (i_clk),
+      .i_rsp  (i_tex_rsp),
+      .i_lfx  (pick_r[TBAND_LAT-1].lfx),
+      .i_lfy  (pick_r[TBAND_LAT-1].lfy),
+      .i_lcol0(pick_r[TBAND_LAT-1].lcol0),
+      .i_lcol1(pick_r[TBAND_LAT-1].lcol1),
+      .i_lnext(pick_r[TBAND_LAT-1].lnext),
+      .i_cfx  (pick_r[TBAND_LAT-1].cfx),
+      .i_cfy  (pick_r[TBAND_LAT-1].cfy),
+      .i_ccol0(pick_r[TBAND_LAT-1].ccol0),
+      .i_ccol1(pick_r[TBAND_LAT-1].ccol1),
+      .i_cnext(pick_r[TBAND_LAT-1].cnext),
+      .o_y    (ip_y),
+      .o_cb   (ip_cb),
+      .o_cr   (ip_cr)
+  );
+
+  // ==========================================================================
+  // Alignment with the inverse depth
+  // ==========================================================================
+  typedef struct packed {
+    logic hole;
+    logic csite;
+  } side_t;
+
+  logic  side_valid_r[ SIDE_LAT];
+  side_t side_r      [ SIDE_LAT];
+  pix_t  y_r         [ALIGN_LAT];
+  pix_t  cb_r        [ALIGN_LAT];
+  pix_t  cr_r        [ALIGN_LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < SIDE_LAT; stage++) begin
+        side_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      side_valid_r[0] <= ad_valid;
+      for (int stage = 1; stage < SIDE_LAT; stage++) begin
+        side_valid_r[stage] <= side_valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    side_r[0] <= '{hole: ad_hole, csite: ad_csite};
+    y_r[0]    <= ip_y;
+    cb_r[0]   <= ip_cb;
+    cr_r[0]   <= ip_cr;
+    for (int stage = 1; stage < SIDE_LAT; stage++) begin
+      side_r[stage] <= side_r[stage-1];
+    end
+    for (int stage = 1; stage < ALIGN_LAT; stage++) begin
+      y_r[stage]  <= y_r[stage-1];
+      cb_r[stage] <= cb_r[stage-1];
+      cr_r[stage] <= cr_r[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // Output pixel and FIFO
+  // ==========================================================================
+  epix_t out_pix;
+  side_t out_side;
+  logic out_valid;
+  logic fifo_ready;
+  logic fifo_valid;
+  logic [$clog2(REV_FIFO_DEPTH + 1)-1:0] fifo_level;
+
+  assign out_side  = side_r[SIDE_LAT-1];
+  assign out_valid = side_valid_r[SIDE_LAT-1];
+
+  always_comb begin
+    out_pix = '0;
+    if (!out_side.hole && !q_hole) begin
+      out_pix.valid = 1'b1;
+      out_pix.y     = y_r[ALIGN_LAT-1];
+      out_pix.q     = q;
+      if (out_side.csite) begin
+        out_pix.cb = cb_r[ALIGN_LAT-1];
+        out_pix.cr = cr_r[ALIGN_LAT-1];
+      end
+    end
+  end
+
+  fdb_fifo #(
+      .WIDTH($bits(epix_t)),
+      .DEPTH(REV_FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_valid),
+      .o_ready(fifo_ready),
+      .i_data (out_pix),
+      .o_valid(fifo_valid),
+      .i_ready(i_pix_ready),
+      .o_data (o_pix),
+      .o_level(fifo_level)
+  );
+
+  assign o_pix_valid = fifo_valid && i_rst_n;
+  assign pop         = o_pix_valid && i_pix_ready;
+
+  // ==========================================================================
+  // Texture rows still needed
+  // ==========================================================================
+  // Updated once a row's last pixel has issued its band read, so the read
+  // engine can only overwrite a slot after every read of it.
+  logic [DIM_BITS-1:0] done_rows_r;
+  logic [ROW_BITS-1:0] lbase_r;
+  logic [ROW_BITS-1:0] cbase_r;
+  logic [ROW_BITS-1:0] lneed_r;
+  logic [ROW_BITS-1:0] cneed_r;
+  logic [DIM_BITS-1:0] ad_height;
+
+  assign ad_height = i_bank[ad_sel].job.height;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_rows_r <= '0;
+      lbase_r     <= '0;
+      cbase_r     <= '0;
+      lneed_r     <= '0;
+      cneed_r     <= '0;
+    end else if (ad_valid && ad_frame_last) begin
+      done_rows_r <= '0;
+      lbase_r     <= lbase_r + ROW_BITS'(ad_height);
+      cbase_r     <= cbase_r + ROW_BITS'(ad_height >> 1);
+      lneed_r     <= lbase_r + ROW_BITS'(ad_height);
+      cneed_r     <= cbase_r + ROW_BITS'(ad_height >> 1);
+    end else if (ad_valid && ad_row_last) begin
+      done_rows_r <= done_rows_r + 1'b1;
+      if (done_rows_r >= DIM_BITS'(BAND + 1)) begin
+        lneed_r <= lneed_r + 1'b1;
+      end
+      if ((done_rows_r >= DIM_BITS'(BAND + 2)) && !done_rows_r[0]) begin
+        cneed_r <= cneed_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_tex_need = '{lrow: lneed_r, crow: cneed_r};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (ALIGN_LAT >= 1 && SIDE_LAT >= 1)
+    else $error("inverse depth path shorter than the texture path");
+    assert (REV_FIFO_DEPTH >= REV_Q_LAT + PROJ_LAT + 2)
+    else $error("output FIFO too shallow for one pixel per clock");
+  end
+
+  a_q_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_valid == out_valid)
+  else $error("inverse depth out of step with the texture path");
+  a_fifo_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid |-> (fifo_ready && (int'(fifo_level) < REV_FIFO_DEPTH)))
+  else $error("output FIFO overflow, credits lost");
+  a_pix_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pix_valid && !i_pix_ready) |=> (o_pix_valid && $stable(
+      o_pix
+  )))
+  else $error("output pixel changed while stalled");
+  a_hole_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pix_valid && !o_pix.valid) |-> (o_pix == '0))
+  else $error("hole with non-zero fields");
+`endif
+
+endmodule

@@ -1,0 +1,283 @@
+// ============================================================================
+// fdb_rev_row.sv : reverse warper frame, row and credit control
+// ============================================================================
+
+module fdb_rev_row
+  import fdb_pkg::*;
+  import fdb_rev_pkg::*;
+#(
+    parameter int INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input bank_t [1:0] i_bank,
+
+    input  logic  i_med_valid,
+    output logic  o_med_ready,
+    input  code_t i_med_code,
+
+    input logic [ROW_BITS-1:0] i_tex_rows,
+    input logic [ROW_BITS-1:0] i_tex_crows,
+
+    input logic i_pop,
+
+    output logic                  o_row_valid,
+    output logic     [Y_BITS-1:0] o_row_y,
+    output map_t                  o_map,
+    output logic                  o_valid,
+    output logic     [X_BITS-1:0] o_x,
+    output code_t                 o_code,
+    output rev_tag_t              o_tag
+);
+
+  localparam int CREDIT_BITS = $clog2(REV_FIFO_DEPTH + 1);
+  localparam int SETUP_BITS = $clog2(PROJ_ROW_SETUP + 1);
+  localparam int REL_BITS = DIM_BITS + 1;
+
+  typedef enum logic {
+    ST_IDLE,
+    ST_RUN
+  } state_e;
+
+  state_e                      state_r;
+  logic   [      SEQ_BITS-1:0] frame_r;
+  logic   [      DIM_BITS-1:0] height_r;
+  logic   [      DIM_BITS-1:0] last_x_r;
+  logic   [      DIM_BITS-1:0] last_t_r;
+  logic   [      ROW_BITS-1:0] lbase_r;
+  logic   [      ROW_BITS-1:0] cbase_r;
+  logic   [        Y_BITS-1:0] t_r;
+  logic   [        X_BITS-1:0] x_r;
+  logic   [ TEX_SLOT_BITS-1:0] lslot_r;
+  logic   [TEX_CSLOT_BITS-1:0] cslot_r;
+  logic                        cur_ann_r;
+  logic                        next_ann_r;
+  logic   [    SETUP_BITS-1:0] setup_r;
+  logic   [      DIM_BITS-1:0] lrel_r;
+  logic   [      DIM_BITS-1:0] crel_r;
+  logic   [      DIM_BITS-1:0] lavail_r;
+  logic   [      DIM_BITS-1:0] cavail_r;
+  logic   [   CREDIT_BITS-1:0] credit_r;
+
+  // ==========================================================================
+  // Frame start
+  // ==========================================================================
+  logic                        start;
+  logic   [      DIM_BITS-1:0] start_width;
+  logic   [      DIM_BITS-1:0] start_height;
+
+  assign start_width = i_bank[frame_r[0]].job.width;
+  assign start_height = i_bank[frame_r[0]].job.height;
+  assign start        = (state_r == ST_IDLE) && i_bank[frame_r[0]].valid
+                        && (i_bank[frame_r[0]].job.seq == frame_r);
+
+  // ==========================================================================
+  // Texture rows needed by a row
+  // ==========================================================================
+  // Rows through min(H-1, t+BAND+1) and CbCr rows through
+  // min(H/2-1, floor((t+BAND+1)/2) + 1), relative to the frame.
+  function automatic logic [DIM_BITS-1:0] luma_last(input logic [REL_BITS-1:0] row,
+                                                    input logic [DIM_BITS-1:0] height);
+    logic [REL_BITS-1:0] reach;
+    reach = row + REL_BITS'(BAND + 1);
+    return (reach < REL_BITS'(height - 1'b1)) ? reach[DIM_BITS-1:0] : height - 1'b1;
+  endfunction
+
+  function automatic logic [DIM_BITS-1:0] chroma_last(input logic [REL_BITS-1:0] row,
+                                                      input logic [DIM_BITS-1:0] height);
+    logic [REL_BITS-1:0] reach;
+    logic [REL_BITS-1:0] limit;
+    reach = ((row + REL_BITS'(BAND + 1)) >> 1) + 1'b1;
+    limit = REL_BITS'(height >> 1) - 1'b1;
+    return (reach < limit) ? reach[DIM_BITS-1:0] : limit[DIM_BITS-1:0];
+  endfunction
+
+  // Rows complete in the band, relative to the frame and saturated
+  function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] rows,
+                                                input logic [ROW_BITS-1:0] base);
+    logic [ROW_BITS-1:0] diff;
+    diff = rows - base;
+    if (diff[ROW_BITS-1]) begin
+      return '0;
+    end else if (|diff[ROW_BITS-2:DIM_BITS]) begin
+      return '1;
+    end
+    return diff[DIM_BITS-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lavail_r <= '0;
+      cavail_r <= '0;
+    end else begin
+      lavail_r <= avail(i_tex_rows, lbase_r);
+      cavail_r <= avail(i_tex_crows, cbase_r);
+    end
+  end
+
+  // ==========================================================================
+  // Pixel entry
+  // ==========================================================================
+  logic take;
+  logic row_ready;
+  logic row_last;
+  logic frame_last;
+  logic announce_next;
+  logic [Y_BITS-1:0] t_next;
+
+  assign row_ready   = (x_r != '0)
+                       || ((setup_r >= SETUP_BITS'(PROJ_ROW_SETUP))
+                           && (lavail_r > lrel_r) && (cavail_r > crel_r));
+  assign o_med_ready = i_rst_n && (state_r == ST_RUN) && cur_ann_r && row_ready && (credit_r != '0);
+  assign take = i_med_valid && o_med_ready;
+  assign row_last = (DIM_BITS'(x_r) == last_x_r);
+  assign frame_last = row_last && (DIM_BITS'(t_r) == last_t_r);
+  assign t_next = t_r + 1'b1;
+
+  // The next row is announced once the current row's first pixel has entered
+  assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && (x_r != '0)
+                         && (DIM_BITS'(t_next) < height_r);
+
+  function automatic logic [TEX_SLOT_BITS-1:0] next_lslot(input logic [TEX_SLOT_BITS-1:0] slot);
+    return (int'(slot) == TEX_ROWS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [TEX_CSLOT_BITS-1:0] next_cslot(input logic [TEX_CSLOT_BITS-1:0] slot);
+    return (int'(slot) == TEX_CROWS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= ST_IDLE;
+      frame_r    <= '0;
+      height_r   <= '0;
+      last_x_r   <= '0;
+      last_t_r   <= '0;
+      lbase_r    <= '0;
+      cbase_r    <= '0;
+      t_r        <= '0;
+      x_r        <= '0;
+      lslot_r    <= '0;
+      cslot_r    <= '0;
+      cur_ann_r  <= 1'b0;
+      next_ann_r <= 1'b0;
+      setup_r    <= '0;
+      lrel_r     <= '0;
+      crel_r     <= '0;
+    end else begin
+      if (start || announce_next) begin
+        setup_r <= SETUP_BITS'(1);
+      end else if (setup_r < SETUP_BITS'(PROJ_ROW_SETUP)) begin
+        setup_r <= setup_r + 1'b1;
+      end
+
+      if (announce_next) begin
+        next_ann_r <= 1'b1;
+      end
+
+      if (start) begin
+        state_r   <= ST_RUN;
+        height_r  <= start_height;
+        last_x_r  <= start_width - 1'b1;
+        last_t_r  <= start_height - 1'b1;
+        t_r       <= '0;
+        x_r       <= '0;
+        cur_ann_r <= 1'b1;
+        lrel_r    <= luma_last('0, start_height);
+        crel_r    <= chroma_last('0, start_height);
+      end
+
+      if (take) begin
+        x_r <= x_r + 1'b1;
+        if (row_last) begin
+          x_r        <= '0;
+          t_r        <= t_next;
+          lslot_r    <= next_lslot(lslot_r);
+          cur_ann_r  <= next_ann_r || announce_next;
+          next_ann_r <= 1'b0;
+          lrel_r     <= luma_last(REL_BITS'(t_next), height_r);
+          crel_r     <= chroma_last(REL_BITS'(t_next), height_r);
+          if (t_r[0]) begin
+            cslot_r <= next_cslot(cslot_r);
+          end
+        end
+        if (frame_last) begin
+          state_r   <= ST_IDLE;
+          frame_r   <= frame_r + 1'b1;
+          lbase_r   <= lbase_r + ROW_BITS'(height_r);
+          cbase_r   <= cbase_r + ROW_BITS'(height_r >> 1);
+          cur_ann_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits for the output FIFO
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_BITS'(REV_FIFO_DEPTH);
+    end else begin
+      credit_r <= credit_r - CREDIT_BITS'(take) + CREDIT_BITS'(i_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Evaluator inputs
+  // ==========================================================================
+  assign o_row_valid = start || announce_next;
+  assign o_row_y     = start ? '0 : t_next;
+  assign o_map       = i_bank[frame_r[0]].rev[INDEX];
+  assign o_valid     = take;
+  assign o_x         = x_r;
+  assign o_code      = i_med_code;
+
+  always_comb begin
+    o_tag            = '0;
+    o_tag.sel        = frame_r[0];
+    o_tag.row_last   = row_last;
+    o_tag.frame_last = frame_last;
+    o_tag.lslot      = lslot_r;
+    o_tag.cslot      = cslot_r;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (PROJ_ROW_SETUP >= 2)
+    else $error("row setup must cover the refresh of the texture row counts");
+    assert (BAND % 2 == 0)
+    else $error("BAND must be even");
+  end
+
+  a_med_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_med_valid && !o_med_ready) |=> i_med_valid)
+  else $error("post-filter valid dropped before the transfer");
+  a_med_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_med_valid && !o_med_ready) |=> $stable(
+      i_med_code
+  ))
+  else $error("post-filter code changed before the transfer");
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
+  else $error("credit count out of range");
+  a_frame_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> ((start_width >= DIM_BITS'(WORD_PIX))
+               && (start_width <= DIM_BITS'(MAX_WIDTH))
+               && (start_height >= DIM_BITS'(2))
+               && !start_height[0]))
+  else $error("frame size outside the supported range");
+  a_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && (x_r == '0)) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))
+  else $error("row entered before its setup time");
+`endif
+
+endmodule
