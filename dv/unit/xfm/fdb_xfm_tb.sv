@@ -1,0 +1,325 @@
+// ============================================================================
+// fdb_xfm_tb.sv : transform generator unit testbench
+// ============================================================================
+
+module fdb_xfm_tb;
+
+  import fdb_pkg::*;
+
+  import "DPI-C" function int xfm_setup(
+    input int depth_bits,
+    input int band
+  );
+  import "DPI-C" function int xfm_job_field(
+    input int index,
+    input int field
+  );
+  import "DPI-C" function void xfm_put_entry(
+    input int kind,
+    input int map,
+    input int entry,
+    input longint value
+  );
+  import "DPI-C" function void xfm_put_misc(
+    input longint g,
+    input int weight0,
+    input int weight1,
+    input int dir_left,
+    input int bound0,
+    input int bound1,
+    input int bound2,
+    input int bound3,
+    input int pose_flag
+  );
+  import "DPI-C" function int xfm_check(input int index);
+  import "DPI-C" function void xfm_report();
+  import "DPI-C" function int xfm_failures();
+
+  localparam int WATCHDOG    = 20000;
+  localparam int RESET_JOB   = 4;
+  localparam int RESET_DELAY = 700;
+
+  logic        clk;
+  logic        rst_n;
+  logic        job_valid;
+  job_t        job;
+  logic        job_take;
+  bank_t [1:0] bank;
+  logic  [1:0] bank_release;
+  logic        pose_event;
+  logic        pose_bank;
+
+  fdb_xfm u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_job_valid   (job_valid),
+      .i_job         (job),
+      .o_job_take    (job_take),
+      .o_bank        (bank),
+      .i_bank_release(bank_release),
+      .o_pose_event  (pose_event),
+      .o_pose_bank   (pose_bank)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ==========================================================================
+  // Scoreboard state
+  // ==========================================================================
+  int         num_jobs;
+  int         cycle;
+  int         idle_cycles;
+  int         passed;
+  int         failed;
+  int         outstanding;
+  int         job_of_seq    [int];
+  job_t       sent_of_seq   [int];
+  int         take_cycle    [int];
+  int         latency_min;
+  int         latency_max;
+  int         latency_sum;
+  int         latency_count;
+  int         pose_events;
+  int         pose_banks;
+  logic [1:0] seen;
+  int         release_wait  [2];
+
+  function automatic job_t make_job(input int index, input logic [SEQ_BITS-1:0] seq);
+    job_t j;
+    j = '0;
+    for (int c = 0; c < 4; c++) begin
+      j.cam[c].fx = xfm_job_field(index, 16 * c + 0);
+      j.cam[c].fy = xfm_job_field(index, 16 * c + 1);
+      j.cam[c].cx = xfm_job_field(index, 16 * c + 2);
+      j.cam[c].cy = xfm_job_field(index, 16 * c + 3);
+      for (int k = 0; k < 9; k++) begin
+        j.cam[c].rot[k] = xfm_job_field(index, 16 * c + 4 + k);
+      end
+      for (int k = 0; k < 3; k++) begin
+        j.cam[c].trans[k] = xfm_job_field(index, 16 * c + 13 + k);
+      end
+    end
+    j.near_mm      = xfm_job_field(index, 64);
+    j.far_mm       = xfm_job_field(index, 65);
+    j.width        = DIM_BITS'(xfm_job_field(index, 66));
+    j.height       = DIM_BITS'(xfm_job_field(index, 67));
+    j.seq          = seq;
+    j.blend_thr    = QDEPTH_BITS'($urandom);
+    j.bg_thr       = QDEPTH_BITS'($urandom);
+    j.expand       = 2'($urandom);
+    j.narrow       = 3'($urandom);
+    j.isp_frame[0] = SEQ_BITS'($urandom);
+    j.isp_frame[1] = SEQ_BITS'($urandom);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      j.plane[p].addr   = {8'($urandom), 32'($urandom)};
+      j.plane[p].stride = $urandom;
+    end
+    return j;
+  endfunction
+
+  // ==========================================================================
+  // Bank check
+  // ==========================================================================
+  task automatic check_bank(input int b);
+    int seq;
+    int index;
+    int errors;
+    int dir;
+    seq    = int'(bank[b].job.seq);
+    errors = 0;
+    if (!job_of_seq.exists(seq) || (b != (seq & 1))) begin
+      $display("xfm: bank %0d holds unknown sequence %0d", b, seq);
+      failed++;
+      return;
+    end
+    index = job_of_seq[seq];
+    if (bank[b].job != sent_of_seq[seq]) begin
+      $display("xfm: job %0d shadow copy differs from the job sent", index);
+      errors++;
+    end
+    for (int m = 0; m < 4; m++) begin
+      for (int k = 0; k < 9; k++) begin
+        xfm_put_entry(0, m, k, longint'(bank[b].fwd[m].h0[k]));
+        xfm_put_entry(1, m, k, longint'(bank[b].fwd[m].h1[k]));
+        xfm_put_entry(2, m, k, longint'(bank[b].rev[m].h0[k]));
+        xfm_put_entry(3, m, k, longint'(bank[b].rev[m].h1[k]));
+      end
+      xfm_put_entry(4, m, 0, longint'(bank[b].qc[m].c0));
+      xfm_put_entry(5, m, 0, longint'(bank[b].qc[m].c1));
+    end
+    dir = int'(bank[b].dir_left);
+    xfm_put_misc(longint'(bank[b].g), int'(bank[b].weight[0]), int'(bank[b].weight[1]), dir,
+                 int'(bank[b].bound[0]), int'(bank[b].bound[1]), int'(bank[b].bound[2]),
+                 int'(bank[b].bound[3]), int'(bank[b].pose_flag));
+    errors += xfm_check(index);
+    if (bank[b].pose_flag) begin
+      pose_banks++;
+      if (!(pose_event && (pose_bank == 1'(b)))) begin
+        $display("xfm: job %0d flagged without a pose event", index);
+        errors++;
+      end
+    end else if (pose_event && (pose_bank == 1'(b))) begin
+      $display("xfm: job %0d pose event without the flag", index);
+      errors++;
+    end
+    if (errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+    if (take_cycle.exists(seq)) begin
+      latency_min = (cycle - take_cycle[seq] < latency_min) ? cycle - take_cycle[seq] : latency_min;
+      latency_max = (cycle - take_cycle[seq] > latency_max) ? cycle - take_cycle[seq] : latency_max;
+      latency_sum += cycle - take_cycle[seq];
+      latency_count++;
+    end
+    outstanding--;
+  endtask
+
+  // ==========================================================================
+  // Consumer with random release delays
+  // ==========================================================================
+  initial
+    forever begin
+      @(negedge clk);
+      cycle++;
+      idle_cycles++;
+      bank_release = '0;
+      if (pose_event) begin
+        pose_events++;
+      end
+      if (!rst_n) begin
+        seen         = '0;
+        release_wait = '{0, 0};
+      end else begin
+        for (int b = 0; b < 2; b++) begin
+          if (bank[b].valid && !seen[b]) begin
+            seen[b] = 1'b1;
+            check_bank(b);
+            idle_cycles = 0;
+            release_wait[b] = ($urandom_range(0, 3) == 0) ? $urandom_range(3000, 6000) :
+                $urandom_range(0, 200);
+          end else if (bank[b].valid && seen[b]) begin
+            if (release_wait[b] == 0) begin
+              bank_release[b] = 1'b1;
+              seen[b]         = 1'b0;
+            end else begin
+              release_wait[b] = release_wait[b] - 1;
+            end
+          end
+        end
+      end
+      if (idle_cycles > WATCHDOG) begin
+        $display("xfm: watchdog, no bank completed for %0d cycles", WATCHDOG);
+        $fatal(1);
+      end
+    end
+
+  // ==========================================================================
+  // Job driver
+  // ==========================================================================
+  task automatic send(input int index, input int seq);
+    repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 40)) @(negedge clk);
+    job_valid        = 1'b1;
+    job              = make_job(index, SEQ_BITS'(seq));
+    job_of_seq[seq]  = index;
+    sent_of_seq[seq] = job;
+    outstanding++;
+    do begin
+      @(posedge clk);
+    end while (!job_take);
+    take_cycle[seq] = cycle;
+    @(negedge clk);
+    job_valid = 1'b0;
+    job       = make_job(0, '1);
+  endtask
+
+  initial begin
+    cycle         = 0;
+    passed        = 0;
+    failed        = 0;
+    outstanding   = 0;
+    latency_min   = 1 << 30;
+    latency_max   = 0;
+    latency_sum   = 0;
+    latency_count = 0;
+    pose_events   = 0;
+    pose_banks    = 0;
+    job_valid     = 1'b0;
+    bank_release  = '0;
+    rst_n         = 1'b0;
+    num_jobs      = xfm_setup(DEPTH_BITS, BAND);
+    job           = make_job(0, '0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // jobs before the reset, the last one interrupted
+    for (int n = 0; n <= RESET_JOB; n++) begin
+      send(n, n);
+    end
+    repeat (RESET_DELAY) @(negedge clk);
+    if (u_dut.state_r == u_dut.ST_IDLE) begin
+      $display("xfm: generator idle when the reset was meant to hit it");
+      failed++;
+    end
+
+    // reset in mid-job with the next job already waiting
+    rst_n     = 1'b0;
+    job_valid = 1'b1;
+    job       = make_job(RESET_JOB, '0);
+    job_of_seq.delete();
+    sent_of_seq.delete();
+    take_cycle.delete();
+    job_of_seq[0]  = RESET_JOB;
+    sent_of_seq[0] = job;
+    outstanding    = 1;
+    repeat (3) begin
+      @(posedge clk);
+      if (job_take) begin
+        $display("xfm: job taken during reset");
+        failed++;
+      end
+      @(negedge clk);
+      if (bank[0].valid || bank[1].valid) begin
+        $display("xfm: bank still valid during reset");
+        failed++;
+      end
+    end
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!job_take) begin
+      $display("xfm: job not taken in the first cycle after reset");
+      failed++;
+    end
+    take_cycle[0] = cycle;
+    @(negedge clk);
+    job_valid = 1'b0;
+
+    for (int n = RESET_JOB + 1; n < num_jobs; n++) begin
+      send(n, n - RESET_JOB);
+    end
+    while (outstanding > 0) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+
+    if (pose_events != pose_banks) begin
+      $display("xfm: %0d pose events for %0d flagged banks", pose_events, pose_banks);
+      failed++;
+    end
+    xfm_report();
+    $display("xfm: cycles per job from take to valid: min %0d max %0d mean %0d", latency_min,
+             latency_max, latency_sum / latency_count);
+    if (xfm_failures() != 0 && failed == 0) begin
+      failed++;
+    end
+    $display("xfm: DEPTH_BITS %0d BAND %0d: %0d passed, %0d failed", DEPTH_BITS, BAND, passed,
+             failed);
+    if (failed != 0) begin
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+`verilator_config
+// The shared packages define constants for every unit, and a unit testbench
+// builds only part of the design.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/fdb_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/xfm/fdb_xfm_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/xfm/fdb_xfm_rom_pkg.sv"

@@ -1,0 +1,459 @@
+// ============================================================================
+// fdb_xfm.sv : transform generator
+// ============================================================================
+
+module fdb_xfm
+  import fdb_pkg::*;
+  import fdb_xfm_pkg::*;
+  import fdb_xfm_rom_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_job_valid,
+    input  job_t        i_job,
+    output logic        o_job_take,
+    output bank_t [1:0] o_bank,
+    input  logic  [1:0] i_bank_release,
+    output logic        o_pose_event,
+    output logic        o_pose_bank
+);
+
+  localparam int CTL_STAGES = EXEC_LAT + 2;
+  localparam int WB         = CTL_STAGES - 1;
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_RUN   = 2'd1,
+    ST_DRAIN = 2'd2
+  } state_e;
+
+  typedef struct packed {
+    logic    valid;
+    uinstr_t word;
+  } ctl_t;
+
+  state_e                 state_r;
+  logic                   bank_sel_r;
+  logic    [ PC_BITS-1:0] pc_r;
+  uinstr_t                word_r;
+  logic    [NUM_REGS-1:0] pending_r;
+  ctl_t                   ctl_r        [CTL_STAGES];
+  bank_t   [         1:0] bank_r;
+  logic                   pose_event_r;
+  logic                   pose_bank_r;
+
+  // ==========================================================================
+  // Instruction classes
+  // ==========================================================================
+  function automatic logic reads_b(input xop_e op);
+    return (op == XOP_FMUL) || (op == XOP_FADD) || (op == XOP_FSUB) || (op == XOP_FMAX)
+        || (op == XOP_SEL);
+  endfunction
+
+  function automatic logic writes_reg(input xop_e op);
+    return (op != XOP_END) && (op != XOP_STORE);
+  endfunction
+
+  function automatic logic is_reg(input logic [SRC_BITS-1:0] src);
+    return !src[SRC_BITS-1];
+  endfunction
+
+  // ==========================================================================
+  // Job take
+  // ==========================================================================
+  logic  take;
+  bank_t fresh;
+
+  assign take       = i_rst_n && (state_r == ST_IDLE) && i_job_valid && !bank_r[i_job.seq[0]].valid;
+  assign o_job_take = take;
+
+  always_comb begin
+    fresh     = bank_t'(0);
+    fresh.job = i_job;
+  end
+
+  // ==========================================================================
+  // Issue with scoreboard
+  // ==========================================================================
+  // One instruction per cycle, in order. An instruction waits while a source
+  // or its destination register has a result in flight.
+  logic hazard;
+  logic issue;
+
+  assign hazard = (word_r.op != XOP_END) && ((is_reg(
+      word_r.src_a
+  ) && pending_r[word_r.src_a[REG_BITS-1:0]]) || (reads_b(
+      word_r.op
+  ) && is_reg(
+      word_r.src_b
+  ) && pending_r[word_r.src_b[REG_BITS-1:0]]) || (writes_reg(
+      word_r.op
+  ) && pending_r[word_r.dst[REG_BITS-1:0]]));
+  assign issue = (state_r == ST_RUN) && !hazard;
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+  // Two copies give two read ports. Writes land one cycle before a waiting
+  // reader can issue, so no bypass is needed.
+  fp_t                 rdata_a;
+  fp_t                 rdata_b;
+  logic                wb_wen;
+  logic [REG_BITS-1:0] wb_addr;
+  fp_t                 wb_data;
+
+  fdb_ram_1r1w #(
+      .WIDTH(FP_BITS),
+      .DEPTH(NUM_REGS)
+  ) u_regs_a (
+      .i_clk  (i_clk),
+      .i_wen  (wb_wen),
+      .i_waddr(wb_addr),
+      .i_wdata(wb_data),
+      .i_ren  (issue),
+      .i_raddr(word_r.src_a[REG_BITS-1:0]),
+      .o_rdata(rdata_a)
+  );
+
+  fdb_ram_1r1w #(
+      .WIDTH(FP_BITS),
+      .DEPTH(NUM_REGS)
+  ) u_regs_b (
+      .i_clk  (i_clk),
+      .i_wen  (wb_wen),
+      .i_waddr(wb_addr),
+      .i_wdata(wb_data),
+      .i_ren  (issue),
+      .i_raddr(word_r.src_b[REG_BITS-1:0]),
+      .o_rdata(rdata_b)
+  );
+
+  // ==========================================================================
+  // Operand select
+  // ==========================================================================
+  // Job registers are read from the shadow copy in the bank being filled.
+  logic [31:0] job_raw[1<<SRC_IDX_BITS];
+  fp_t         op_a_r;
+  fp_t         op_b_r;
+
+  always_comb begin
+    for (int i = 0; i < (1 << SRC_IDX_BITS); i++) begin
+      job_raw[i] = '0;
+    end
+    for (int c = 0; c < 4; c++) begin
+      job_raw[16*c+0] = bank_r[bank_sel_r].job.cam[c].fx;
+      job_raw[16*c+1] = bank_r[bank_sel_r].job.cam[c].fy;
+      job_raw[16*c+2] = bank_r[bank_sel_r].job.cam[c].cx;
+      job_raw[16*c+3] = bank_r[bank_sel_r].job.cam[c].cy;
+      for (int k = 0; k < 9; k++) begin
+        job_raw[16*c+JOB_ROT+k] = bank_r[bank_sel_r].job.cam[c].rot[k];
+      end
+      for (int k = 0; k < 3; k++) begin
+        job_raw[16*c+JOB_TRANS+k] = bank_r[bank_sel_r].job.cam[c].trans[k];
+      end
+    end
+    job_raw[JOB_NEAR]   = bank_r[bank_sel_r].job.near_mm;
+    job_raw[JOB_FAR]    = bank_r[bank_sel_r].job.far_mm;
+    job_raw[JOB_WIDTH]  = 32'(bank_r[bank_sel_r].job.width);
+    job_raw[JOB_HEIGHT] = 32'(bank_r[bank_sel_r].job.height);
+  end
+
+  function automatic fp_t operand(input logic [SRC_BITS-1:0] src, input fp_t rdata,
+                                  input logic [31:0] raw);
+    if (is_reg(src)) begin
+      return rdata;
+    end else if (src[SRC_JOB_BIT]) begin
+      return job_value(raw, src[SRC_IDX_BITS-1:0]);
+    end
+    return const_value(src[SRC_IDX_BITS-1:0]);
+  endfunction
+
+
+  always_ff @(posedge i_clk) begin
+    op_a_r <= operand(ctl_r[0].word.src_a, rdata_a, job_raw[ctl_r[0].word.src_a[SRC_IDX_BITS-1:0]]);
+    op_b_r <= operand(ctl_r[0].word.src_b, rdata_b, job_raw[ctl_r[0].word.src_b[SRC_IDX_BITS-1:0]]);
+  end
+
+  // ==========================================================================
+  // Execution units
+  // ==========================================================================
+  fp_t                        mul_out;
+  fp_t                        add_out;
+  fp_t                        aux_out;
+  logic signed [MAP_BITS-1:0] cvt_value;
+  logic                       cvt_negative;
+
+  fdb_xfm_fmul u_fmul (
+      .i_clk(i_clk),
+      .i_a  (op_a_r),
+      .i_b  (op_b_r),
+      .o_p  (mul_out)
+  );
+
+  fdb_xfm_fadd u_fadd (
+      .i_clk(i_clk),
+      .i_a  (op_a_r),
+      .i_b  (op_b_r),
+      .i_sub(ctl_r[1].word.op == XOP_FSUB),
+      .o_s  (add_out)
+  );
+
+  fdb_xfm_aux u_aux (
+      .i_clk  (i_clk),
+      .i_op   (ctl_r[1].word.op),
+      .i_cond (ctl_r[1].word.cond),
+      .i_a    (op_a_r),
+      .i_b    (op_b_r),
+      .o_value(aux_out)
+  );
+
+  fdb_xfm_cvt u_cvt (
+      .i_clk     (i_clk),
+      .i_a       (op_a_r),
+      .i_fmt     (ctl_r[1].word.fmt),
+      .o_value   (cvt_value),
+      .o_negative(cvt_negative)
+  );
+
+  // ==========================================================================
+  // Write back
+  // ==========================================================================
+  ctl_t       wb;
+  tgt_e       wb_class;
+  logic [1:0] wb_index;
+  logic [3:0] wb_entry;
+  logic       wb_store;
+  logic       wb_end;
+
+  assign wb       = ctl_r[WB];
+  assign wb_wen   = wb.valid && writes_reg(wb.word.op);
+  assign wb_addr  = wb.word.dst[REG_BITS-1:0];
+  assign wb_store = wb.valid && (wb.word.op == XOP_STORE);
+  assign wb_end   = wb.valid && (wb.word.op == XOP_END);
+  assign wb_class = tgt_e'(wb.word.dst[DST_BITS-1-:3]);
+  assign wb_index = wb.word.dst[TGT_ENTRY_BITS+:TGT_INDEX_BITS];
+  assign wb_entry = wb.word.dst[TGT_ENTRY_BITS-1:0];
+
+  always_comb begin
+    case (wb.word.op)
+      XOP_FMUL:           wb_data = mul_out;
+      XOP_FADD, XOP_FSUB: wb_data = add_out;
+      default:            wb_data = aux_out;
+    endcase
+  end
+
+  function automatic logic [MAP_BITS-1:0] clamp(input logic signed [MAP_BITS-1:0] value,
+                                                input int unsigned high);
+    if (value < 0) begin
+      return '0;
+    end else if (value > MAP_BITS'(high)) begin
+      return MAP_BITS'(high);
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Pose flag
+  // ==========================================================================
+  logic pose_flag;
+
+  always_comb begin
+    pose_flag = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (int'(bank_r[bank_sel_r].bound[k]) > BAND) begin
+        pose_flag = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= ST_IDLE;
+      bank_sel_r <= 1'b0;
+      pc_r       <= '0;
+      word_r     <= '0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (take) begin
+            state_r    <= ST_RUN;
+            bank_sel_r <= i_job.seq[0];
+            pc_r       <= PC_BITS'(1);
+            word_r     <= ucode_word('0);
+          end
+        end
+        ST_RUN: begin
+          if (issue) begin
+            pc_r   <= pc_r + 1'b1;
+            word_r <= ucode_word(pc_r);
+            if (word_r.op == XOP_END) begin
+              state_r <= ST_DRAIN;
+            end
+          end
+        end
+        default: begin
+          if (wb_end) begin
+            state_r <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline control and scoreboard
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < CTL_STAGES; s++) begin
+        ctl_r[s] <= '0;
+      end
+      pending_r <= '0;
+    end else begin
+      ctl_r[0] <= '{valid: issue, word: word_r};
+      for (int s = 1; s < CTL_STAGES; s++) begin
+        ctl_r[s] <= ctl_r[s-1];
+      end
+      if (wb_wen) begin
+        pending_r[wb_addr] <= 1'b0;
+      end
+      if (issue && writes_reg(word_r.op)) begin
+        pending_r[word_r.dst[REG_BITS-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Table banks
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r[0].valid <= 1'b0;
+      bank_r[1].valid <= 1'b0;
+      pose_event_r    <= 1'b0;
+      pose_bank_r     <= 1'b0;
+    end else begin
+      pose_event_r <= 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        if (i_bank_release[b]) begin
+          bank_r[b].valid <= 1'b0;
+        end
+      end
+      if (take) begin
+        bank_r[i_job.seq[0]] <= fresh;
+      end
+      if (wb_store) begin
+        case (wb_class)
+          TGT_FWD_H0: bank_r[bank_sel_r].fwd[wb_index].h0[wb_entry] <= cvt_value;
+          TGT_FWD_H1: bank_r[bank_sel_r].fwd[wb_index].h1[wb_entry] <= cvt_value;
+          TGT_REV_H0: bank_r[bank_sel_r].rev[wb_index].h0[wb_entry] <= cvt_value;
+          TGT_REV_H1: bank_r[bank_sel_r].rev[wb_index].h1[wb_entry] <= cvt_value;
+          TGT_QC: begin
+            if (wb_entry[0]) begin
+              bank_r[bank_sel_r].qc[wb_index].c1 <= cvt_value;
+            end else begin
+              bank_r[bank_sel_r].qc[wb_index].c0 <= cvt_value;
+            end
+          end
+          TGT_G: bank_r[bank_sel_r].g <= G_BITS'(clamp(cvt_value, G_MAX));
+          TGT_WEIGHT: begin
+            bank_r[bank_sel_r].weight[wb_index[0]] <= WEIGHT_BITS'(clamp(cvt_value, WEIGHT_ONE));
+          end
+          default: begin
+            if (int'(wb_entry) == MISC_BOUND) begin
+              bank_r[bank_sel_r].bound[wb_index] <= 16'(clamp(cvt_value, BOUND_MAX));
+            end else begin
+              bank_r[bank_sel_r].dir_left[wb_index] <= cvt_negative;
+            end
+          end
+        endcase
+      end
+      if (wb_end) begin
+        bank_r[bank_sel_r].valid     <= 1'b1;
+        bank_r[bank_sel_r].pose_flag <= pose_flag;
+        pose_event_r                 <= pose_flag;
+        pose_bank_r                  <= bank_sel_r;
+      end
+    end
+  end
+
+  assign o_bank       = bank_r;
+  assign o_pose_event = pose_event_r;
+  assign o_pose_bank  = pose_bank_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (UCODE_ISSUE_LAT == ISSUE_LAT && ISSUE_LAT == CTL_STAGES + 1)
+    else $error("microcode was scheduled for another pipeline depth");
+    assert (UCODE_REGS <= NUM_REGS && UCODE_LEN <= (1 << PC_BITS))
+    else $error("microcode does not fit the register file or the program counter");
+  end
+
+  a_take_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_take |-> i_job_valid)
+  else $error("job taken without a valid job");
+
+  a_take_free_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_take |-> !bank_r[i_job.seq[0]].valid)
+  else $error("job taken into a valid bank");
+
+  a_job_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_job_valid && !o_job_take) |=> (i_job_valid && $stable(
+      i_job
+  )))
+  else $error("job changed before it was taken");
+
+  a_release_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_release[0] |-> bank_r[0].valid)
+  else $error("release of bank 0 while it is not valid");
+
+  a_release_valid1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_release[1] |-> bank_r[1].valid)
+  else $error("release of bank 1 while it is not valid");
+
+  a_fill_invalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != ST_IDLE) |-> !bank_r[bank_sel_r].valid)
+  else $error("bank in use became valid before its tables were complete");
+
+  a_wb_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_wen |-> pending_r[wb_addr])
+  else $error("write back to a register with no result in flight");
+
+  a_end_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_end |-> (state_r == ST_DRAIN))
+  else $error("end of program outside the drain state");
+
+  a_issue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (int'(pc_r) <= UCODE_LEN))
+  else $error("program counter ran past the microcode");
+
+  a_store_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_store |-> (int'(wb_entry) < 9))
+  else $error("store to a map entry out of range");
+
+  a_misc_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && (wb_class == TGT_MISC)) |-> (int'(wb_entry) inside {MISC_DIR, MISC_BOUND}))
+  else $error("store to an unknown direction or bound field");
+
+  a_pose_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pose_event |-> (bank_r[o_pose_bank].valid && bank_r[o_pose_bank].pose_flag))
+  else $error("pose event without a valid flagged bank");
+
+  a_drain_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RUN) && (word_r.op == XOP_END) |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
+  else $error("drain did not finish");
+`endif
+
+endmodule

@@ -1,0 +1,209 @@
+// ============================================================================
+// fdb_xfm_fadd.sv : pipelined binary64 adder and subtractor
+// ============================================================================
+
+module fdb_xfm_fadd
+  import fdb_xfm_pkg::*;
+(
+    input  logic i_clk,
+    input  fp_t  i_a,
+    input  fp_t  i_b,
+    input  logic i_sub,
+    output fp_t  o_s
+);
+
+  localparam int MAG_BITS   = FP_BITS - 1;
+  localparam int EXT_BITS   = FP_MANT_BITS + 3;
+  localparam int SUM_BITS   = EXT_BITS + 1;
+  localparam int SHIFT_BITS = 6;
+  localparam int LZ_BITS    = 6;
+  localparam int EXP_BITS   = 13;
+  localparam int EXP_MAX    = (1 << FP_EXP_BITS) - 1;
+
+  typedef logic signed [EXP_BITS-1:0] exp_t;
+
+  // ==========================================================================
+  // Stage 1: order the operands by magnitude
+  // ==========================================================================
+  // Subnormal operands read as zero.
+  logic [ FP_EXP_BITS-1:0] exp_a;
+  logic [ FP_EXP_BITS-1:0] exp_b;
+  logic [    MAG_BITS-1:0] mag_a;
+  logic [    MAG_BITS-1:0] mag_b;
+  logic                    sign_a;
+  logic                    sign_b;
+  logic                    a_big;
+  logic [ FP_EXP_BITS-1:0] diff_ab;
+  logic [ FP_EXP_BITS-1:0] diff_ba;
+
+  logic                    sign1_r;
+  logic                    sub1_r;
+  logic [ FP_EXP_BITS-1:0] exp1_r;
+  logic [FP_MANT_BITS-1:0] big1_r;
+  logic [FP_MANT_BITS-1:0] small1_r;
+  logic [ FP_EXP_BITS-1:0] diff1_r;
+
+  assign exp_a   = i_a[FP_BITS-2-:FP_EXP_BITS];
+  assign exp_b   = i_b[FP_BITS-2-:FP_EXP_BITS];
+  assign mag_a   = (exp_a == '0) ? '0 : i_a[MAG_BITS-1:0];
+  assign mag_b   = (exp_b == '0) ? '0 : i_b[MAG_BITS-1:0];
+  assign sign_a  = i_a[FP_BITS-1];
+  assign sign_b  = i_b[FP_BITS-1] ^ i_sub;
+  assign a_big   = (mag_a >= mag_b);
+  assign diff_ab = exp_a - exp_b;
+  assign diff_ba = exp_b - exp_a;
+
+  function automatic logic [FP_MANT_BITS-1:0] mantissa(input logic [MAG_BITS-1:0] mag);
+    return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    sub1_r <= sign_a ^ sign_b;
+    if (a_big) begin
+      sign1_r  <= sign_a;
+      exp1_r   <= exp_a;
+      big1_r   <= mantissa(mag_a);
+      small1_r <= mantissa(mag_b);
+      diff1_r  <= diff_ab;
+    end else begin
+      sign1_r  <= sign_b;
+      exp1_r   <= exp_b;
+      big1_r   <= mantissa(mag_b);
+      small1_r <= mantissa(mag_a);
+      diff1_r  <= diff_ba;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: align the smaller operand
+  // ==========================================================================
+  // Three extra bits below the mantissa: guard, round and a sticky bit.
+  logic [  SHIFT_BITS-1:0] shift2;
+  logic [  2*EXT_BITS-1:0] aligned2;
+  logic                    sign2_r;
+  logic                    sub2_r;
+  logic [ FP_EXP_BITS-1:0] exp2_r;
+  logic [FP_MANT_BITS-1:0] big2_r;
+  logic [    EXT_BITS-1:0] small2_r;
+
+  assign shift2   = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
+  assign aligned2 = {small1_r, 3'b000, EXT_BITS'(0)} >> shift2;
+
+  always_ff @(posedge i_clk) begin
+    small2_r <= {aligned2[2*EXT_BITS-1:EXT_BITS+1], aligned2[EXT_BITS] | (|aligned2[EXT_BITS-1:0])};
+    sign2_r <= sign1_r;
+    sub2_r <= sub1_r;
+    exp2_r <= exp1_r;
+    big2_r <= big1_r;
+  end
+
+  // ==========================================================================
+  // Stage 3: add or subtract
+  // ==========================================================================
+  logic [   SUM_BITS-1:0] sum3_r;
+  logic                   sign3_r;
+  logic                   sub3_r;
+  logic [FP_EXP_BITS-1:0] exp3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (sub2_r) begin
+      sum3_r <= SUM_BITS'({big2_r, 3'b000}) - SUM_BITS'(small2_r);
+    end else begin
+      sum3_r <= SUM_BITS'({big2_r, 3'b000}) + SUM_BITS'(small2_r);
+    end
+    sign3_r <= sign2_r;
+    sub3_r  <= sub2_r;
+    exp3_r  <= exp2_r;
+  end
+
+  // ==========================================================================
+  // Stage 4: leading zero count
+  // ==========================================================================
+  logic [    LZ_BITS-1:0] lz4;
+  logic [    LZ_BITS-1:0] lz4_r;
+  logic [   SUM_BITS-1:0] sum4_r;
+  logic                   sign4_r;
+  logic                   sub4_r;
+  logic [FP_EXP_BITS-1:0] exp4_r;
+
+  always_comb begin
+    lz4 = LZ_BITS'(SUM_BITS);
+    for (int i = 0; i < SUM_BITS; i++) begin
+      if (sum3_r[i]) begin
+        lz4 = LZ_BITS'(SUM_BITS - 1 - i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lz4_r   <= lz4;
+    sum4_r  <= sum3_r;
+    sign4_r <= sign3_r;
+    sub4_r  <= sub3_r;
+    exp4_r  <= exp3_r;
+  end
+
+  // ==========================================================================
+  // Stage 5: normalize
+  // ==========================================================================
+  // A carry out shifts right by one; otherwise the leading one moves up to
+  // the hidden-bit position. Large left shifts only follow exact
+  // cancellations, so no sticky information is lost.
+  logic [EXT_BITS-1:0] norm5;
+  logic [EXT_BITS-1:0] norm5_r;
+  logic                zero5_r;
+  logic                sign5_r;
+  exp_t                exp5_r;
+
+  always_comb begin
+    if (sum4_r[SUM_BITS-1]) begin
+      norm5 = {sum4_r[SUM_BITS-1:2], sum4_r[1] | sum4_r[0]};
+    end else begin
+      norm5 = EXT_BITS'(sum4_r << (lz4_r - 1'b1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    norm5_r <= norm5;
+    zero5_r <= (sum4_r == '0);
+    sign5_r <= (sum4_r == '0) ? (sign4_r && !sub4_r) : sign4_r;
+    exp5_r  <= exp_t'(exp4_r) + exp_t'(1) - exp_t'(lz4_r);
+  end
+
+  // ==========================================================================
+  // Stage 6: round to nearest even
+  // ==========================================================================
+  logic [FP_MANT_BITS:0] round6_r;
+  logic                  zero6_r;
+  logic                  sign6_r;
+  exp_t                  exp6_r;
+
+  always_ff @(posedge i_clk) begin
+    round6_r <= (FP_MANT_BITS + 1)'(norm5_r[EXT_BITS-1:3])
+              + (FP_MANT_BITS + 1)'(norm5_r[2] && (norm5_r[1] || norm5_r[0] || norm5_r[3]));
+    zero6_r <= zero5_r;
+    sign6_r <= sign5_r;
+    exp6_r <= exp5_r;
+  end
+
+  // ==========================================================================
+  // Stage 7: exponent range and packing
+  // ==========================================================================
+  exp_t exp7;
+  fp_t  result_r;
+
+  assign exp7 = exp6_r + exp_t'(round6_r[FP_MANT_BITS]);
+
+  always_ff @(posedge i_clk) begin
+    if (zero6_r || (exp7 <= 0)) begin
+      result_r <= {sign6_r, 63'h0};
+    end else if (exp7 >= exp_t'(EXP_MAX)) begin
+      result_r <= {sign6_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    end else begin
+      result_r <= {sign6_r, exp7[FP_EXP_BITS-1:0], round6_r[FP_FRAC_BITS-1:0]};
+    end
+  end
+
+  assign o_s = result_r;
+
+endmodule

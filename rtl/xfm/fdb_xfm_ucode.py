@@ -1,0 +1,467 @@
+#!/usr/bin/env python3
+# ============================================================================
+# fdb_xfm_ucode.py : transform generator microcode table generator
+# ============================================================================
+"""Writes fdb_xfm_rom_pkg.sv, the constant microcode and seed tables of
+fdb_xfm. Run from any folder: python3 fdb_xfm_ucode.py [OUTPUT]."""
+
+import os
+import sys
+
+ISSUE_LAT = 10
+NUM_REGS = 256
+PC_BITS = 12
+SRC_CONST = 256
+SRC_JOB = 384
+
+CONST = {"ZERO": 0, "ONE": 1, "HALF": 2, "1P5": 3, "MQ16": 4, "MROT": 5,
+         "MTRANS": 6, "MINT": 7, "DMAX": 8, "LEVEL": 9, "BIG": 10}
+JOB_NEAR, JOB_FAR, JOB_WIDTH, JOB_HEIGHT = 64, 65, 66, 67
+
+TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
+       "G": 5, "WEIGHT": 6, "MISC": 7}
+MISC_DIR, MISC_BOUND = 0, 1
+
+
+# ============================================================================
+# Program representation
+# ============================================================================
+class Value:
+    def __init__(self, op):
+        self.op = op
+        self.readers = []
+        self.reg = None
+
+
+class Source:
+    def __init__(self, code):
+        self.code = code
+
+
+class Op:
+    def __init__(self, kind, srcs, cond="POS", fmt="RHA28", target=None):
+        self.kind = kind
+        self.srcs = srcs
+        self.cond = cond
+        self.fmt = fmt
+        self.target = target
+        self.dst = None
+        self.preds = []
+        self.succs = []
+        self.issue = None
+        self.height = 0
+
+
+class Program:
+    def __init__(self):
+        self.ops = []
+        self.jobs = {}
+
+    def emit(self, kind, srcs, writes=True, **kw):
+        op = Op(kind, srcs, **kw)
+        self.ops.append(op)
+        op.index = len(self.ops) - 1
+        for s in srcs:
+            if isinstance(s, Value):
+                s.readers.append(op)
+        if writes:
+            op.dst = Value(op)
+            return op.dst
+        return None
+
+    # arithmetic
+    def mul(self, a, b):
+        return self.emit("FMUL", [a, b])
+
+    def add(self, a, b):
+        return self.emit("FADD", [a, b])
+
+    def sub(self, a, b):
+        return self.emit("FSUB", [a, b])
+
+    def const(self, name):
+        return Source(SRC_CONST + CONST[name])
+
+    def job(self, index, magic):
+        if index not in self.jobs:
+            self.jobs[index] = self.sub(Source(SRC_JOB + index), self.const(magic))
+        return self.jobs[index]
+
+    def rcp(self, a):
+        y = self.emit("RCPS", [a])
+        for _ in range(3):
+            p = self.mul(a, y)
+            e = self.sub(self.const("ONE"), p)
+            c = self.mul(y, e)
+            y = self.add(y, c)
+        return y
+
+    def rsq(self, a):
+        y = self.emit("RSQS", [a])
+        half = self.mul(self.const("HALF"), a)
+        for _ in range(3):
+            p = self.mul(y, y)
+            q = self.mul(half, p)
+            e = self.sub(self.const("1P5"), q)
+            y = self.mul(y, e)
+        return y
+
+    # selection and maximum
+    def sel(self, a, cond, b):
+        return self.emit("SEL", [a, b], cond=cond)
+
+    def fmax(self, a, b):
+        return self.emit("FMAX", [a, b])
+
+    def max_tree(self, values):
+        while len(values) > 1:
+            values = [self.fmax(values[k], values[k + 1]) if k + 1 < len(values) else values[k]
+                      for k in range(0, len(values), 2)]
+        return values[0]
+
+    def store(self, value, tclass, index, entry, fmt):
+        self.emit("STORE", [value], writes=False, fmt=fmt,
+                  target=(TGT[tclass], index, entry))
+
+
+# ============================================================================
+# Transform program
+# ============================================================================
+def build():
+    p = Program()
+    cams = []
+    for c in range(4):
+        base = 16 * c
+        cam = {
+            "fx": p.job(base + 0, "MQ16"),
+            "fy": p.job(base + 1, "MQ16"),
+            "cx": p.job(base + 2, "MQ16"),
+            "cy": p.job(base + 3, "MQ16"),
+            "R": [[p.job(base + 4 + 3 * i + j, "MROT") for j in range(3)] for i in range(3)],
+            "t": [p.job(base + 13 + i, "MTRANS") for i in range(3)],
+        }
+        cams.append(cam)
+    near = p.job(JOB_NEAR, "MQ16")
+    far = p.job(JOB_FAR, "MQ16")
+    width = p.job(JOB_WIDTH, "MINT")
+    height = p.job(JOB_HEIGHT, "MINT")
+    xw = p.sub(width, p.const("ONE"))
+    sh = p.sub(height, p.const("ONE"))
+
+    # intrinsics and depth
+    for cam in cams:
+        cam["ifx"] = p.rcp(cam["fx"])
+        cam["ify"] = p.rcp(cam["fy"])
+        cam["ax"] = p.mul(cam["cx"], cam["ifx"])
+        cam["ay"] = p.mul(cam["cy"], cam["ify"])
+    wn = p.rcp(near)
+    wf = p.rcp(far)
+    dw = p.mul(p.sub(wn, wf), p.const("LEVEL"))
+    g = p.mul(wf, p.rcp(dw))
+    p.store(g, "G", 0, 0, "RHA8")
+
+    def dot3(col_a, col_b):
+        return p.add(p.add(p.mul(col_a[0], col_b[0]), p.mul(col_a[1], col_b[1])),
+                     p.mul(col_a[2], col_b[2]))
+
+    deltas = {}
+    for r in range(2):
+        for e in range(2):
+            ref = cams[r]
+            eye = cams[2 + e]
+            dl = [p.sub(ref["t"][i], eye["t"][i]) for i in range(3)]
+            deltas[(r, e)] = dl
+            rel = [[dot3([eye["R"][k][i] for k in range(3)], [ref["R"][k][j] for k in range(3)])
+                    for j in range(3)] for i in range(3)]
+            tf = [dot3([eye["R"][k][i] for k in range(3)], dl) for i in range(3)]
+            u = [dot3([ref["R"][k][i] for k in range(3)], dl) for i in range(3)]
+
+            # forward map, reference r to eye e
+            fk = 2 * r + e
+            gm = [[p.add(p.mul(eye["fx"], rel[0][j]), p.mul(eye["cx"], rel[2][j])) for j in range(3)],
+                  [p.add(p.mul(eye["fy"], rel[1][j]), p.mul(eye["cy"], rel[2][j])) for j in range(3)],
+                  [rel[2][j] for j in range(3)]]
+            kt = [p.add(p.mul(eye["fx"], tf[0]), p.mul(eye["cx"], tf[2])),
+                  p.add(p.mul(eye["fy"], tf[1]), p.mul(eye["cy"], tf[2])),
+                  tf[2]]
+            h0 = [[None] * 3 for _ in range(3)]
+            h1 = [None] * 3
+            for i in range(3):
+                fmt = "RHA44" if i == 2 else "RHA28"
+                h0[i][0] = p.mul(gm[i][0], ref["ifx"])
+                h0[i][1] = p.mul(gm[i][1], ref["ify"])
+                b = p.sub(p.sub(gm[i][2], p.mul(gm[i][0], ref["ax"])), p.mul(gm[i][1], ref["ay"]))
+                h0[i][2] = p.add(b, p.mul(wf, kt[i]))
+                h1[i] = p.mul(dw, kt[i])
+                for j in range(3):
+                    p.store(h0[i][j], "FWD_H0", fk, 3 * i + j, fmt)
+                p.store(h1[i], "FWD_H1", fk, 3 * i + 2, "RHA44" if i == 2 else "RHA40")
+
+            # reverse map, eye e to reference r
+            vk = 2 * e + r
+            mm = [[p.add(p.mul(ref["fx"], rel[j][0]), p.mul(ref["cx"], rel[j][2])) for j in range(3)],
+                  [p.add(p.mul(ref["fy"], rel[j][1]), p.mul(ref["cy"], rel[j][2])) for j in range(3)]]
+            nv = [rel[j][2] for j in range(3)]
+            ku = [p.add(p.mul(ref["fx"], u[0]), p.mul(ref["cx"], u[2])),
+                  p.add(p.mul(ref["fy"], u[1]), p.mul(ref["cy"], u[2]))]
+            am = [[None] * 3 for _ in range(3)]
+            bm = [[None] * 3 for _ in range(2)]
+            for i in range(2):
+                for j in range(3):
+                    nn = p.sub(p.mul(u[2], mm[i][j]), p.mul(ku[i], nv[j]))
+                    am[i][j] = p.add(mm[i][j], p.mul(wf, nn))
+                    bm[i][j] = p.mul(dw, nn)
+            am[2] = nv
+            for i in range(3):
+                fmt = "RHA44" if i == 2 else "RHA28"
+                x0 = p.mul(am[i][0], eye["ifx"])
+                x1 = p.mul(am[i][1], eye["ify"])
+                x2 = p.sub(p.sub(am[i][2], p.mul(am[i][0], eye["ax"])), p.mul(am[i][1], eye["ay"]))
+                for j, v in enumerate((x0, x1, x2)):
+                    p.store(v, "REV_H0", vk, 3 * i + j, fmt)
+            for i in range(2):
+                y0 = p.mul(bm[i][0], eye["ifx"])
+                y1 = p.mul(bm[i][1], eye["ify"])
+                y2 = p.sub(p.sub(bm[i][2], p.mul(bm[i][0], eye["ax"])), p.mul(bm[i][1], eye["ay"]))
+                for j, v in enumerate((y0, y1, y2)):
+                    p.store(v, "REV_H1", vk, 3 * i + j, "RHA40")
+            p.store(p.add(p.const("ONE"), p.mul(u[2], wf)), "QC", vk, 0, "RHA44")
+            p.store(p.mul(u[2], dw), "QC", vk, 1, "RHA44")
+
+            # expansion direction of (eye e, reference r)
+            p.store(tf[0], "MISC", 2 * e + r, MISC_DIR, "SIGN")
+
+            bound(p, fk, h0, h1, xw, sh)
+
+    # blend weights of each eye
+    for e in range(2):
+        sq = []
+        dist = []
+        for r in range(2):
+            dl = deltas[(r, e)]
+            s = p.add(p.add(p.mul(dl[0], dl[0]), p.mul(dl[1], dl[1])), p.mul(dl[2], dl[2]))
+            sq.append(s)
+            dist.append(p.mul(s, p.rsq(s)))
+        w = p.mul(dist[1], p.rcp(p.add(dist[0], dist[1])))
+        both = p.add(sq[0], sq[1])
+        w = p.sel(sq[1], "NZ", w)
+        w = p.fmax(p.sel(sq[0], "NZ", w), p.sel(sq[0], "ZERO", p.const("ONE")))
+        w = p.fmax(p.sel(both, "NZ", w), p.sel(both, "ZERO", p.const("HALF")))
+        p.store(w, "WEIGHT", e, 0, "RHA10")
+    return p
+
+
+def bound(p, fk, h0, h1, xw, sh):
+    """Largest |v' - v| at the corners and the stationary points down the
+    side columns. Invalid candidates are replaced by zero. A corner behind
+    the destination camera gives 2^20, which saturates the bound."""
+    q = h0[1][1]
+    t = h0[2][1]
+    it = p.rcp(t)
+    cands = []
+    for x_edge in (False, True):
+        for far_code in (False, True):
+            if far_code:
+                y2 = p.add(h0[1][2], p.mul(p.const("DMAX"), h1[1]))
+                w2 = p.add(h0[2][2], p.mul(p.const("DMAX"), h1[2]))
+            else:
+                y2 = p.add(h0[1][2], h1[1])
+                w2 = p.add(h0[2][2], h1[2])
+            if x_edge:
+                py = p.add(p.mul(h0[1][0], xw), y2)
+                rw = p.add(p.mul(h0[2][0], xw), w2)
+            else:
+                py = y2
+                rw = w2
+            top = p.mul(py, p.rcp(rw))
+            cands.append(p.sel(rw, "POS", top))
+            cands.append(p.sel(rw, "NPOS", p.const("BIG")))
+            yb = p.add(py, p.mul(q, sh))
+            wb = p.add(rw, p.mul(t, sh))
+            bottom = p.sub(p.mul(yb, p.rcp(wb)), sh)
+            cands.append(p.sel(wb, "POS", bottom))
+            cands.append(p.sel(wb, "NPOS", p.const("BIG")))
+            dd = p.sub(p.mul(q, rw), p.mul(t, py))
+            ss = p.mul(dd, p.rsq(dd))
+            sr = p.mul(p.sub(ss, rw), it)
+            hs = p.sub(sh, sr)
+            fs = p.mul(p.sub(p.add(q, rw), p.add(ss, ss)), it)
+            fs = p.sel(dd, "POS", p.sel(t, "NZ", p.sel(sr, "POS", p.sel(hs, "POS", fs))))
+            cands.append(fs)
+    p.store(p.max_tree(cands), "MISC", fk, MISC_BOUND, "CEIL")
+
+
+# ============================================================================
+# List scheduling
+# ============================================================================
+def schedule(p):
+    for op in p.ops:
+        for s in op.srcs:
+            if isinstance(s, Value):
+                op.preds.append((s.op, ISSUE_LAT))
+    for op in p.ops:
+        for pred, lat in op.preds:
+            pred.succs.append((op, lat))
+    for op in reversed(p.ops):
+        op.height = max([lat + s.height for s, lat in op.succs], default=0)
+
+    order = []
+    pending = {id(op): len(op.preds) for op in p.ops}
+    ready = [op for op in p.ops if not op.preds]
+    earliest = {id(op): 0 for op in p.ops}
+    cycle = 0
+    while len(order) < len(p.ops):
+        cands = [op for op in ready if earliest[id(op)] <= cycle]
+        if cands:
+            best = min(cands, key=lambda o: o.index)
+            ready.remove(best)
+            best.issue = cycle
+            order.append(best)
+            for s, lat in best.succs:
+                earliest[id(s)] = max(earliest[id(s)], cycle + lat)
+                pending[id(s)] -= 1
+                if pending[id(s)] == 0:
+                    ready.append(s)
+        cycle += 1
+    return order, cycle
+
+
+# ============================================================================
+# Register allocation
+# ============================================================================
+def allocate(order):
+    position = {id(op): n for n, op in enumerate(order)}
+    free = list(range(NUM_REGS))
+    peak = 0
+    for op in order:
+        for s in set(v for v in op.srcs if isinstance(v, Value)):
+            if max(position[id(r)] for r in s.readers) == position[id(op)]:
+                free.append(s.reg)
+        if op.dst is not None:
+            if not op.dst.readers:
+                raise SystemExit("value without readers in %s" % op.kind)
+            else:
+                free.sort()
+                op.dst.reg = free.pop(0)
+        peak = max(peak, NUM_REGS - len(free))
+    return peak
+
+
+# ============================================================================
+# Seed tables
+# ============================================================================
+def rcp_seed(i):
+    return ((1 << 18) // (257 + 2 * i) + 1) >> 1
+
+
+def rsq_seed(index):
+    parity = index >> 6
+    k = index & 63
+    q = (129 + 2 * k) << parity
+    n = 600
+    while (2 * n - 1) ** 2 * q > (1 << 27):
+        n -= 1
+    return n
+
+
+# ============================================================================
+# Output
+# ============================================================================
+def encode(src):
+    if isinstance(src, Value):
+        return src.reg
+    return src.code
+
+
+def word(op):
+    srcs = [encode(s) for s in op.srcs] + [0, 0]
+    if op.kind == "STORE":
+        tclass, index, entry = op.target
+        dst = (tclass << 6) | (index << 4) | entry
+    elif op.dst is not None:
+        dst = op.dst.reg
+    else:
+        dst = 0
+    return ("'{op: XOP_%s, cond: COND_%s, fmt: FMT_%s, dst: 9'd%d, src_a: 9'd%d, src_b: 9'd%d}"
+            % (op.kind, op.cond, op.fmt, dst, srcs[0], srcs[1]))
+
+
+def write(path, order, cycles, peak):
+    end = Op("END", [])
+    lines = []
+    lines.append("// " + "=" * 76)
+    lines.append("// fdb_xfm_rom_pkg.sv : transform generator microcode and seeds")
+    lines.append("// " + "=" * 76)
+    lines.append("")
+    lines.append("// Generated by fdb_xfm_ucode.py. Edit the generator, not this file.")
+    lines.append("")
+    lines.append("package fdb_xfm_rom_pkg;")
+    lines.append("")
+    lines.append("  import fdb_xfm_pkg::*;")
+    lines.append("")
+    lines.append("  // %d operations issue in %d cycles when no instruction waits" % (len(order), cycles))
+    lines.append("  // longer than the schedule assumes.")
+    lines.append("  localparam int UCODE_LEN       = %d;" % (len(order) + 1))
+    lines.append("  localparam int UCODE_ISSUE_LAT = %d;" % ISSUE_LAT)
+    lines.append("  localparam int UCODE_REGS      = %d;" % peak)
+    lines.append("  localparam int RCP_INDEX_BITS  = 7;")
+    lines.append("  localparam int RCP_SEED_BITS   = 8;")
+    lines.append("  localparam int RSQ_INDEX_BITS  = 7;")
+    lines.append("  localparam int RSQ_SEED_BITS   = 8;")
+    lines.append("")
+    lines.append("  // " + "=" * 74)
+    lines.append("  // Reciprocal seed R[i] - 256, R[i] = round(2^17 / (257 + 2i))")
+    lines.append("  // " + "=" * 74)
+    lines.append("  function automatic logic [RCP_SEED_BITS-1:0] rcp_seed_value(")
+    lines.append("      input logic [RCP_INDEX_BITS-1:0] index);")
+    lines.append("    case (index)")
+    for i in range(128):
+        lines.append("      7'd%-3d: return 8'd%d;" % (i, rcp_seed(i) - 256))
+    lines.append("      default: return '0;")
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // " + "=" * 74)
+    lines.append("  // Square root seed S - 256, S[par][k] = round(512 / sqrt((129 + 2k) * 2^par / 128))")
+    lines.append("  // " + "=" * 74)
+    lines.append("  function automatic logic [RSQ_SEED_BITS-1:0] rsq_seed_value(")
+    lines.append("      input logic [RSQ_INDEX_BITS-1:0] index);")
+    lines.append("    case (index)")
+    for i in range(128):
+        lines.append("      7'd%-3d: return 8'd%d;" % (i, rsq_seed(i) - 256))
+    lines.append("      default: return '0;")
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // " + "=" * 74)
+    lines.append("  // Microcode")
+    lines.append("  // " + "=" * 74)
+    lines.append("  function automatic uinstr_t ucode_word(input logic [PC_BITS-1:0] pc);")
+    lines.append("    case (pc)")
+    for n, op in enumerate(order + [end]):
+        lines.append("      12'd%d: return %s;" % (n, word(op)))
+    lines.append("      default: return %s;" % word(end))
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("endpackage")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+def main():
+    out = sys.argv[1] if len(sys.argv) > 1 else os.path.join(
+        os.path.dirname(os.path.abspath(__file__)), "fdb_xfm_rom_pkg.sv")
+    program = build()
+    order, cycles = schedule(program)
+    peak = allocate(order)
+    if min(rcp_seed(i) for i in range(128)) <= 256 or min(rsq_seed(i) for i in range(128)) <= 256:
+        raise SystemExit("seed outside 257..511")
+    if peak > NUM_REGS or len(order) + 1 > (1 << PC_BITS):
+        raise SystemExit("program does not fit: %d registers, %d words" % (peak, len(order)))
+    write(out, order, cycles, peak)
+    print("%d operations, %d issue cycles, %d registers" % (len(order), cycles, peak))
+
+
+if __name__ == "__main__":
+    main()
