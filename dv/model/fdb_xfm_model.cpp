@@ -205,10 +205,18 @@ Bank generate_bank(const Job& job, const BuildParams& build) {
           const double w2 = fh0[2][2] + (dc * fh1[2][2]);
           const double p = (fh0[1][0] * x) + y2;
           const double rr = (fh0[2][0] * x) + w2;
-          if (rr > 0.0) bound = std::fmax(bound, std::fabs(p * rcp(rr)));
+          // A corner behind the eye saturates the bound
+          const double behind = std::ldexp(1.0, 20);
+          if (rr > 0.0)
+            bound = std::fmax(bound, std::fabs(p * rcp(rr)));
+          else
+            bound = std::fmax(bound, behind);
           const double yh = p + (q * s_last);
           const double wh = rr + (tv * s_last);
-          if (wh > 0.0) bound = std::fmax(bound, std::fabs((yh * rcp(wh)) - s_last));
+          if (wh > 0.0)
+            bound = std::fmax(bound, std::fabs((yh * rcp(wh)) - s_last));
+          else
+            bound = std::fmax(bound, behind);
           const double disc = (q * rr) - (tv * p);
           if (disc > 0.0 && tv != 0.0) {
             const double sq = disc * rsq(disc);
