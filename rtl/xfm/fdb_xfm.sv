@@ -15,7 +15,8 @@ module fdb_xfm
     output bank_t [1:0] o_bank,
     input  logic  [1:0] i_bank_release,
     output logic        o_pose_event,
-    output logic        o_pose_bank
+    output logic        o_pose_bank,
+    output logic        o_busy
 );
 
   localparam int CTL_STAGES = EXEC_LAT + 2;
@@ -381,6 +382,7 @@ module fdb_xfm
   end
 
   assign o_bank       = bank_r;
+  assign o_busy       = (state_r != ST_IDLE);
   assign o_pose_event = pose_event_r;
   assign o_pose_bank  = pose_bank_r;
 

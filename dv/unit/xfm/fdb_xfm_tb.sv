@@ -48,6 +48,7 @@ module fdb_xfm_tb;
   logic  [1:0] bank_release;
   logic        pose_event;
   logic        pose_bank;
+  logic        busy;
 
   fdb_xfm u_dut (
       .i_clk         (clk),
@@ -58,11 +59,19 @@ module fdb_xfm_tb;
       .o_bank        (bank),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
-      .o_pose_bank   (pose_bank)
+      .o_pose_bank   (pose_bank),
+      .o_busy        (busy)
   );
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Busy from a take until its bank is valid
+  a_busy_after_take : assert property (@(posedge clk) disable iff (!rst_n) job_take |=> busy)
+    else $error("generator not busy after a take");
+  a_busy_ends_valid : assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(busy) |-> (bank[0].valid || bank[1].valid))
+    else $error("generator went idle with no valid bank");
 
   // ==========================================================================
   // Scoreboard state
