@@ -1,6 +1,6 @@
-=====================================
+======================================
 Farandole-DIBR arithmetic and accuracy
-=====================================
+======================================
 
 1 Error budget
 ==============
@@ -44,7 +44,7 @@ the same way, with no guarantee on the error.
    * - Pixel coordinates
      - x up to MAX_WIDTH − 1, y up to 2047
    * - Mapped position
-     - |u|, |v| below 2^15 pixels, and W ≥ 2^-6 (the point is at least 1/64 of its reference depth in front of the other camera)
+     - \|u\|, \|v\| below 2^15 pixels, and W ≥ 2^-6 (the point is at least 1/64 of its reference depth in front of the other camera)
 
 3 Table formats
 ===============
@@ -105,7 +105,7 @@ The frame constants besides the maps are listed below.
      - 11 bits, 1024 is one
      - Blender
    * - Displacement bound, per forward map
-     - 16-bit rows, rounded up
+     - 16-bit rows, rounded up, saturated at 65535
      - Pose flag
 
 4 Transform generator
@@ -116,20 +116,21 @@ binary64 arithmetic, with round to nearest even, no fused multiply-add, and
 subnormal results flushed to zero (none occur in range). A register value
 converts to binary64 exactly. An entry is ``round_half_away(value · 2^F)``
 saturated to 48 bits, where F is the entry's fraction width. The operation
-order is fixed, so the reference model computes the same entries with plain
-``double`` arithmetic, compiled without contraction.
+order is fixed by the list of section 7, so the reference model computes the
+same entries with plain ``double`` arithmetic, compiled without contraction.
 
-Binary64 carries 53 bits. The longest chain forms an entry from about forty
-operations, so its relative error stays below 2^-45, which is below half a unit
-of every entry format over the operating range. The entries are therefore the
-correctly rounded values, except in the rare case where the exact value lies
-within 2^-45 relative of a rounding boundary, where they may differ by one unit.
-Both cases are within the per-entry error used in section 6.
+Over the operating range the table entries are the correctly rounded exact
+values, except where the exact value lies within a few units in the last place
+of binary64 of a rounding half-way point, where an entry can differ by one
+unit. The measured position errors of section 7.9 include this case.
 
-An identity pose produces exactly 1 and 0 in every product and sum, so its
-maps are exactly the identity, and a zero translation produces exactly zero
-increments. Pure rotation therefore gives a map that does not depend on the
-code.
+A zero translation gives exactly zero increments, so pure rotation gives a map
+that does not depend on the code. An identity pose (an eye with the pose and
+intrinsics of a reference) gives exactly the identity map when the shared
+rotation is exactly orthogonal in Q2.30, as R = I is. A general rotation
+matrix in Q2.30 is not exactly orthogonal, so the relative rotation differs
+from the identity by about 2^-30, and the base entries can then differ from
+the identity by a few hundred units (well under 1/1000 pixel).
 
 5 Per-pixel evaluation
 ======================
@@ -143,8 +144,12 @@ For pixel (x, y) with code d and a map (H0, H1) the evaluator computes:
    first column once per pixel and reloads the sums every 64 pixels with exact
    products, so the result equals the exact product.
 2. X = A0 + ((d · B0) >>> 12), Y = A1 + ((d · B1) >>> 12), W = A2 + d · B2.
-   X and Y have 28 fraction bits and W has 44.
-3. If W ≤ 0 the point is behind the camera and the pixel is not mapped.
+   X and Y have 28 fraction bits and W has 44. X, Y and W are reduced to signed
+   52 bits (two's complement wrap), which tables from the operating range never
+   reach.
+3. If W ≤ 0 the point is behind the camera and the pixel is not mapped. If
+   W ≥ 2^47 it does not fit the 48-bit reciprocal input and the pixel is not
+   mapped either.
 4. Xt = X >>> 12 and Yt = Y >>> 12, with 16 fraction bits.
 5. The reciprocal unit (section 5.2) returns the position p of the leading one
    of W and a 31-bit mantissa r with 30 fraction bits, so that
@@ -175,7 +180,14 @@ below 2^-21.9.
 ----------------
 
 The target pixel is tx = (u + 128) >>> 8 and ty = (v + 128) >>> 8, the
-position rounded half up to the nearest pixel.
+position rounded half up to the nearest pixel. A source pixel is checked in
+the following order:
+
+1. Code 0, or a pixel not mapped by the evaluator, is skipped and not counted.
+2. A target outside 0 ≤ tx < W and 0 ≤ ty < H is skipped and not counted.
+3. A target with \|ty − s\| > BAND, for source row s, is dropped and counted once.
+4. Otherwise the band entry at (tx, ty) becomes the larger of its code and d.
+   Entries start at 0.
 
 5.4 Reverse warp and sampling
 -----------------------------
@@ -187,7 +199,28 @@ the weight fx = p & 63. The luma result is
     Y = ((64 − fx)(64 − fy) L00 + fx (64 − fy) L01 + (64 − fx) fy L10 + fx fy L11 + 2048) >> 12
 
 in 10 bits. On chroma sites the chroma position is (u + 4) >>> 3 with six
-fraction bits at chroma resolution, and Cb and Cr use the same formula.
+fraction bits at chroma resolution, and Cb and Cr use the same formula. Off
+chroma sites the Cb and Cr outputs are 0.
+
+The footprint's integer position is x0 = p >>> 6 and y0 = q >>> 6, with
+q = (v + 2) >>> 2. Its columns are x0 and x0 + 1 and its rows r0 = y0 and
+r1 = y0 + 1, each clamped to the frame. The pixel becomes a hole and one window
+drop is counted when r0 < t − BAND − 1 or r1 > t + BAND + 1 for eye row t. On
+chroma sites the rows cr0 and cr1 are formed the same way from (v + 4) >>> 3,
+clamped to 0 to H/2 − 1, and the CbCr window runs from ⌊(t − BAND − 1)/2⌋ to
+⌊(t + BAND + 1)/2⌋ + 1.
+
+The CbCr window check cannot fail when the luma check passes, so only the luma
+check is built. The chroma row cy0 = ⌊(v + 4)/512⌋ and the luma row
+y0 = ⌊(v + 2)/256⌋ differ only by their rounding offsets, which are less than
+one luma row apart, so ⌊y0/2⌋ ≤ cy0 ≤ ⌊(y0 + 1)/2⌋. A luma pass, a ≤ r0 and
+r1 ≤ b, then gives ⌊a/2⌋ ≤ cr0 and cr1 ≤ ⌊b/2⌋ + 1 with clamping included.
+Every window drop therefore has a luma cause, and a pixel never counts two.
+
+A reverse-warped pixel is decided in the following order: code 0 makes a hole,
+a pixel not mapped by the evaluator makes a hole, a window failure makes a hole
+and is counted, and a denominator of section 5.5 out of range makes a hole
+that is not counted.
 
 5.5 Eye inverse depth
 ---------------------
@@ -195,7 +228,8 @@ fraction bits at chroma resolution, and Cb and Cr use the same formula.
 The eye-frame inverse depth of a reverse-warped pixel, in code units, is
 q = (g + d) · W / (c0 + d · c1), computed as follows:
 
-1. den = c0 + d · c1 with 44 fraction bits. If den ≤ 0 the pixel is a hole.
+1. den = c0 + d · c1 with 44 fraction bits. If den ≤ 0 or den ≥ 2^48 the
+   pixel is a hole.
 2. (rd, pd) = reciprocal(den), as in section 5.2.
 3. nw = (g + (d << 8)) · (W >>> 24), with 28 fraction bits.
 4. q = rhu(nw · rd, 10 + pd), in Q20.4, saturated to 2^24 − 1.
@@ -209,8 +243,8 @@ units or more.
 
 The bound on the error of a mapped position against the double-precision
 mapping, over the operating range, is built term by term below. W ≥ 2^-6 and
-|u| < 2^15 are the worst case of the range. For positions inside the frame
-(|u| < 2^11) the same terms give a bound below 2^-8.
+\|u\| < 2^15 are the worst case of the range. For positions inside the frame
+(\|u\| < 2^11) the same terms give a bound below 2^-8.
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +266,10 @@ mapping, over the operating range, is built term by term below. W ≥ 2^-6 and
      - 2^-10
    * - Row 2 entries (W)
      - 2^-45 · 8190 < 2^-32
-     - |u| · 2^-32 / W ≤ 2^-11
+     - \|u\| · 2^-32 / W ≤ 2^-11
    * - Reciprocal
      - relative 2^-21.9
-     - |u| · 2^-21.9 ≤ 2^-6.9
+     - \|u\| · 2^-21.9 ≤ 2^-6.9
    * - Rounding to 8 fraction bits
      -
      - 2^-9
@@ -243,3 +277,361 @@ mapping, over the operating range, is built term by term below. W ≥ 2^-6 and
 The sum is below 0.0136 pixel, which is under 1/32 (0.03125) with a margin of
 2.3. Inside the frame the reciprocal term falls to 2^-10.9 and the sum to below
 0.006 pixel.
+
+7 Transform generator operations
+================================
+
+7.1 Arithmetic
+--------------
+
+Every operation below is one IEEE 754 binary64 operation (``a*b``, ``a+b`` or
+``a-b``), rounded to nearest even. There is no fused multiply-add. Products and
+sums are commutative, so only the grouping matters, and the parentheses give
+every grouping. Subnormal results are flushed to zero with their sign kept,
+and subnormal operands read as zero, but no operation produces one in the
+operating range. An operation whose result is discarded (a skipped bound
+candidate, or a weight replaced because a distance is zero) may produce any
+value, including one that C++ would give as an infinity or a NaN. The hardware
+may interleave independent steps, which changes no result.
+
+7.2 Reciprocal
+--------------
+
+The reciprocal rcp(a) of a normal operand a uses the sign bit s, the 11-bit
+exponent field ef with E = ef − 1023, and the top seven fraction bits
+i = a[51:45] (0 to 127). It is formed as follows:
+
+1. The seed table holds SR[i] = ⌊(⌊2^18 / (257 + 2i)⌋ + 1) / 2⌋ in integer
+   arithmetic, which equals round(2^17 / (257 + 2i)) and lies in 257 to 510.
+2. The seed is y0 = (−1)^s · SR[i] · 2^(−9 − E), which is exact. Its exponent
+   field is 2045 − ef and its fraction field is (SR[i] − 256) << 44.
+3. Three iterations follow, each ``p = a*y``, ``e = 1.0 - p``, ``c = y*e``,
+   ``y = y + c``.
+4. rcp(a) is y after the third iteration.
+
+7.3 Reciprocal square root
+--------------------------
+
+The reciprocal square root rsq(a) of a positive normal operand uses
+E = ef − 1023, its parity par = E mod 2 (0 or 1, also for a negative E),
+h = (E − par) / 2, and the top six fraction bits k = a[51:46] (0 to 63). It is
+formed as follows:
+
+1. With Q = (129 + 2k) · 2^par, the seed table holds SQ[par][k], the largest
+   integer n with (2n − 1)^2 · Q ≤ 2^27. This equals round(512 / sqrt(Q / 128))
+   and lies in 256 to 510.
+2. The seed is y0 = SQ[par][k] · 2^(−9 − h), which is positive and exact.
+3. ``ah = 0.5*a``, which is exact.
+4. Three iterations follow, each ``p = y*y``, ``q = ah*p``, ``e = 1.5 - q``,
+   ``y = y*e``.
+5. rsq(a) is y after the third iteration. A square root is taken as
+   ``a*rsq(a)``.
+
+Both seeds have a relative error below 2^-7.4, so three iterations reach the
+limit set by rounding.
+
+7.4 Conversions and inputs
+--------------------------
+
+rha(v, F) is the integer nearest to v · 2^F (an exact scaling), with halves
+rounded away from zero, saturated to −2^47 to 2^47 − 1. ceil(v) is the smallest
+integer not below v.
+
+The job's registers convert exactly to the binary64 inputs listed below.
+Camera c is 0 for reference 0, 1 for reference 1, 2 for eye 0 and 3 for eye 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Input
+     - Value
+   * - ``fx_c``, ``fy_c``, ``cx_c``, ``cy_c``
+     - Unsigned register / 2^16
+   * - ``Rc[i][j]``
+     - Signed register CAMc_R[3i + j] / 2^30
+   * - ``tc[i]``
+     - Signed register CAMc_T[i] / 2^20
+   * - ``near``, ``far``
+     - Unsigned register / 2^16
+   * - ``Wd``, ``Hd``
+     - Width and height
+   * - ``xW``, ``sH``
+     - ``Wd - 1.0`` and ``Hd - 1.0``
+   * - ``Dmax``
+     - 2^DEPTH_BITS − 1
+   * - ``LV``
+     - The constant 1.0 / Dmax, correctly rounded
+
+7.5 Intrinsics, depth and relative poses
+----------------------------------------
+
+Step numbers give a dependency order. The steps for the intrinsics and the
+depth scale, for every camera c, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 1
+     - ``ifx_c = rcp(fx_c)``, ``ify_c = rcp(fy_c)``
+   * - 2
+     - ``ax_c = cx_c*ifx_c``, ``ay_c = cy_c*ify_c``
+   * - 3
+     - ``wn = rcp(near)``, ``wf = rcp(far)``
+   * - 4
+     - ``dw = (wn - wf)*LV``
+   * - 5
+     - ``g = wf*rcp(dw)``
+
+The relative pose of every reference r and eye e is formed as listed below,
+with E = 2 + e the eye's camera index and i, j from 0 to 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 6
+     - ``dl[i] = tr[i] - tE[i]``
+   * - 7
+     - ``R[i][j] = ((RE[0][i]*Rr[0][j]) + (RE[1][i]*Rr[1][j])) + (RE[2][i]*Rr[2][j])``
+   * - 8
+     - ``t[i] = ((RE[0][i]*dl[0]) + (RE[1][i]*dl[1])) + (RE[2][i]*dl[2])``
+   * - 9
+     - ``u[i] = ((Rr[0][i]*dl[0]) + (Rr[1][i]*dl[1])) + (Rr[2][i]*dl[2])``
+
+R and t are the forward pose (eye point = R · reference point + t). The
+reverse pose uses R′ = Rᵀ, which is exact because each sum of step 7 runs over
+the same products in the same order, and t′ = −u.
+
+7.6 Forward and reverse maps
+----------------------------
+
+The forward map F[2r + e], from reference r to eye camera E, is formed as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 10
+     - ``G[0][j] = (fx_E*R[0][j]) + (cx_E*R[2][j])``, ``G[1][j] = (fy_E*R[1][j]) + (cy_E*R[2][j])``, ``G[2][j] = R[2][j]``
+   * - 11
+     - ``kt[0] = (fx_E*t[0]) + (cx_E*t[2])``, ``kt[1] = (fy_E*t[1]) + (cy_E*t[2])``, ``kt[2] = t[2]``
+   * - 12
+     - For i = 0 to 2: ``H0[i][0] = G[i][0]*ifx_r``, ``H0[i][1] = G[i][1]*ify_r``, ``b[i] = (G[i][2] - (G[i][0]*ax_r)) - (G[i][1]*ay_r)``, ``H0[i][2] = b[i] + (wf*kt[i])``, ``H1[i][2] = dw*kt[i]``, and ``H1[i][0] = H1[i][1] = 0``
+
+The reverse map V[2e + r], from eye camera E to reference r, is formed as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 13
+     - ``M[0][j] = (fx_r*R[j][0]) + (cx_r*R[j][2])``, ``M[1][j] = (fy_r*R[j][1]) + (cy_r*R[j][2])``, ``n[j] = R[j][2]``
+   * - 14
+     - ``ku[0] = (fx_r*u[0]) + (cx_r*u[2])``, ``ku[1] = (fy_r*u[1]) + (cy_r*u[2])``
+   * - 15
+     - For i = 0, 1: ``N[i][j] = (u[2]*M[i][j]) - (ku[i]*n[j])``, ``A[i][j] = M[i][j] + (wf*N[i][j])``, ``B[i][j] = dw*N[i][j]``. Then ``A[2][j] = n[j]``
+   * - 16
+     - For i = 0 to 2: ``H0[i][0] = A[i][0]*ifx_E``, ``H0[i][1] = A[i][1]*ify_E``, ``H0[i][2] = (A[i][2] - (A[i][0]*ax_E)) - (A[i][1]*ay_E)``
+   * - 17
+     - For i = 0, 1: ``H1[i][0] = B[i][0]*ifx_E``, ``H1[i][1] = B[i][1]*ify_E``, ``H1[i][2] = (B[i][2] - (B[i][0]*ax_E)) - (B[i][1]*ay_E)``. Then ``H1[2][j] = 0``
+   * - 18
+     - ``c0 = 1.0 + (u[2]*wf)``, ``c1 = u[2]*dw``
+
+The constants of step 18 equal 1 − t′z · w_far and −t′z · Δw.
+
+7.7 Weights, directions and displacement bound
+----------------------------------------------
+
+The blend weight of reference 0 for eye e and the expansion directions are
+formed as listed below, with dl and t of the pair (r, e).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 19
+     - For r = 0, 1: ``s_r = ((dl[0]*dl[0]) + (dl[1]*dl[1])) + (dl[2]*dl[2])``
+   * - 20
+     - If s_0 and s_1 are both 0 the weight is 512, else if s_0 is 0 it is 1024, else if s_1 is 0 it is 0. Otherwise ``d_r = s_r*rsq(s_r)``, ``qw = d_1*rcp(d_0 + d_1)``, and the weight is min(1024, rha(qw, 10))
+   * - 21
+     - dir_left[2e + r] is set when ``t[0] < 0``. A value of −0.0 is not below 0
+
+The displacement bound of forward map F[k] uses the binary64 H0 and H1 of step
+12, not the table entries. Once per map, ``q = H0[1][1]``, ``t = H0[2][1]`` (a
+map entry here, not the translation) and ``it = rcp(t)`` are formed, and m
+starts at 0. Steps 22 to 26 then run for each of the four candidates
+(x, dc) = (0.0, 1.0), (0.0, Dmax), (xW, 1.0) and (xW, Dmax).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 22
+     - ``y2 = H0[1][2] + (dc*H1[1][2])``, ``w2 = H0[2][2] + (dc*H1[2][2])``
+   * - 23
+     - ``p = (H0[1][0]*x) + y2``, ``r = (H0[2][0]*x) + w2``, also for x = 0.0
+   * - 24
+     - Row 0: if r > 0, m = max(m, ``abs(p*rcp(r))``), else m = max(m, 2^20)
+   * - 25
+     - Row H − 1: ``Y = p + (q*sH)``, ``Wh = r + (t*sH)``. If Wh > 0, m = max(m, ``abs((Y*rcp(Wh)) - sH)``), else m = max(m, 2^20)
+   * - 26
+     - Stationary point: ``D = (q*r) - (t*p)``. If D > 0 and t ≠ 0: ``S = D*rsq(D)``, ``ss = (S - r)*it``, and if also ss > 0 and ``(sH - ss)`` > 0, m = max(m, ``abs(((q + r) - (S + S))*it)``)
+   * - 27
+     - bound[k] = min(65535, ceil(m))
+   * - 28
+     - The pose flag is set when any bound[k] exceeds BAND
+
+A candidate point behind the eye contributes 2^20, so it saturates the bound
+at 65535 and sets the pose flag. Maximum and absolute value are exact, so the
+order of the candidates is free.
+
+7.8 Table entries
+-----------------
+
+The bank entries are converted as listed below. The zero entries of steps 12
+and 17 are stored as exact zeros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 29
+     - Map entries of rows 0 and 1: rha(H, 28) for H0 and rha(H, 40) for H1. Row 2 of both: rha(H, 44)
+   * - 30
+     - qc[2e + r].c0 = rha(c0, 44), qc[2e + r].c1 = rha(c1, 44)
+   * - 31
+     - g = min(2^28 − 1, max(0, rha(g, 8)))
+
+7.9 Measured results
+--------------------
+
+The generator's unit test (``make test-xfm``) gave the results below. Table
+positions are evaluated exactly from the integer entries and compared with a
+direct projection through the camera parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+   * - Cycles from take to valid bank
+     - 2872
+   * - Table position error, 687,276 samples at DEPTH_BITS 12 and BAND 32
+     - 0.000008 pixel worst
+   * - Table position error, 599,005 samples at DEPTH_BITS 8 and BAND 8
+     - 0.000007 pixel worst
+   * - Bound minus brute-force maximum displacement
+     - 0 to 0.996 rows
+   * - Reciprocal error in range
+     - 1.22 units in the last place
+   * - Reciprocal square root error in range
+     - 1.87 units in the last place
+
+8 Post-filter, blending and hole filling
+========================================
+
+8.1 Post-filter
+---------------
+
+The filtered code at (x, t) is the median of the nine codes at (x + i, t + j)
+for i and j from −1 to 1, with coordinates clamped to the frame so that edge
+rows and columns repeat. Holes enter as code 0.
+
+8.2 Blender
+-----------
+
+The blender of eye e takes from each reference r a pixel P_r with a valid
+bit and the fields Y, Cb, Cr and q. The weights are w0 = weight[e] and
+w1 = 1024 − w0, X is the expansion width and T the depth threshold
+(BLEND_THR). Each pixel is formed in the following steps:
+
+1. The hole h_r(x) is the inverse of valid_r(x). With dir_left[2e + r] clear,
+   the expanded hole is the OR of h_r(x − k) for k = 0 to X, and with it set,
+   the OR of h_r(x + k). Positions outside 0 to W − 1 count as valid. v_r is
+   the inverse of the expanded hole.
+2. If w0 = 1024 and valid_0 is set, P_0 is taken whole. Else if w1 = 1024 and
+   valid_1 is set, P_1 is taken whole.
+3. Otherwise the candidates are the references with v_r set, or, if there are
+   none, those with valid_r set.
+4. With two candidates, if \|q_0 − q_1\| > T the one with the larger q is taken
+   whole. Otherwise every field F of Y, Cb, Cr and q is
+   (w0 · F_0 + w1 · F_1 + 512) >> 10, and the pixel is valid.
+5. With one candidate it is taken. With none the pixel is a hole.
+
+A hole has every field zero.
+
+8.3 Hole filler
+---------------
+
+The hole filler works on the blender output with the narrow-hole limit N
+(1 to 4) and the background threshold G (BG_THR). A run is a maximal
+horizontal sequence of holes [a, b] in a row, of length L = b − a + 1. A valid
+pixel passes unchanged. Every hole pixel (x, t) of a run is filled as follows.
+
+A run that touches neither frame edge and has L ≤ N is narrow. Its candidates
+are listed below, each with its value Y_k, depth q_k and distance dist_k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Pixel
+     - Distance
+   * - Left
+     - (a − 1, t)
+     - x − a + 1
+   * - Right
+     - (b + 1, t)
+     - b + 1 − x
+   * - Up, when t > 0
+     - The filled output pixel (x, t − 1)
+     - 1
+   * - Down
+     - The first valid blender pixel among (x, t + 1) and (x, t + 2) inside the frame
+     - 1 or 2
+
+With qmin the smallest q_k, every candidate with q_k > qmin + G is discarded.
+The others get the weights wk = RW[dist_k] with RW[1..4] = 256, 128, 85, 64.
+With S the sum of the weights and Num the sum of wk · Y_k, the filled value is
+Y = (Num · RS[S] + 2^19) >> 20, where RS[S] = ⌊2^20 / S + 1/2⌋ is a constant
+table. The filled depth is qmin.
+
+Any other run is wide. A run that spans the whole row copies Y, Cb, Cr and q of
+the filled pixel (x, t − 1), or black (Y 0, Cb 512, Cr 512, q 0) in row 0. A
+run with a = 0 takes the right border (b + 1, t), and one with b = W − 1 the
+left border (a − 1, t). Otherwise the left border is taken when
+q(a − 1) < q(b + 1) and the right border when not, so the background (smaller
+q) wins and a tie goes right. The taken pixel gives Y and the filled depth.
+
+Chroma pixel (j, i) is valid when the blender pixel at its site (2j, 2i) is
+valid. Chroma runs are found along chroma row i with width W/2 and the narrow
+limit ⌈N/2⌉, and are filled by the same rules with these differences:
+
+* The left and right candidates are the chroma borders, up is the filled
+  chroma pixel (j, i − 1), and down is chroma row i + 1 only, when valid.
+* The depth of a candidate is the blender q at its site, except that the up
+  candidate uses the filled luma depth at (2j, 2i − 2).
+* Cb and Cr are filled together with the same weights.
+* A wide run copies Cb and Cr from the chosen border, and a row with no valid
+  chroma pixel copies the filled chroma row above (Cb and Cr 512 in row 0).
+
+The output carries Y at every pixel, and Cb and Cr at even x of even rows
+(0 elsewhere).

@@ -36,7 +36,7 @@ is set per job and may be smaller than the build maximum.
      - Meaning
    * - MAX_WIDTH
      - 2048
-     - 256 to 2048
+     - 256 to 2048, a power of two
      - Largest frame width in pixels
    * - MAX_HEIGHT
      - 2048
@@ -235,6 +235,21 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
+The microcode program has 2630 instructions and issues one per clock. Every
+job takes 2872 cycles from the take to the bank becoming valid (6.4 µs at
+450 MHz), because the schedule never waits on data longer than planned. The
+generator works on one job at a time. At the take it copies the job into the
+bank and clears every derived field, and it raises the bank's valid bit only
+when every field is final. The pose event is raised in that same cycle when
+the pose flag is set. A release clears the valid bit at the next clock edge and
+leaves the other fields as they are. Reset clears both valid bits and abandons
+a job in progress, whose bank stays invalid with partly written fields.
+
+A bound candidate whose point lies behind the eye (W ≤ 0 at a frame corner)
+saturates the bound at 65535 and so sets the pose flag. Skipping such a point
+would leave the bound below the true maximum, because a line of W = 0 then
+crosses the frame.
+
 4.2 Read engine
 ---------------
 
@@ -246,6 +261,27 @@ Beats land in the reorder RAM and slots retire in allocation order at one beat
 per clock. Depth beats go to one FIFO per forward warper. Texture beats are
 written into the texture band of their reference. An error response replaces
 the burst's data with zeros, which reads as invalid depth or black texture.
+
+The six streams are numbered 3r + p, with p = 0 for luma, 1 for CbCr and 2
+for depth of reference r. Each stream keeps its own frame counter, starts
+frame n when bank n mod 2 is valid and holds job n, and latches the frame's
+size, plane address, stride and ISP frame number in the next cycle. It moves
+to frame n + 1 in the cycle after it has issued the last burst of frame n, so
+the streams of one reference may be in different frames. The request of each
+stream is registered, so a change of the ISP counters or of a free limit takes
+effect two cycles later, and a stream that was granted does not request in the
+next cycle.
+
+The reorder RAM holds 32 slots of eight beats. A slot retires only after its
+RLAST beat has arrived, and its beats then leave at one per clock in slot
+order, with no gap between complete slots. When the slot is the oldest, its
+first beat reaches the texture band 4 cycles after RLAST is accepted and the
+depth FIFO output 6 cycles after it. Each of the four depth FIFOs holds 64
+beats in RAM plus three in its output stage. Space for a whole burst is
+reserved in both FIFOs of the reference when the burst is granted and freed as
+the warper takes each beat. Texture beats are written as 160-bit words of
+sixteen 10-bit samples (Cb at even and Cr at odd samples for CbCr), and the
+count of complete rows increments in the cycle after the row's last write.
 
 4.3 Projective evaluator and forward warper
 -------------------------------------------
@@ -271,6 +307,28 @@ word still in flight. At the end of every source row the register is written
 back, and the row is reported warped only when every pending write has reached
 the band.
 
+The evaluator never stalls. A pixel leaves PROJ_LAT (16) cycles after it
+enters, and a row is announced at least PROJ_ROW_SETUP (16) cycles before its
+first pixel. One shared 13 × 48-bit multiplier forms the reseed values and the
+six row terms, with the row setup taking priority. Three 13 × 64-bit
+multipliers form d · B and two 40 × 32-bit multipliers form the position
+products, each an fdb_mul of two stages. X, Y and W are reduced to signed 52
+bits, and a pixel with W ≥ 2^47 is not mapped because W must fit the 48-bit
+reciprocal input. The reciprocal accepts one operand per clock and answers
+RECIP_LAT (8) cycles later.
+
+The forward warper starts source row R (a running number across frames) only
+when R + BAND lies below the post-filter's count of cleared rows plus
+DBAND_ROWS. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
+rows are announced while the previous one is fed. The evaluator input is
+throttled by a credit of PROJ_LAT + 4, the size of the z-test queue. A pixel
+is checked in this order: invalid code or failed evaluation (skipped), target
+outside the frame (skipped), target row beyond the band (dropped and
+counted), z-test. The drop pulses come in pixel order, 19 cycles after the
+pixel entered the evaluator or later. The z-test accepts one pixel per clock
+and loses one cycle per source row for the write-back, plus one cycle for each
+post-filter hold.
+
 4.4 Depth band and post-filter
 ------------------------------
 
@@ -288,6 +346,45 @@ pixel stays a hole when five or more of its nine neighbours are holes, and
 one-pixel cracks close. Outside the frame the window repeats the edge row or
 column.
 
+Word w of a row is placed in bank w mod 4 at address {slot, w / 4}, so each
+of the four banks holds DBAND_ROWS × WORDS_PER_ROW / 4 words of 16 codes. This
+address split is why MAX_WIDTH must be a power of two. The initialization
+sweep writes one address per cycle in all banks at once and takes 3,072
+cycles at the default build, 96 at 256/8/8 and 192 at 512/8/12. A post-filter
+request is granted in a cycle in which the warper neither reads the same bank
+nor has announced a write to it. After four refused cycles the band holds the
+warper for one cycle, so a post-filter request is granted within five cycles.
+
+The post-filter reads row j of a frame once the warper's count of flushed rows
+shows source row min(H − 1, j + BAND) done. Reading row j emits filtered row
+j − 1, and the last row of the frame is emitted from the line buffers alone.
+Band words pass a four-word queue, the two line buffers (one-read one-write
+RAMs of WORDS_PER_ROW words) and a two-entry queue of word triples, and a
+serializer turns each triple into 16 columns. Columns are sorted once, and
+each median is the median of the largest low, the middle median and the
+smallest high of three sorted columns. A busy post-filter gives one pixel per
+clock, because the last pixel of a row leaves together with the first column
+of the next. Reading row 0 of a frame emits nothing and takes W/16 cycles.
+
+The forward path rates measured by ``make test-fwd`` on identity frames with
+no input gaps and no output backpressure are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Frame
+     - Warper, pixels per clock
+     - Post-filter, pixels per clock
+   * - 2048 / 32 / 12
+     - 2048 × 104
+     - 0.9995
+     - 0.9997
+   * - 256 / 8 / 8
+     - 256 × 32
+     - 0.9965
+     - 0.9973
+
 4.5 Texture band
 ----------------
 
@@ -297,6 +394,15 @@ banks are duplicated, one copy per eye reader, and every copy is a one-read
 one-write RAM written by the read engine. Chroma is organized the same way at
 chroma resolution. Every clock each reader receives a 2 × 2 luma footprint and,
 on chroma sites, a 2 × 2 CbCr footprint, without conflicts and without stalls.
+
+The ring holds TEX_ROWS luma rows and TEX_CROWS CbCr rows as 160-bit words of
+sixteen 10-bit samples. A footprint response arrives TBAND_LAT (2) cycles after
+its request. A written word is readable one cycle after the write, and the
+band passes the read engine's complete-row counts to the readers two cycles
+late, so a reader never sees a row before its last word is readable. The free
+limits follow the readers' oldest needed rows two cycles late and are TEX_ROWS
+and TEX_CROWS after reset. A read and a write of one slot in the same cycle
+cannot occur while the read engine obeys the free limits.
 
 4.6 Reverse texture warper
 --------------------------
@@ -309,6 +415,23 @@ outside the frame clamps to the edge sample. A footprint outside the luma or
 CbCr window makes the pixel a hole and is counted. The warper also forms the
 pixel's eye-frame inverse depth with a reciprocal of the denominator, which
 lies near one.
+
+Each warper has its own evaluator (index 4 + 2e + r) and reciprocal. Eye row t
+is admitted once the texture band reports luma rows through
+min(H − 1, t + BAND + 1) and CbCr rows through
+min(H/2 − 1, ⌊(t + BAND + 1)/2⌋ + 1) complete. The CbCr condition is applied to
+odd rows too. Rows follow each other without a bubble, and a frame start costs
+PROJ_ROW_SETUP + 1 cycles. Counted from the post-filter transfer, the
+evaluator output comes 16 cycles later, the window-drop pulse and the band
+request 21 cycles later, and the pixel at the output 34 cycles later when the
+output FIFO is empty. The FIFO holds 64 pixels, and pixels are admitted only
+against credits for free entries. The warper reports the oldest texture rows
+it still needs once the band read of the last pixel of each row has issued.
+Only the luma window check is built, because the CbCr check cannot fail when
+the luma check passes (accuracy document, section 5.4).
+
+``make test-rev`` measured 0.9995 pixels per clock at the entry and 0.9985 end
+to end over two 256 × 64 frames, with the texture ahead and no backpressure.
 
 4.7 Blender
 -----------
@@ -324,6 +447,16 @@ is taken. A pixel valid after expansion in one reference takes that one. A
 pixel that is a hole after expansion in both takes whichever references are
 valid before expansion by the same rules, and a pixel valid in neither is a
 hole for the filler.
+
+A pixel pair transfers only when both references have a pixel and the
+expansion window has room, so neither input is taken alone. A pixel is
+released once the next three pixels of its row, or the row's last pixel, have
+arrived, and leaves 5 cycles later when the output is not stalled. The
+datapath feeds an eight-entry output queue against credits and never stalls
+inside. A new frame starts once the window and the pipeline have drained,
+about 5 cycles after the last pixel. ``make test-blend`` measured 0.997 pixels
+per clock on four back-to-back 256 × 8 frames with no input gaps and the
+output always ready.
 
 4.8 Hole filler
 ---------------
@@ -342,6 +475,44 @@ and black in the first row. Run borders and depths are recorded in a run table
 as each row enters, because the right border is not known until the run ends.
 Chroma is handled the same way at chroma resolution with a 5 × 3 window.
 
+The filler holds four line buffers, so its input may run three rows ahead of
+the row being emitted. Row t is emitted once row min(H − 1, t + 2) has been
+taken in full. Its first pixel leaves 14 cycles after the last pixel of that
+row was taken, and the rest follow at one per clock. The input of frame n + 1
+may start while frame n is still being emitted, and the emission of frame
+n + 1 starts once the pipeline of frame n has drained, about 13 cycles. The
+reciprocal table of the weight sums holds only the 32 sums that four
+candidates with weights 256, 128, 85 and 64 can form. ``make test-hfill``
+measured 0.996 pixels per clock on 256 × 10 frames with no input gaps and the
+output always ready.
+
+The storage of one hole filler is listed below. Every array goes through the
+RAM wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Depth × width
+     - Bits at MAX_WIDTH 2048
+   * - Line buffers, four
+     - MAX_WIDTH × 55 each
+     - 450,560
+   * - Filled luma row (Y, q)
+     - MAX_WIDTH × 34
+     - 69,632
+   * - Filled chroma row (Cb, Cr, q)
+     - MAX_WIDTH/2 × 44
+     - 45,056
+   * - Luma run table
+     - 2 · MAX_WIDTH × (X_BITS + 36)
+     - 192,512
+   * - Chroma run table
+     - MAX_WIDTH × (X_BITS + 45)
+     - 114,688
+
+This is about 107 KB per eye.
+
 4.9 Write engine
 ----------------
 
@@ -352,6 +523,16 @@ counts as written when every burst of its luma row, and of its CbCr row on even
 rows, has its response. Each eye has a row counter and the frame's sequence
 number on ports and in a register. Frame done is raised when both eyes have
 written every row.
+
+Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
+and a 16-entry burst descriptor queue. An eye accepts pixels while its frame
+is active, both rings have a free beat and the descriptor queue has room, so
+neither eye waits on the other. Up to 32 bursts wait for a response and eight
+for their data. Row t of an eye counts one cycle after the response of its last
+luma burst, and frame done pulses two cycles after the later of the two eyes'
+final responses, together with the bank release. ``make test-wr`` measured
+1.000 pixels per clock per eye, with both eyes running, 30% backpressure on AW
+and W, 30% delayed responses and widths of 256 to 512.
 
 4.10 Control
 ------------
@@ -364,6 +545,18 @@ frames and rows per reference, and each job names the ISP frame it reads.
 Status, sticky error flags, saturating counters, the completion queue and the
 per-eye row counters are readable, and one level interrupt combines the
 masked causes. The register map is in the interface document.
+
+The register slave takes a write one cycle after the later of its AW and W
+handshakes and samples a read one cycle after its AR handshake.
+``make test-ctrl`` measured one write and one read every three clocks with
+ready always high, and the two channels overlap. The four queue entries
+(about 11.9 kbit) sit in a RAM behind the wrapper, with the head held in its
+read register, and a job pushed into an empty queue is offered to the
+generator two cycles after the push. The push checks are two register stages
+behind the staging registers, which is safe because writes are at least three
+cycles apart. The frame flags are kept in two sets, one per bank, the
+completion queue holds four entries, and the ISP counters are registers that
+change in the cycle after a pulse.
 
 5 Errors
 ========
@@ -400,13 +593,14 @@ steady-state interval between frame-done events with back-to-back jobs.
      - 4 × 96 × 2048 × 12 bits = 1.18 MB
    * - Texture bands, duplicated per reader
      - 2 × 2 × 96 × 2048 × 15 bits = 1.47 MB (32 rows at BAND 8)
-   * - Line buffers and reorder RAM
-     - about 0.1 MB
+   * - Line buffers, FIFOs and reorder RAM
+     - about 0.26 MB, of which the two hole fillers hold 0.22 MB
    * - Eye row latency
      - Reference rows through t + BAND + 5, then about six row times of pipeline at W = 256, about 43 row times against a limit of 48
 
-The SRAM total is about 2.75 MB, above the customer's 2 MB estimate, because
-the texture bands are duplicated for the two readers. The clock period is
+The SRAM total is about 2.9 MB, above the customer's 2 MB estimate, because
+the texture bands are duplicated for the two readers and the hole fillers keep
+four full rows with their run tables. The clock period is
 2.22 ns. At the slow corner a 32-bit add takes about 1.1 ns and a 16 × 16
 multiply 1.5 ns, so every pipeline stage holds at most one wide add or half of
 a wide multiply.

@@ -1,6 +1,6 @@
-===========================
+============================
 Farandole-DIBR design review
-===========================
+============================
 
 1 Scope
 =======

@@ -69,7 +69,8 @@ The clock, reset and side-band ports are listed below.
 
 The register slave is AXI4-Lite with 12-bit byte addresses and 32-bit data.
 AWPROT and ARPROT are accepted and ignored. It handles one write and one read
-at a time, and AW and W may arrive in either order or together.
+at a time, and AW and W may arrive in either order or together. The read and
+write channels are independent of each other.
 
 .. list-table::
    :header-rows: 1
@@ -116,9 +117,46 @@ at a time, and AW and W may arrive in either order or together.
      - 32, 2
      - Read data and response
 
-An access to an address outside the register map of section 4 returns SLVERR,
-and a read of it returns zero. Writes to read-only registers are ignored and
+Every access is to a whole word, and address bits [1:0] are ignored. The
+mapped words are 0x000 to 0x034, 0x040, 0x048 to 0x054, 0x100 to 0x1FC, 0x200
+to 0x218, and the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p
+from 0 to 9. An access to any other word (0x038, 0x03C, 0x044, 0x058 to 0x0FC,
+0x21C, 0x22C + 0x10·p, and 0x2C0 up) returns SLVERR. A read of it returns zero
+and a write to it is ignored. Writes to read-only registers are ignored and
 return OKAY.
+
+The timing of an access is given below. Cycle C is the cycle at whose end a
+write changes the registers, and cycle S is the cycle whose register values a
+read returns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Event
+     - Cycle
+   * - AW and W handshakes
+     - Either order, or the same cycle
+   * - Write takes effect
+     - C, one cycle after the later of the two handshakes
+   * - BVALID asserted
+     - C + 1, held until BREADY
+   * - Next AW or W accepted
+     - The cycle after the B handshake at the earliest
+   * - AR handshake
+     - A
+   * - Registers sampled
+     - S = A + 1
+   * - RVALID asserted
+     - S + 1, RDATA and RRESP held until RREADY
+   * - Next AR accepted
+     - The cycle after the R handshake at the earliest
+
+A read returns the values as they stand at the start of cycle S. Events of
+cycle S − 1 and earlier are visible, and events of cycle S are not, so a read
+sampled in the cycle a write takes effect returns the value before the write.
+With ready and valid always high the slave completes one write and one read
+every three cycles, and the two can overlap.
 
 2.3 Read master
 ---------------
@@ -146,11 +184,11 @@ to bursts of other IDs. Beats of one ID must return in order.
    * - ``o_rd_araddr``
      - out
      - 40
-     - Byte address, aligned to 32 bytes
+     - Byte address, aligned to 256 bytes
    * - ``o_rd_arlen``
      - out
      - 8
-     - Beats minus one, at most 7
+     - Beats minus one, 7, or 3 for the last burst of a row
    * - ``o_rd_arsize``, ``o_rd_arburst``
      - out
      - 3, 2
@@ -164,13 +202,43 @@ to bursts of other IDs. Beats of one ID must return in order.
      - 5, 256, 2, 1
      - Read data beat
 
-A burst is 256 bytes (eight beats), shorter only at the end of a row, and never
-crosses a 256-byte boundary. At most 32 bursts are outstanding. ``o_rd_rready``
-is high whenever the block is out of reset, because space for every burst is
-reserved before it is requested. A beat with RRESP other than OKAY marks its
-burst: the block replaces the whole burst's data with zeros, counts one read
-error and flags the frame. A zero depth code is an invalid pixel, so a failed
-depth burst leaves holes and a failed texture burst reads as black.
+Each of the six reference planes is read row by row in raster order, and
+every byte of every row is requested exactly once per frame. A row of 2W bytes
+is cut at each 256-byte boundary into bursts of eight beats (ARLEN 7). When W
+is not a multiple of 128 the last burst of each row has four beats (ARLEN 3).
+No burst crosses a 256-byte boundary or reads the padding up to the stride.
+ARID takes the reorder slots in increasing order modulo 32, so at most 32
+bursts are outstanding. ARVALID stays high with stable fields until ARREADY.
+
+A plane issues its next burst only when all of the conditions below hold. The
+order between planes is free. One burst is chosen per cycle, round robin among
+the planes that may proceed, and a plane that was chosen does not request in
+the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plane
+     - Condition
+   * - Every plane
+     - A reorder slot is free
+   * - Every plane
+     - The row is ready under the rules of section 5
+   * - Luma, CbCr
+     - The running row number of the burst lies below the free limit of the reference's texture band. The limit is the oldest row still needed by either reverse warper of the reference plus TEX_ROWS luma rows, or TEX_CROWS CbCr rows. After reset the limits are TEX_ROWS and TEX_CROWS, so the first rows of the first frame can be fetched as soon as they are ready
+   * - Depth
+     - Both depth FIFOs of the reference (one per eye, 64 beats each) have room for the whole burst, counting the bursts still in flight
+
+TEX_ROWS is max(3 · BAND, 2 · BAND + 16) and TEX_CROWS is half of it. A slow
+forward warper therefore holds back only the depth plane of its own reference.
+
+``o_rd_rready`` is high from the second cycle after reset on, because space for
+every burst is reserved before it is requested. A beat with RRESP other than
+OKAY marks its burst: the block replaces the whole burst's data with zeros,
+counts one read error and flags the frame. A zero depth code is an invalid
+pixel, so a failed depth burst leaves holes and a failed texture burst reads as
+black.
 
 2.4 Write master
 ----------------
@@ -196,7 +264,7 @@ The write master stores both eyes' luma and CbCr planes.
    * - ``o_wr_awaddr``, ``o_wr_awlen``
      - out
      - 40, 8
-     - Byte address aligned to 32 bytes, beats minus one (at most 7)
+     - Byte address aligned to 256 bytes, beats minus one (7, or 3 for the last burst of a row)
    * - ``o_wr_awsize``, ``o_wr_awburst``
      - out
      - 3, 2
@@ -218,10 +286,25 @@ The write master stores both eyes' luma and CbCr planes.
      - 1, 2
      - Response ID and status
 
-The block issues an address only when every beat of its burst is buffered, so
-W data follows AW without gaps caused by the datapath. Responses return in
-order because one ID is used. A response other than OKAY counts one write error
-and flags the frame, and the frame still completes.
+Each eye's luma row and, on even rows, its CbCr row are written in bursts of
+eight beats that cover pixels 128m to 128m + 127 of the row. When W is not a
+multiple of 128 the last burst of each row has four beats. Every eye byte of a
+frame is written exactly once, and nothing else is written.
+
+The block presents an address only when every beat of its burst is buffered.
+The burst is passed to the W channel at the same moment, so its W beats may
+come before the AW handshake, as AXI4 allows. AWVALID never waits for WREADY,
+so a slave that needs the address first still works. W beats follow AW order,
+one burst at a time, without gaps caused by the datapath. Within an eye,
+bursts are issued in the order in which their last beat is buffered, so on an
+even row the CbCr and luma bursts of the same pixels alternate, CbCr first.
+When both eyes have a burst ready the address channel alternates between them.
+The order between the eyes is otherwise free.
+
+At most 32 bursts wait for a response and at most eight for their data.
+``o_wr_bready`` is high whenever a burst is outstanding. Responses return in
+order because one ID is used. A response other than OKAY (EXOKAY included)
+counts one write error and flags the frame, and the frame still completes.
 
 3 Memory formats
 ================
@@ -255,6 +338,11 @@ stride.
      - 2W
      - DEPTH_BITS
 
+Beat k of a row holds row bytes 32k to 32k + 31. Sample i of a luma or depth
+beat is in bits [16i +: 16], and pair i of a CbCr beat has Cb in bits
+[32i +: 16] and Cr in bits [32i + 16 +: 16]. The block ignores the container
+bits above the value when it reads and writes zeros there.
+
 Chroma pair j of CbCr row i is co-sited with luma sample (2j, 2i). The frame
 width W is a multiple of 64 from 64 to MAX_WIDTH, the height H is even from 2 to
 2048, and every base address and stride is a multiple of 256 bytes.
@@ -274,7 +362,9 @@ in 1/mm, so larger codes are nearer and the largest code is the near plane.
 
 All registers are 32 bits wide. The access types are RO (read only), RW (read
 and write), WO (write only, reads return zero) and W1C (write one to clear).
-Partial writes update the bytes enabled by WSTRB.
+Partial writes update the bytes enabled by WSTRB. CTRL, IRQ_STATUS, ERR_FLAGS
+and IRQ_ENABLE keep all their bits in byte 0 and act only when WSTRB[0] is set.
+Bits not listed in the table read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +394,7 @@ Partial writes update the bytes enabled by WSTRB.
      - STATUS
      - RO
      - 0
-     - [2:0] queue level, [3] queue full, [4] idle, [5] bank 0 valid, [6] bank 1 valid, [7] completion entry available
+     - [2:0] queue level (0 to 4), [3] queue full, [4] idle, [5] bank 0 valid, [6] bank 1 valid, [7] completion entry available
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -314,7 +404,7 @@ Partial writes update the bytes enabled by WSTRB.
      - IRQ_ENABLE
      - RW
      - 0
-     - Same bits as IRQ_STATUS
+     - [3:0] same bits as IRQ_STATUS
    * - 0x018
      - ERR_FLAGS
      - W1C
@@ -329,7 +419,7 @@ Partial writes update the bytes enabled by WSTRB.
      - CNT_BAND
      - RO
      - 0
-     - Source pixels dropped beyond the band
+     - Source pixels dropped beyond the band, one per pixel
    * - 0x024
      - CNT_WIN
      - RO
@@ -354,12 +444,12 @@ Partial writes update the bytes enabled by WSTRB.
      - CNT_FRAMES
      - RO
      - 0
-     - Completed frames
+     - Completed frames, including those lost to a full completion queue
    * - 0x040
      - DONE_INFO
      - RO
      - 0
-     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [30] overflow, [31] valid
+     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [30] overflow, [31] valid. All zero when the queue is empty
    * - 0x048
      - EYE0_ROWS
      - RO
@@ -374,7 +464,7 @@ Partial writes update the bytes enabled by WSTRB.
      - ISP0
      - RO
      - 0
-     - [15:0] current ISP frame number, [30:16] rows done in it, [31] started
+     - [15:0] current ISP frame number, [30:16] rows done in it (saturates at 0x7FFF), [31] started
    * - 0x054
      - ISP1
      - RO
@@ -449,44 +539,114 @@ Partial writes update the bytes enabled by WSTRB.
 Camera index c is 0 for reference 0, 1 for reference 1, 2 for eye 0 and 3 for
 eye 1. Plane index p is 0 to 2 for the luma, CbCr and depth planes of
 reference 0, 3 to 5 for reference 1, 6 and 7 for the luma and CbCr planes of
-eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at its
-maximum and is cleared by CTRL.CLR_CNT.
+eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at
+0xFFFFFFFF and is cleared by CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to
+four in one cycle, one for each warper that drops a pixel.
+
+STATUS.idle is set when the job queue is empty, neither table bank is valid,
+the transform generator is not computing a job, no stage holds data of a frame
+and the depth bands have been cleared after reset. Software can reset the block
+without loss when it reads idle. STATUS.bank valid bits, EYE0_ROWS and
+EYE1_ROWS are sampled in the read's sample cycle like every other register.
+The bits of one CTRL write act together when the write takes effect.
 
 4.2 Job staging and the queue
 -----------------------------
 
 The registers from 0x100 up form the staging set. Writing CTRL.PUSH checks the
-staging set and, if it passes, copies it into the job queue with the next job
-sequence number (JOB_SEQ, 0 for the first accepted push after reset). The
-staging set keeps its contents, so the next job may change only what differs.
-A push is refused, counted in CNT_REFUSED and flagged in ERR_FLAGS, when:
+staging set as it stands when the write takes effect and, if it passes, copies
+it into the job queue at the end of that cycle with the job sequence number in
+JOB_SEQ. JOB_SEQ is 0 after reset and increments, modulo 2^16, with every
+accepted push. A refused push uses no sequence number. The staging set keeps
+its contents, so the next job may change only what differs. A push is refused,
+counted once in CNT_REFUSED and flagged in ERR_FLAGS, when:
 
-* the queue already holds four jobs (PUSH_FULL), or
+* the queue holds four jobs before any take of the same cycle (PUSH_FULL), or
 * the width is not a multiple of 64 or lies outside 64 to MAX_WIDTH, the height
-  is odd or outside 2 to 2048, a plane address or stride is not a multiple of
-  256, a stride is below twice the width, near is zero or not below far, the
-  narrow-hole limit lies outside 1 to 4, or an fx or fy lies outside 64 to 8192
-  pixels (PUSH_BAD).
+  is odd or outside 2 to 2048, one of the ten plane addresses or strides is not
+  a multiple of 256, a stride is below twice the width, near is zero or not
+  below far (compared unsigned), the narrow-hole limit lies outside 1 to 4, or
+  the fx or fy of any of the four cameras lies outside 64 to 8192 pixels
+  (PUSH_BAD).
 
-The transform generator takes the oldest job as soon as the table bank it will
-fill is free (job n fills bank n mod 2), shadows its parameters and computes
-the frame's tables. STATUS shows the queue level and the bank states.
+A push that fails both tests sets both flags. The principal points, rotations,
+translations, thresholds, expansion width and ISP frame numbers are not
+checked.
+
+The transform generator takes the oldest job when it is not computing another
+one and the table bank that the job will fill is not valid. The job with
+sequence number n fills bank n mod 2. A job pushed into an empty queue can be
+taken two cycles after its push takes effect at the earliest. At the take the
+job's parameters are shadowed into the bank, and 2872 cycles later the bank
+becomes valid with its tables, bounds and pose flag final. The generator can
+take the next job in the cycle after that if its bank is free. The queue level
+in STATUS counts the job offered to the generator until it is taken.
 
 4.3 Completion and interrupts
 -----------------------------
 
-When a frame completes, its sequence number and the flags raised by its own
-pixels and bursts are appended to a four-entry completion queue read through
-DONE_INFO and advanced by CTRL.DONE_POP. The flags of a frame are collected
-separately from those of the frame before and after it, so an error in the
-first rows of frame n + 1 while frame n drains is reported with n + 1 only. If
-the queue is full, the new entry is lost and the overflow bit is set in the
-head entry until it is popped.
+Each table bank has its own set of frame flags, the six flags of DONE_INFO.
+An event sets the flags of the bank of the frame it belongs to, so an error in
+the first rows of frame n + 1 while frame n drains is reported with n + 1 only.
+The take of a job clears the flags of the bank it will fill. An event for that
+bank in the same cycle is lost, because the frame it belongs to has already
+completed.
 
-IRQ_STATUS bits are set by their causes: FRAME_DONE at every completion,
-QUEUE_SPACE when the job queue leaves the full state, ERROR when any ERR_FLAGS
-bit is set, and POSE when a frame's tables show a vertical displacement beyond
-the band. ``o_irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+When a frame completes, its sequence number and the flags of its bank,
+including events of the same cycle, are appended to a four-entry completion
+queue read through DONE_INFO and advanced by CTRL.DONE_POP. Entries stay in
+completion order. A completion that arrives while four entries are held is
+lost and sets the overflow bit, unless a DONE_POP takes effect in the same
+cycle, in which case the entry is kept. The overflow bit stays set until the
+next DONE_POP that removes an entry.
+
+The sources of the ERR_FLAGS bits are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Set by
+   * - RD_ERR
+     - A read burst with an error response
+   * - WR_ERR
+     - A write burst with an error response
+   * - PUSH_FULL
+     - A push refused because the queue is full
+   * - PUSH_BAD
+     - A push refused by a check
+   * - ISP_SHORT
+     - An ISP frame that ends with fewer rows than a job that reads it (section 5)
+   * - POSE
+     - A bank that becomes valid with its pose flag set
+   * - BAND_DROP
+     - Any source pixel dropped beyond the band
+   * - WIN_DROP
+     - Any eye pixel made a hole by the reverse window check
+
+The IRQ_STATUS bits and their causes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Set by
+   * - FRAME_DONE
+     - Every completion
+   * - QUEUE_SPACE
+     - A take while the queue holds four jobs
+   * - ERROR
+     - Every cycle in which ERR_FLAGS is non-zero or an error event arrives
+   * - POSE
+     - A bank that becomes valid with its pose flag set
+
+A cause sets its bit at the end of the cycle in which it occurs, so the bit and
+``o_irq`` change one cycle later. ERROR is a level cause that follows ERR_FLAGS,
+and a write of one to it takes effect only once ERR_FLAGS is zero. ``o_irq`` is
+driven from registers, is low during reset, and is high while any bit of
+IRQ_STATUS AND IRQ_ENABLE is set.
 
 4.4 Concurrent events
 ---------------------
@@ -504,18 +664,34 @@ outcome is fixed as below.
      - The larger code is kept, in any arrival order
    * - PUSH in the cycle the generator takes a job
      - Both happen. The full test uses the queue level before the take, so a push to a full queue is refused
+   * - A register is read in the cycle a write to it takes effect
+     - The read returns the value before the write
    * - A counter is read in the cycle it increments
      - The read returns the value before the increment
    * - CLR_CNT in the cycle a counter increments
-     - The counter becomes zero
+     - The counter becomes zero, also when the increment is a refused push of the same write
    * - A staging write and a push
      - The slave handles one write at a time, so the push copies the staging set as it was before the later write
    * - W1C clear of a bit in the cycle its cause occurs again
      - The bit stays set
+   * - W1C clear of IRQ_STATUS.ERROR while ERR_FLAGS is non-zero
+     - The bit stays set
+   * - A push that fails a check and finds the queue full
+     - Refused once, both PUSH_FULL and PUSH_BAD set
    * - DONE_POP with an empty completion queue
      - No effect
    * - Completion while the completion queue is full
      - The new entry is lost and the overflow bit is set
+   * - Completion and DONE_POP in one cycle with the completion queue full
+     - Both happen, and the new entry is kept
+   * - The take of a job and a frame-flag event for the bank it fills
+     - The take wins, the flags are cleared and the event is lost
+   * - ISP row-done and frame-start pulses of one reference in one cycle
+     - The row counts toward the ending frame, then the count restarts at zero
+   * - Two eyes with a write burst ready
+     - The address channel alternates between them
+   * - Several planes ready to issue a read burst
+     - One is chosen round robin, the order is free
 
 5 Reference row readiness
 =========================
@@ -527,6 +703,13 @@ the first frame start after reset are ignored, so a reset of the block alone
 realigns with the ISP at its next frame. The ISP frame number and row count of
 both references are readable in ISP0 and ISP1.
 
+The first frame-start pulse after reset sets the started bit and leaves the
+frame number at 0. Every later one increments the frame number modulo 2^16.
+Both set the row count to zero. A row-done pulse while started is set
+increments the row count, which saturates at 0x7FFF. A row-done pulse in the
+same cycle as a frame start counts toward the frame that ends, and the count
+then restarts at zero. The counters change at the end of the pulse cycle.
+
 Each job names, in ISP_FRAME, the ISP frame that fills its buffers for each
 reference. A stream of reference r fetching row s of a job whose ISP frame is
 F may proceed when the ISP has started a frame later than F (in 16-bit serial
@@ -535,9 +718,12 @@ depth row s need more than s rows done, and CbCr row j needs more than 2j + 1.
 Software that misses an ISP frame, or whose push is refused, writes the correct
 frame number in the next job, and nothing is read before the ISP has written it.
 
-When a frame start arrives, every frame in progress whose job reads the frame
-that is ending for that reference, and whose height exceeds the rows done, is
-flagged ISP_SHORT. Its rows beyond the short frame are read as they are.
+When a frame start arrives for a reference whose started bit is set, every
+valid table bank whose job reads the frame that is ending for that reference,
+and whose height exceeds the rows done including a row-done pulse of the same
+cycle, gets ISP_SHORT in its frame flags and in ERR_FLAGS. Jobs still in the
+queue or still being computed by the transform generator are not checked. The
+rows beyond the short frame are read as they are.
 
 6 Operation
 ===========
@@ -545,19 +731,23 @@ flagged ISP_SHORT. Its rows beyond the short frame are read as they are.
 6.1 Frame flow
 --------------
 
-Rows are processed once, in order. Two frames may be in flight: the forward
-warpers start frame n + 1 while the later stages drain frame n. A frame is
-complete when both eyes have written every row and every write response has
-returned. ``o_frame_done`` then pulses for one cycle, the frame's table bank is
-released and the completion entry is queued.
+Rows are processed once, in order. Two frames may be in flight, one in each
+table bank, and the forward warpers start frame n + 1 while the later stages
+drain frame n. Every stage starts frame n when bank n mod 2 is valid and holds
+job n. A frame is complete when both eyes have written every row and every
+write response has returned. ``o_frame_done`` pulses for one cycle two cycles
+after the later of the two responses that complete the last row of each eye.
+The frame's table bank is released and the completion entry is queued in the
+same cycle, so the generator can take the job for that bank from the next
+cycle. Frames complete in order.
 
 6.2 Pixels
 ----------
 
 For each eye pixel the block outputs the blend of the two references warped to
 the eye, with the remaining holes filled. The arithmetic is bit exact and is
-specified in the accuracy and architecture documents, so a reference model can
-match the planes exactly. The invariants below hold for every frame.
+specified in the accuracy document, so a reference model can match the planes
+exactly. The invariants below hold for every frame.
 
 * Each target pixel of the warped depth holds the largest code (the nearest
   surface) of all source pixels that land there, whatever their arrival order.
@@ -569,7 +759,10 @@ match the planes exactly. The invariants below hold for every frame.
 
 ``o_eye_rows[e]`` counts the rows of frame ``o_eye_seq[e]`` whose luma bursts,
 and on even rows CbCr bursts, have all returned a response, and whose earlier
-rows have too. The count keeps the previous frame's final value (its height)
+rows have too. Error responses count as responses. Row t counts one cycle
+after the response of its last luma burst, which is the eye's last burst of
+that row because responses return in issue order. The count therefore steps by
+one. It keeps the previous frame's final value (its height)
 until row 0 of the next frame is complete, and then the sequence number and the
 count change in the same cycle to (n + 1, 1). A compositor reads a row of frame
 n once ``o_eye_seq`` is n and ``o_eye_rows`` exceeds it, or once ``o_eye_seq``
@@ -588,8 +781,10 @@ saturates and every flag is sticky until software clears it.
      - Response
    * - Target row more than BAND rows from its source row
      - Pixel dropped, CNT_BAND, BAND_DROP flag
-   * - Vertical displacement bound beyond BAND at frame start
-     - POSE flag and interrupt cause, the frame runs
+   * - Vertical displacement bound beyond BAND
+     - POSE flag and interrupt cause when the bank becomes valid, the frame runs
+   * - A frame corner behind the eye (W ≤ 0) at the nearest or farthest code
+     - Bound saturates at 65535, POSE flag and interrupt cause, the frame runs
    * - Reverse footprint outside the row window
      - Pixel becomes a hole, CNT_WIN, WIN_DROP flag
    * - Depth code 0, or the point lies behind the camera
@@ -610,11 +805,18 @@ saturates and every flag is sticky until software clears it.
 
 The block has one clock domain and one synchronous reset. Reset returns every
 register to the value in section 4, empties the job queue, the completion
-queue and every pipeline, and invalidates both table banks. While ``i_rst_n`` is
-low no AXI valid or ready output is high, so no port accepts a transfer. Both
-may rise in the first cycle after reset, and a register access in that cycle is
-served normally. After reset the block clears its depth bands before the first
-frame can start, and STATUS.idle stays low until that sweep is done.
+queue and every pipeline, and invalidates both table banks. A job that the
+transform generator is computing is abandoned. The ISP counters return to the
+unstarted state, the eye row counters to sequence 0xFFFF and count 0, and every
+running row number to zero.
+
+While ``i_rst_n`` is low no AXI valid or ready output is high, so no port
+accepts a transfer. A register access in progress at reset is dropped without
+a response. The register slave's AWREADY, WREADY and ARREADY are high in the
+first cycle after reset, and an access in that cycle is served normally. The
+read master raises ARVALID and RREADY from the second cycle after reset. After
+reset the block clears its depth bands before the first frame can start, and
+STATUS.idle stays low until that sweep is done.
 
 The AXI interconnect must be reset with the block, or be quiescent when the
 block is reset, because a response to a burst issued before the reset could

@@ -1,6 +1,6 @@
-==============================
+================================
 Farandole-DIBR verification plan
-==============================
+================================
 
 1 Approach
 ==========
