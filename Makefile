@@ -10,13 +10,14 @@ SLANG        ?= slang
 JOBS         ?= $(shell nproc)
 
 include tools/tools.mk
+include syn/syn.mk
 
 # Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS
 BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
 
 TEST_TARGETS :=
 
-include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk)
 include $(wildcard dv/top/top.mk)
 
 .PHONY: all lint elab test clean

@@ -10,8 +10,8 @@ RD_SEED    ?= 1
 # Build name, MAX_WIDTH, BAND and DEPTH_BITS of each run
 RD_BUILDS  := default:2048:32:12 small:256:8:8
 
-.PHONY: test-rd test-rd-verilator test-rd-poppy
-test-rd: test-rd-verilator test-rd-poppy
+.PHONY: test-rd test-rd-verilator test-rd-sim
+test-rd: test-rd-verilator test-rd-sim
 
 test-rd-verilator:
 	@set -e; cd $(ROOT); for b in $(RD_BUILDS); do \
@@ -33,12 +33,12 @@ test-rd-verilator:
 	done
 
 # Same testbench in the team simulator, default build
-test-rd-poppy:
-	@mkdir -p $(RD_OUT)/poppy
-	@cd $(ROOT) && cat rtl/common.f rtl/rd/rd.f > $(RD_OUT)/poppy/files.f && \
-	  printf '%s\n' $(RD_TB) >> $(RD_OUT)/poppy/files.f
-	cd $(ROOT) && $(call team_sim_run,$(RD_OUT)/poppy/files.f,tb_fdb_rd,$(RD_SEED),) \
-	  > $(RD_OUT)/poppy/run.log 2>&1 || { cat $(RD_OUT)/poppy/run.log; exit 1; }
-	@grep '^rd:' $(RD_OUT)/poppy/run.log
+test-rd-sim:
+	@mkdir -p $(RD_OUT)/sim
+	@cd $(ROOT) && cat rtl/common.f rtl/rd/rd.f > $(RD_OUT)/sim/files.f && \
+	  printf '%s\n' $(RD_TB) >> $(RD_OUT)/sim/files.f
+	cd $(ROOT) && $(call team_sim_run,$(RD_OUT)/sim/files.f,tb_fdb_rd,$(RD_SEED),) \
+	  > $(RD_OUT)/sim/run.log 2>&1 || { cat $(RD_OUT)/sim/run.log; exit 1; }
+	@grep '^rd:' $(RD_OUT)/sim/run.log
 
 TEST_TARGETS += test-rd

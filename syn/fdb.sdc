@@ -1,0 +1,48 @@
+# ============================================================================
+# fdb.sdc : timing constraints of Farandole-DIBR and its units
+# ============================================================================
+
+# Times are in ps and loads in fF, the units of the ASAP7 cell libraries.
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+set clock_period        2222
+
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+
+# Room for clock skew and jitter until the clock tree is built
+set_clock_uncertainty -setup 50 [get_clocks i_clk]
+set_clock_uncertainty -hold  10 [get_clocks i_clk]
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# The neighbour of every port is taken to spend 30% of the period on its side
+# of the path (clock to output and wire, or wire, logic and setup). Minimum
+# delays are the fastest register clock-to-output (40) and a receiving
+# register's hold time (20), so hold is timed on every port.
+set input_delay_max     667
+set input_delay_min     40
+set output_delay_max    667
+set output_delay_min    -20
+
+# The synchronous reset arrives straight from a reset register at the block
+# edge, so its fan-out tree gets most of the period.
+set reset_delay_max     300
+set reset_delay_min     40
+
+set data_inputs         [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock i_clk $data_inputs
+set_input_delay  -min $input_delay_min  -clock i_clk $data_inputs
+set_input_delay  -max $reset_delay_max  -clock i_clk [get_ports i_rst_n]
+set_input_delay  -min $reset_delay_min  -clock i_clk [get_ports i_rst_n]
+set_output_delay -max $output_delay_max -clock i_clk [all_outputs]
+set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
