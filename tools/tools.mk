@@ -12,3 +12,32 @@ team_sim_run = $(TEAM_SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(call team_elab,FILELIST,TOP,DEFINES) structural checks of a build
 team_elab = $(TEAM_SYNTH) lint --top $(2) --rules chip --no-latches $(3) -f $(1)
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing (settings in SYN_* of the environment, see syn/syn.mk)
+# ----------------------------------------------------------------------------
+# $(call team_synth,OUTDIR) builds SYN_TOP into OUTDIR/netlist.v
+team_synth   = $(TEAM_SYNTH) tools/synth.tcl > $(1)/synth.log 2>&1
+
+# $(call team_timing,OUTDIR) times OUTDIR/netlist.v and writes OUTDIR/summary.txt
+team_timing  = $(TEAM_SYNTH) tools/timing.tcl > $(1)/timing.log 2>&1
+
+# $(call team_estimate,OUTDIR) keeps the synthesis estimate of the layout
+team_estimate = grep -h 'FLOW-04[012]' $(1)/synth.log > $(1)/estimate.txt || true
+
+# $(call team_box_lib,TOP,DEFINES,FILELISTS,FILES,BOX,OUTDIR,MODEL) lists the
+# black boxes of module BOX by their parameters and writes their pin models
+# to OUTDIR/ram_boxes.lib (MODEL: options of tools/ram_box_lib.py)
+team_box_lib = $(TEAM_SYNTH) ref --top $(1) $(addprefix -D,$(2)) --blackbox $(5) \
+	--boxes-by-parameters --ignore-assertions $(addprefix -f ,$(3)) $(4) \
+	-o $(6)/boxes_ref.v > $(6)/boxes_ref.log 2>&1 && \
+	python3 tools/ram_box_lib.py $(6)/boxes_ref.v.boxes -o $(6)/ram_boxes.lib $(7)
+
+# ----------------------------------------------------------------------------
+# Presence of the tools a run needs
+# ----------------------------------------------------------------------------
+.PHONY: check-tools
+check-tools:
+	@for tool in $(TEAM_SIM) $(TEAM_SYNTH) verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
