@@ -1,0 +1,25 @@
+# ============================================================================
+# mutants.mk : mutation campaign targets
+# ============================================================================
+
+MUTANTS_TABLE  ?= dv/mutants/mutants.tsv
+MUTANTS_OUT    ?= $(BUILD)/mutants
+MUTANTS_COUNT  ?= 30
+MUTANTS_FLAGS  ?=
+
+# Warnings stay non-fatal in a mutant's build, because a fault that only draws
+# a lint warning still has to be caught by the test.
+MUTANTS_RUN     = python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT) \
+                  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS)
+
+.PHONY: mutants mutants-unit mutants-draw
+
+mutants:
+	cd $(ROOT) && $(MUTANTS_RUN)
+
+mutants-unit:
+	@test -n "$(UNIT)" || { echo "mutants-unit: set UNIT to a unit test name"; exit 1; }
+	cd $(ROOT) && $(MUTANTS_RUN) --unit $(UNIT)
+
+mutants-draw:
+	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT)
