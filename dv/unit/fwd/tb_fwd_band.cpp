@@ -1,0 +1,478 @@
+// ============================================================================
+// tb_fwd_band.cpp : warper, depth band and post-filter testbench
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "Vtb_fwd_band.h"
+#include "fwd_model.h"
+#include "verilated.h"
+
+using namespace fwd_model;
+
+#ifndef MAX_WIDTH
+#define MAX_WIDTH 2048
+#endif
+#ifndef BAND
+#define BAND 32
+#endif
+#ifndef DEPTH_BITS
+#define DEPTH_BITS 12
+#endif
+
+static const int WORD_PIX = 16;
+
+// ============================================================================
+// Jobs and the reference of the warp and the median
+// ============================================================================
+struct Job {
+  int width, height;
+  Map map;
+  std::vector<int> depth;
+  std::vector<int> expect;
+  long drops;
+  int gap;          // idle cycles before its bank is loaded
+  double dep_gap;   // probability of an idle cycle on the depth input
+  double out_stall; // probability of a stalled output cycle
+  const char* kind;
+};
+
+static void reference(Job& job) {
+  const int w = job.width, h = job.height;
+  std::vector<int> band(w * h, 0);
+  job.drops = 0;
+  for (int s = 0; s < h; s++)
+    for (int x = 0; x < w; x++) {
+      const int d = job.depth[s * w + x];
+      if (d == 0) continue;
+      const Proj p = project(job.map, x, s, d);
+      if (!p.ok) continue;
+      const int tx = (p.u + 128) >> 8;
+      const int ty = (p.v + 128) >> 8;
+      if (tx < 0 || tx >= w || ty < 0 || ty >= h) continue;
+      if (std::abs(ty - s) > BAND) {
+        job.drops++;
+        continue;
+      }
+      int& entry = band[ty * w + tx];
+      entry = std::max(entry, d);
+    }
+  job.expect.assign(w * h, 0);
+  for (int t = 0; t < h; t++)
+    for (int x = 0; x < w; x++) {
+      int window[9], n = 0;
+      for (int j = -1; j <= 1; j++)
+        for (int i = -1; i <= 1; i++) {
+          const int yy = std::min(h - 1, std::max(0, t + j));
+          const int xx = std::min(w - 1, std::max(0, x + i));
+          window[n++] = band[yy * w + xx];
+        }
+      std::sort(window, window + 9);
+      job.expect[t * w + x] = window[4];
+    }
+}
+
+// ============================================================================
+// Map generators
+// ============================================================================
+static Map affine(double ax, double bx, double cx, double ay, double by, double cy,
+                  double kx, double ky, double wx = 0) {
+  DoubleMap dm{};
+  dm.h0.m[0][0] = ax;
+  dm.h0.m[0][1] = bx;
+  dm.h0.m[0][2] = cx;
+  dm.h0.m[1][0] = ay;
+  dm.h0.m[1][1] = by;
+  dm.h0.m[1][2] = cy;
+  dm.h0.m[2][0] = wx;
+  dm.h0.m[2][2] = 1.0;
+  dm.h1.m[0][2] = kx;
+  dm.h1.m[1][2] = ky;
+  return quantize(dm);
+}
+
+static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double codes = (double)((1 << DEPTH_BITS) - 1);
+  Job job{};
+  job.width = width;
+  job.height = height;
+  switch (kind) {
+    case 0:
+      job.kind = "identity";
+      job.map = affine(1, 0, 0, 0, 1, 0, 0, 0);
+      break;
+    case 1: {
+      // vertical shift at the band edge, and a code-dependent part that
+      // crosses it
+      const int edge = (rng() % 2) ? BAND : BAND + 1;
+      const double sign = (rng() % 2) ? 1.0 : -1.0;
+      job.kind = "band edge";
+      job.map = affine(1, 0, (double)(rng() % 7) - 3, 0, 1, sign * edge, 0,
+                       (rng() % 2) ? sign * 6.0 / codes : 0);
+      break;
+    }
+    case 2:
+      job.kind = "flip";
+      job.map = affine(-1, 0, width - 1, 0, -1, height - 1, 0, 0);
+      break;
+    case 3:
+      job.kind = "compress";
+      job.map = affine(0.25 + 0.2 * unit(rng), 0.05, 3 * unit(rng), 0.02, 0.5 + 0.3 * unit(rng),
+                       2 * unit(rng), 4.0 / codes, -3.0 / codes);
+      break;
+    case 4: {
+      job.kind = "disparity";
+      const double spread = (2.5 * BAND) / codes;
+      job.map = affine(1, 0, -8 * unit(rng), 0, 1, -BAND * unit(rng), 40.0 / codes,
+                       spread * unit(rng));
+      break;
+    }
+    case 5: {
+      job.kind = "perspective";
+      const double a = (unit(rng) - 0.5) * 0.3;
+      job.map = affine(std::cos(a), -std::sin(a), width * 0.1, std::sin(a), std::cos(a),
+                       -height * 0.05, 10.0 / codes, 5.0 / codes, (unit(rng) - 0.5) * 4e-4);
+      break;
+    }
+    case 7:
+      // every pixel lands on a word chosen by its code, so the band is read
+      // and written back almost every cycle
+      job.kind = "scatter";
+      job.map = affine(1, 0, -width / 4.0, 0, 1, -BAND / 2.0, (width / 2.0) / codes,
+                       (double)BAND / codes);
+      break;
+    case 8:
+      // every row moves up by exactly BAND rows, so target row t is last
+      // written by source row t + BAND, the row that makes it final
+      job.kind = "shift up";
+      job.map = affine(1, 0, 0, 0, 1, -BAND, 0, 0);
+      break;
+    case 6:
+    default: {
+      job.kind = "camera";
+      const Scene s = random_scene(rng, width, height);
+      double w_far, dw;
+      depth_steps(s, DEPTH_BITS, w_far, dw);
+      job.map = quantize(forward_map(s.ref, s.eye, w_far, dw));
+      break;
+    }
+  }
+  job.depth.resize(width * height);
+  const int dead_row = (rng() % 3 == 0) ? (int)(rng() % height) : -1;
+  for (int s = 0; s < height; s++)
+    for (int x = 0; x < width; x++) {
+      int d = (rng() % 8 == 0) ? 0 : 1 + (int)(rng() % ((1 << DEPTH_BITS) - 1));
+      if (s == dead_row) d = 0;
+      job.depth[s * width + x] = d;
+    }
+  reference(job);
+  return job;
+}
+
+// ============================================================================
+// Testbench
+// ============================================================================
+struct Session {
+  const char* name;
+  std::vector<Job> jobs;
+  long reset_at;  // cycle offset of a reset inside the session, or -1
+};
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::mt19937_64 rng(0xfd0b0a9dull);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Vtb_fwd_band* dut = new Vtb_fwd_band;
+
+  long passed = 0, failed = 0;
+  uint64_t cycle = 0;
+  auto fail = [&](const char* what) {
+    if (failed < 20) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what);
+    failed++;
+  };
+  auto tick = [&](void) {
+    dut->i_clk = 0;
+    dut->eval();
+    dut->i_clk = 1;
+    dut->eval();
+    cycle++;
+  };
+
+  // ==========================================================================
+  // Sessions
+  // ==========================================================================
+  std::vector<Session> sessions;
+  {
+    Session s{"throughput", {}, -1};
+    Job big = make_job(rng, MAX_WIDTH, 3 * BAND + 8, 0);
+    big.dep_gap = 0;
+    big.out_stall = 0;
+    s.jobs.push_back(big);
+    sessions.push_back(s);
+  }
+  {
+    // a slow depth input keeps the post-filter waiting on final rows
+    Session s{"final rows", {}, -1};
+    for (int k = 0; k < 2; k++) {
+      Job job = make_job(rng, 64 * (1 + k), 3 * BAND + 2 * k, 8);
+      job.dep_gap = 0.75;
+      job.out_stall = 0;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+  {
+    Session s{"random", {}, 40000};
+    for (int k = 0; k < 12; k++) {
+      const int width = 64 * (1 + (int)(rng() % std::min(4, MAX_WIDTH / 64)));
+      const int height = (k == 3) ? 2 : 2 * (1 + (int)(rng() % (2 * BAND)));
+      Job job = make_job(rng, width, height, k % 8);
+      job.gap = (k % 4 == 2) ? 300 : 0;
+      job.dep_gap = (k % 3) * 0.2;
+      job.out_stall = (k % 2) ? 0.3 : 0.05;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+  {
+    Session s{"after reset", {}, -1};
+    for (int k = 0; k < 14; k++) {
+      const int width = 64 * (1 + (int)(rng() % std::min(3, MAX_WIDTH / 64)));
+      const int height = 2 * (1 + (int)(rng() % (3 * BAND / 2)));
+      Job job = make_job(rng, width, height, (k % 3 == 0) ? 1 : (k % 3 == 1) ? 7 : (k + 3) % 7);
+      job.gap = (k == 5) ? 500 : 0;
+      job.dep_gap = 0.3 * unit(rng);
+      job.out_stall = 0.4 * unit(rng);
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+
+  double fwd_rate = 0, pf_rate = 0;
+  long holds = 0, merges = 0, forwards = 0;
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  dut->i_rst_n = 0;
+  for (int i = 0; i < 5; i++) tick();
+
+  for (Session& ses : sessions) {
+    std::printf("session %s: %zu frames\n", ses.name, ses.jobs.size());
+    const size_t n = ses.jobs.size();
+    size_t loaded = 0, dep_job = 0, out_job = 0;
+    size_t dep_beat = 0, out_pixel = 0;
+    int bank_job[2] = {-1, -1};
+    uint64_t bank_free_at[2] = {cycle, cycle};
+    long drops[2] = {0, 0};
+    uint64_t last_progress = cycle;
+    const uint64_t start = cycle;
+    uint64_t first_feed = 0, last_feed = 0, first_out = 0, last_out = 0;
+    long feeds = 0;
+    bool cut = false;
+
+    dut->i_rst_n = 1;
+    dut->i_bank_valid = 0;
+    dut->i_dep_valid = 0;
+    dut->i_med_ready = 0;
+
+    while (out_job < n) {
+      // reset in mid-frame: the session ends here with its frames unfinished
+      if (ses.reset_at >= 0 && cycle - start == (uint64_t)ses.reset_at) {
+        std::printf("reset in frame %zu of the output, pixel %zu\n", out_job, out_pixel);
+        cut = true;
+        break;
+      }
+
+      // banks load in sequence order, each after its frame's idle gap
+      dut->i_bank_valid = (bank_job[0] >= 0 ? 1 : 0) | (bank_job[1] >= 0 ? 2 : 0);
+      if (loaded < n) {
+        const int b = loaded % 2;
+        if (bank_job[b] < 0 && cycle >= bank_free_at[b] + ses.jobs[loaded].gap) {
+          const Job& job = ses.jobs[loaded];
+          bank_job[b] = (int)loaded;
+          auto set16 = [&](uint32_t& field, uint32_t value) {
+            field = (field & ~(0xffffu << (16 * b))) | ((value & 0xffffu) << (16 * b));
+          };
+          set16(dut->i_bank_seq, (uint32_t)loaded);
+          set16(dut->i_bank_width, (uint32_t)job.width);
+          set16(dut->i_bank_height, (uint32_t)job.height);
+          for (int k = 0; k < 9; k++) {
+            for (int bit = 0; bit < 48; bit++) {
+              auto put = [&](int pos, uint64_t v) {
+                const int at = b * 864 + pos + bit;
+                uint32_t& word = dut->i_bank_map[at / 32];
+                if ((v >> bit) & 1)
+                  word |= 1u << (at % 32);
+                else
+                  word &= ~(1u << (at % 32));
+              };
+              put(48 * k, (uint64_t)job.map.h1[k]);
+              put(432 + 48 * k, (uint64_t)job.map.h0[k]);
+            }
+          }
+          loaded++;
+        }
+      }
+
+      // depth beats of every loaded frame, in order, with random gaps
+      bool offered = false;
+      if (dep_job < loaded) {
+        const Job& job = ses.jobs[dep_job];
+        if (dut->i_dep_valid || unit(rng) >= job.dep_gap) {
+          offered = true;
+          for (int i = 0; i < WORD_PIX; i++) {
+            const int code = job.depth[dep_beat * WORD_PIX + i];
+            for (int bit = 0; bit < DEPTH_BITS; bit++) {
+              const int at = i * DEPTH_BITS + bit;
+              if ((code >> bit) & 1)
+                dut->i_dep_data[at / 32] |= 1u << (at % 32);
+              else
+                dut->i_dep_data[at / 32] &= ~(1u << (at % 32));
+            }
+          }
+        }
+      }
+      dut->i_dep_valid = offered;
+
+      // output backpressure
+      const double stall = (out_job < n) ? ses.jobs[out_job].out_stall : 0;
+      dut->i_med_ready = unit(rng) >= stall;
+
+      dut->i_clk = 0;
+      dut->eval();
+      const bool dep_take = dut->i_dep_valid && dut->o_dep_ready;
+      const bool out_take = dut->o_med_valid && dut->i_med_ready;
+      const int out_code = dut->o_med_code;
+      const bool feed = dut->o_feed;
+      const bool drop = dut->o_band_drop;
+      holds += dut->o_hold;
+      merges += dut->o_merge;
+      forwards += dut->o_forward;
+      const int drop_bank = dut->o_band_drop_bank;
+      dut->i_clk = 1;
+      dut->eval();
+      cycle++;
+
+      if (feed) {
+        if (!feeds) first_feed = cycle;
+        last_feed = cycle;
+        feeds++;
+      }
+      if (drop) drops[drop_bank]++;
+      if (dep_take) {
+        const Job& job = ses.jobs[dep_job];
+        if (++dep_beat == (size_t)job.width * job.height / WORD_PIX) {
+          dep_beat = 0;
+          dep_job++;
+        }
+        dut->i_dep_valid = 0;
+      }
+      if (out_take) {
+        Job& job = ses.jobs[out_job];
+        if (!first_out) first_out = cycle;
+        last_out = cycle;
+        last_progress = cycle;
+        if (out_code != job.expect[out_pixel]) {
+          char text[200];
+          std::snprintf(text, sizeof text, "%s frame %zu (%s %dx%d) pixel (%zu, %zu): %d, expected %d",
+                        ses.name, out_job, job.kind, job.width, job.height, out_pixel % job.width,
+                        out_pixel / job.width, out_code, job.expect[out_pixel]);
+          fail(text);
+        } else {
+          passed++;
+        }
+        if (++out_pixel == job.expect.size()) {
+          const int b = out_job % 2;
+          bank_job[b] = -1;
+          bank_free_at[b] = cycle;
+          out_pixel = 0;
+          out_job++;
+        }
+      }
+      if (cycle - last_progress > 400000) {
+        fail("watchdog: no output progress");
+        break;
+      }
+    }
+
+    if (!cut) {
+      // every stage goes idle once the last frame is out
+      dut->i_dep_valid = 0;
+      int idle_wait = 0;
+      while (dut->o_busy && idle_wait < 100) {
+        tick();
+        idle_wait++;
+      }
+      if (dut->o_busy || dut->o_med_valid) {
+        fail("still busy after the last frame");
+      } else {
+        passed++;
+      }
+      for (size_t k = 0; k < n; k++)
+        std::printf("  frame %zu: %-11s %4dx%-4d drops %ld\n", k, ses.jobs[k].kind,
+                    ses.jobs[k].width, ses.jobs[k].height, ses.jobs[k].drops);
+      // drop counts per bank, from the model
+      long want[2] = {0, 0};
+      for (size_t k = 0; k < n; k++) want[k % 2] += ses.jobs[k].drops;
+      for (int b = 0; b < 2; b++) {
+        if (drops[b] != want[b]) {
+          char text[120];
+          std::snprintf(text, sizeof text, "%s: bank %d band drops %ld, expected %ld", ses.name,
+                        b, drops[b], want[b]);
+          fail(text);
+        } else {
+          passed++;
+        }
+      }
+      std::printf("session %s: band drops %ld and %ld\n", ses.name, drops[0], drops[1]);
+    }
+
+    if (std::string(ses.name) == "throughput") {
+      const Job& job = ses.jobs[0];
+      const double pixels = (double)job.width * job.height;
+      fwd_rate = pixels / (double)(last_feed - first_feed + 1);
+      pf_rate = pixels / (double)(last_out - first_out + 1);
+      std::printf("throughput %dx%d: forward warper %.4f pixels/clock, post-filter %.4f "
+                  "pixels/clock\n",
+                  job.width, job.height, fwd_rate, pf_rate);
+      if (feeds != (long)pixels) fail("forward warper fed a wrong pixel count");
+    }
+
+    // reset between sessions, with traffic offered in the first cycle after
+    dut->i_rst_n = 0;
+    dut->i_bank_valid = 0;
+    dut->i_dep_valid = 1;
+    dut->i_med_ready = 1;
+    tick();
+    if (dut->o_dep_ready || dut->o_med_valid) fail("handshake active during reset");
+    tick();
+    tick();
+  }
+
+  // the ring sweep after the last reset must finish before the first frame
+  dut->i_rst_n = 1;
+  dut->i_dep_valid = 0;
+  long sweep = 0;
+  while (!dut->o_init_done && sweep < 100000) {
+    tick();
+    sweep++;
+  }
+  std::printf("initialization sweep: %ld cycles\n", sweep);
+  if (!dut->o_init_done) fail("initialization sweep did not finish");
+
+  std::printf("z-test: %ld merged hits, %ld forwarded write-backs, %ld post-filter holds\n",
+              merges, forwards, holds);
+  if (!merges || !forwards || !holds) fail("a z-test or arbitration path was never exercised");
+  if (fwd_rate < 0.9 || pf_rate < 0.9) fail("throughput below 0.9 pixels per clock");
+  dut->final();
+  delete dut;
+  std::printf("fwd band: %ld passed, %ld failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,567 @@
+// ============================================================================
+// fdb_fwd.sv : forward depth warper with z-test
+// ============================================================================
+
+module fdb_fwd
+  import fdb_pkg::*;
+#(
+    parameter int INDEX = 0
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input bank_t [1:0] i_bank,
+
+    // Depth stream
+    input  logic                  i_dep_valid,
+    output logic                  o_dep_ready,
+    input  logic [DWORD_BITS-1:0] i_dep_data,
+
+    // Drop events
+    output logic o_band_drop,
+    output logic o_band_drop_bank,
+
+    // Depth band
+    input  logic                       i_band_init_done,
+    input  logic [       ROW_BITS-1:0] i_clr_rows,
+    output logic                       o_band_ren,
+    output logic [DBAND_SLOT_BITS-1:0] o_band_rslot,
+    output logic [  WORD_IDX_BITS-1:0] o_band_rword,
+    input  logic [     DWORD_BITS-1:0] i_band_rdata,
+    output logic                       o_band_wen,
+    output logic [DBAND_SLOT_BITS-1:0] o_band_wslot,
+    output logic [  WORD_IDX_BITS-1:0] o_band_wword,
+    output logic [     DWORD_BITS-1:0] o_band_wdata,
+    output logic                       o_band_wnext,
+    output logic [  WORD_IDX_BITS-1:0] o_band_wnext_word,
+    input  logic                       i_band_hold,
+
+    // Source rows warped and written back, running count
+    output logic [ROW_BITS-1:0] o_done_rows,
+    output logic                o_busy
+);
+
+  localparam int LANE_BITS = $clog2(WORD_PIX);
+  localparam int TAG_BITS = 2;
+  localparam int ZQ_DEPTH = PROJ_LAT + 4;
+  localparam int ZQ_BITS = $clog2(ZQ_DEPTH + 1);
+  localparam int ROUND_BITS = POS_BITS + 1;
+  localparam int TPOS_BITS = POS_BITS - POS_FRAC + 1;
+  localparam int DY_BITS = TPOS_BITS + 1;
+  localparam int SLOT_CALC = DBAND_SLOT_BITS + 2;
+
+  typedef logic [DBAND_SLOT_BITS-1:0] slot_t;
+  typedef logic [WORD_IDX_BITS-1:0] word_t;
+  typedef logic signed [TPOS_BITS-1:0] tpos_t;
+
+  // ==========================================================================
+  // Frame sequencing
+  // ==========================================================================
+  logic [SEQ_BITS-1:0] frame_r;
+  logic                frame_active_r;
+  logic                frame_bank_r;
+  logic [DIM_BITS-1:0] width_r;
+  logic [DIM_BITS-1:0] height_r;
+  logic [ROW_BITS-1:0] frame_base_r;
+  logic                frame_start;
+  logic                frame_end;
+
+  assign frame_start = !frame_active_r && i_band_init_done && i_bank[frame_r[0]].valid
+                    && i_bank[frame_r[0]].job.seq == frame_r;
+
+  // ==========================================================================
+  // Row announcement
+  // ==========================================================================
+  // Row s is announced once the previous row's first pixel is in, and only
+  // when the ring slot of target row s + BAND has been cleared.
+  logic [                DIM_BITS-1:0] ann_row_r;
+  logic [                ROW_BITS-1:0] ann_run_r;
+  logic                                nxt_valid_r;
+  logic [$clog2(PROJ_ROW_SETUP+1)-1:0] nxt_wait_r;
+  logic                                cur_valid_r;
+  logic [                  X_BITS-1:0] cur_x_r;
+  logic                                slot_free;
+  logic                                announce;
+  logic                                promote;
+  logic                                feed;
+  logic                                feed_last;
+  logic [                ROW_BITS-1:0] slot_margin;
+
+  assign slot_margin = i_clr_rows + ROW_BITS'(DBAND_ROWS) - ann_run_r - ROW_BITS'(BAND);
+  assign slot_free = !slot_margin[ROW_BITS-1] && slot_margin != '0;
+  assign announce    = frame_active_r && (ann_row_r < height_r) && !nxt_valid_r
+                    && (!cur_valid_r || cur_x_r != '0) && slot_free;
+  assign promote     = nxt_valid_r && (int'(nxt_wait_r) >= PROJ_ROW_SETUP)
+                    && (!cur_valid_r || (feed && feed_last));
+  assign frame_end = frame_active_r && (ann_row_r == height_r) && !nxt_valid_r && !cur_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r        <= '0;
+      frame_active_r <= 1'b0;
+      frame_bank_r   <= 1'b0;
+      frame_base_r   <= '0;
+      width_r        <= '0;
+      height_r       <= '0;
+      ann_row_r      <= '0;
+      ann_run_r      <= '0;
+      nxt_valid_r    <= 1'b0;
+      nxt_wait_r     <= '0;
+      cur_valid_r    <= 1'b0;
+      cur_x_r        <= '0;
+    end else begin
+      if (frame_start) begin
+        frame_active_r <= 1'b1;
+        frame_bank_r   <= frame_r[0];
+        width_r        <= i_bank[frame_r[0]].job.width;
+        height_r       <= i_bank[frame_r[0]].job.height;
+        ann_row_r      <= '0;
+        ann_run_r      <= frame_base_r;
+      end else if (frame_end) begin
+        frame_active_r <= 1'b0;
+        frame_r        <= frame_r + 1'b1;
+        frame_base_r   <= frame_base_r + ROW_BITS'(height_r);
+      end
+
+      if (announce) begin
+        nxt_valid_r <= 1'b1;
+        nxt_wait_r  <= '0;
+        ann_row_r   <= ann_row_r + 1'b1;
+        ann_run_r   <= ann_run_r + 1'b1;
+      end else if (promote) begin
+        nxt_valid_r <= 1'b0;
+      end else if (nxt_valid_r && int'(nxt_wait_r) < PROJ_ROW_SETUP) begin
+        nxt_wait_r <= nxt_wait_r + 1'b1;
+      end
+
+      if (promote) begin
+        cur_valid_r <= 1'b1;
+        cur_x_r     <= '0;
+      end else if (feed) begin
+        cur_x_r <= cur_x_r + 1'b1;
+        if (feed_last) begin
+          cur_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Depth beats and credits
+  // ==========================================================================
+  logic                   beat_valid_r;
+  logic  [DWORD_BITS-1:0] beat_r;
+  logic  [   ZQ_BITS-1:0] credit_used_r;
+  logic                   zq_pop;
+  logic                   beat_take;
+  code_t                  feed_code;
+
+  assign feed_code   = beat_r[cur_x_r[LANE_BITS-1:0]*DEPTH_BITS+:DEPTH_BITS];
+  assign feed        = cur_valid_r && beat_valid_r && (int'(credit_used_r) < ZQ_DEPTH);
+  assign feed_last   = (DIM_BITS'(cur_x_r) == width_r - 1'b1);
+  assign beat_take   = i_dep_valid && o_dep_ready;
+  assign o_dep_ready = i_rst_n && (!beat_valid_r || (feed && cur_x_r[LANE_BITS-1:0] == '1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r  <= 1'b0;
+      credit_used_r <= '0;
+    end else begin
+      if (beat_take) begin
+        beat_valid_r <= 1'b1;
+      end else if (feed && cur_x_r[LANE_BITS-1:0] == '1) begin
+        beat_valid_r <= 1'b0;
+      end
+      credit_used_r <= credit_used_r + ZQ_BITS'(feed) - ZQ_BITS'(zq_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      beat_r <= i_dep_data;
+    end
+  end
+
+  // ==========================================================================
+  // Projective evaluator
+  // ==========================================================================
+  logic                       pr_valid;
+  logic                       pr_ok;
+  pos_t                       pr_u;
+  pos_t                       pr_v;
+  code_t                      pr_code;
+  logic        [  Y_BITS-1:0] pr_y;
+  logic        [TAG_BITS-1:0] pr_tag;
+
+  // The warper has no use for the evaluator's W and x outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [MAP_BITS-1:0] pr_w;
+  logic        [  X_BITS-1:0] pr_x;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fdb_proj #(
+      .TAG_BITS(TAG_BITS),
+      .INDEX   (INDEX)
+  ) u_proj (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_map      (i_bank[frame_bank_r].fwd[INDEX]),
+      .i_row_valid(announce),
+      .i_row_y    (Y_BITS'(ann_row_r)),
+      .i_valid    (feed),
+      .i_x        (cur_x_r),
+      .i_code     (feed_code),
+      .i_tag      ({frame_bank_r, feed_last}),
+      .o_valid    (pr_valid),
+      .o_ok       (pr_ok),
+      .o_u        (pr_u),
+      .o_v        (pr_v),
+      .o_w        (pr_w),
+      .o_code     (pr_code),
+      .o_x        (pr_x),
+      .o_y        (pr_y),
+      .o_tag      (pr_tag)
+  );
+
+  // ==========================================================================
+  // Z-test queue
+  // ==========================================================================
+  typedef struct packed {
+    logic              bank;
+    logic              last;
+    logic              live;
+    pos_t              u;
+    pos_t              v;
+    code_t             code;
+    logic [Y_BITS-1:0] row;
+  } zq_t;
+
+  zq_t                           zq_in;
+  zq_t                           zq_out;
+  logic                          zq_valid;
+  logic                          zq_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ZQ_DEPTH+1)-1:0] zq_level;  // credits track the queue instead
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign zq_in = '{
+          bank: pr_tag[1],
+          last: pr_tag[0],
+          live: pr_ok && pr_code != '0,
+          u: pr_u,
+          v: pr_v,
+          code: pr_code,
+          row: pr_y
+      };
+
+  fdb_fifo #(
+      .WIDTH($bits(zq_t)),
+      .DEPTH(ZQ_DEPTH)
+  ) u_zq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pr_valid),
+      .o_ready(zq_ready),
+      .i_data (zq_in),
+      .o_valid(zq_valid),
+      .i_ready(zq_pop),
+      .o_data (zq_out),
+      .o_level(zq_level)
+  );
+
+  // ==========================================================================
+  // Target pixel
+  // ==========================================================================
+  logic               hold;
+  logic               flush_pend_r;
+  logic               a_advance;
+  logic               a_valid_r;
+  logic               a_bank_r;
+  logic               a_last_r;
+  logic               a_live_r;
+  tpos_t              a_tx_r;
+  tpos_t              a_ty_r;
+  code_t              a_code_r;
+  logic  [Y_BITS-1:0] a_row_r;
+
+  assign hold      = i_band_hold;
+  assign a_advance = !hold && !flush_pend_r;
+  assign zq_pop    = zq_valid && a_advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+    end else if (a_advance) begin
+      a_valid_r <= zq_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_advance) begin
+      a_bank_r <= zq_out.bank;
+      a_last_r <= zq_out.last;
+      a_live_r <= zq_out.live;
+      a_tx_r   <= tpos_t'((ROUND_BITS'(zq_out.u) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
+      a_ty_r   <= tpos_t'((ROUND_BITS'(zq_out.v) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
+      a_code_r <= zq_out.code;
+      a_row_r  <= zq_out.row;
+    end
+  end
+
+  // ==========================================================================
+  // Frame and band checks
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    OP_NONE  = 2'd0,
+    OP_PIX   = 2'd1,
+    OP_FLUSH = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e             kind;
+    slot_t                slot;
+    word_t                word;
+    logic [LANE_BITS-1:0] lane;
+    code_t                code;
+  } op_t;
+
+  logic                        in_frame;
+  logic signed [  DY_BITS-1:0] dy;
+  logic                        in_band;
+  logic signed [SLOT_CALC-1:0] slot_raw;
+  slot_t                       slot_wrapped;
+  slot_t                       zslot_r;
+  op_t                         op_r;
+  op_t                         op_b;
+  logic                        drop_r;
+  logic                        drop_bank_r;
+
+  assign in_frame = (a_tx_r >= 0) && (a_tx_r < tpos_t'(i_bank[a_bank_r].job.width))
+                 && (a_ty_r >= 0) && (a_ty_r < tpos_t'(i_bank[a_bank_r].job.height));
+  assign dy = DY_BITS'(a_ty_r) - DY_BITS'($signed({1'b0, a_row_r}));
+  assign in_band = (dy <= DY_BITS'(BAND)) && (dy >= -DY_BITS'(BAND));
+  assign slot_raw = SLOT_CALC'($signed({1'b0, zslot_r})) + SLOT_CALC'(dy);
+
+  always_comb begin
+    if (slot_raw < 0) begin
+      slot_wrapped = slot_t'(slot_raw + SLOT_CALC'(DBAND_ROWS));
+    end else if (slot_raw >= SLOT_CALC'(DBAND_ROWS)) begin
+      slot_wrapped = slot_t'(slot_raw - SLOT_CALC'(DBAND_ROWS));
+    end else begin
+      slot_wrapped = slot_t'(slot_raw);
+    end
+  end
+
+  always_comb begin
+    op_b      = '0;
+    op_b.kind = OP_NONE;
+    if (flush_pend_r) begin
+      op_b.kind = OP_FLUSH;
+    end else if (a_valid_r && a_live_r && in_frame && in_band) begin
+      op_b.kind = OP_PIX;
+      op_b.slot = slot_wrapped;
+      op_b.word = word_t'(a_tx_r >>> LANE_BITS);
+      op_b.lane = a_tx_r[LANE_BITS-1:0];
+      op_b.code = a_code_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_r.kind    <= OP_NONE;
+      flush_pend_r <= 1'b0;
+      zslot_r      <= '0;
+      drop_r       <= 1'b0;
+      drop_bank_r  <= 1'b0;
+    end else if (!hold) begin
+      op_r.kind <= op_b.kind;
+      if (flush_pend_r) begin
+        flush_pend_r <= 1'b0;
+        zslot_r      <= (int'(zslot_r) == DBAND_ROWS - 1) ? '0 : zslot_r + 1'b1;
+      end else if (a_valid_r && a_last_r) begin
+        flush_pend_r <= 1'b1;
+      end
+      drop_r      <= !flush_pend_r && a_valid_r && a_live_r && in_frame && !in_band;
+      drop_bank_r <= a_bank_r;
+    end else begin
+      drop_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      op_r.slot <= op_b.slot;
+      op_r.word <= op_b.word;
+      op_r.lane <= op_b.lane;
+      op_r.code <= op_b.code;
+    end
+  end
+
+  assign o_band_drop      = drop_r;
+  assign o_band_drop_bank = drop_bank_r;
+
+  // ==========================================================================
+  // Z-test read stage
+  // ==========================================================================
+  // The write-back register holds the newest word. An op that hits the word
+  // it will hold next cycle reads nothing from the band.
+  op_t                    m_r;
+  logic                   m_hit_r;
+  logic                   wb_valid_r;
+  slot_t                  wb_slot_r;
+  word_t                  wb_word_r;
+  logic  [DWORD_BITS-1:0] wb_data_r;
+  logic                   wb_valid_nxt;
+  slot_t                  wb_slot_nxt;
+  word_t                  wb_word_nxt;
+  logic                   issue;
+  logic                   hit_nxt;
+
+  assign issue = !hold && op_r.kind != OP_NONE;
+
+  always_comb begin
+    wb_valid_nxt = wb_valid_r;
+    wb_slot_nxt  = wb_slot_r;
+    wb_word_nxt  = wb_word_r;
+    if (m_r.kind == OP_PIX) begin
+      wb_valid_nxt = 1'b1;
+      wb_slot_nxt  = m_r.slot;
+      wb_word_nxt  = m_r.word;
+    end else if (m_r.kind == OP_FLUSH) begin
+      wb_valid_nxt = 1'b0;
+    end
+  end
+
+  assign hit_nxt           = wb_valid_nxt && wb_slot_nxt == op_r.slot && wb_word_nxt == op_r.word;
+
+  assign o_band_ren        = issue && op_r.kind == OP_PIX && !hit_nxt;
+  assign o_band_rslot      = op_r.slot;
+  assign o_band_rword      = op_r.word;
+  assign o_band_wnext      = issue && wb_valid_nxt && (op_r.kind == OP_FLUSH || !hit_nxt);
+  assign o_band_wnext_word = wb_word_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_r.kind <= OP_NONE;
+    end else begin
+      m_r.kind <= issue ? op_r.kind : OP_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    m_r.slot <= op_r.slot;
+    m_r.word <= op_r.word;
+    m_r.lane <= op_r.lane;
+    m_r.code <= op_r.code;
+    m_hit_r  <= hit_nxt;
+  end
+
+  // ==========================================================================
+  // Merge and write-back
+  // ==========================================================================
+  // A word written back in the cycle its read was issued returns stale data,
+  // so the last write-back is kept and forwarded.
+  logic                   ev_valid_r;
+  slot_t                  ev_slot_r;
+  word_t                  ev_word_r;
+  logic  [DWORD_BITS-1:0] ev_data_r;
+  logic  [DWORD_BITS-1:0] base;
+  logic  [DWORD_BITS-1:0] merged;
+  code_t                  old_code;
+  logic                   evict;
+  logic  [  ROW_BITS-1:0] done_rows_r;
+
+  always_comb begin
+    if (m_hit_r) begin
+      base = wb_data_r;
+    end else if (ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word) begin
+      base = ev_data_r;
+    end else begin
+      base = i_band_rdata;
+    end
+    old_code = base[m_r.lane*DEPTH_BITS+:DEPTH_BITS];
+    merged   = base;
+    if (m_r.code > old_code) begin
+      merged[m_r.lane*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+    end
+  end
+
+  assign evict = wb_valid_r && (m_r.kind == OP_FLUSH || (m_r.kind == OP_PIX && !m_hit_r));
+
+  assign o_band_wen = evict;
+  assign o_band_wslot = wb_slot_r;
+  assign o_band_wword = wb_word_r;
+  assign o_band_wdata = wb_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r  <= 1'b0;
+      ev_valid_r  <= 1'b0;
+      done_rows_r <= '0;
+    end else begin
+      wb_valid_r <= wb_valid_nxt;
+      ev_valid_r <= evict;
+      if (m_r.kind == OP_FLUSH) begin
+        done_rows_r <= done_rows_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (m_r.kind == OP_PIX) begin
+      wb_slot_r <= m_r.slot;
+      wb_word_r <= m_r.word;
+      wb_data_r <= merged;
+    end
+    ev_slot_r <= wb_slot_r;
+    ev_word_r <= wb_word_r;
+    ev_data_r <= wb_data_r;
+  end
+
+  assign o_done_rows = done_rows_r;
+  assign o_busy      = frame_active_r || credit_used_r != '0 || a_valid_r || flush_pend_r
+                    || op_r.kind != OP_NONE || m_r.kind != OP_NONE;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_zq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pr_valid |-> zq_ready)
+  else $error("fwd %0d: z-test queue overflow", INDEX);
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_used_r) <= ZQ_DEPTH)
+  else $error("fwd %0d: credit count out of range", INDEX);
+  a_dep_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dep_valid && !o_dep_ready) |=> i_dep_valid && $stable(
+      i_dep_data
+  ))
+  else $error("fwd %0d: depth beat changed before it was taken", INDEX);
+  a_hold_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !o_band_ren && !o_band_wnext)
+  else $error("fwd %0d: band access under hold", INDEX);
+  a_write_matches_plan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_band_wnext |=> o_band_wen && o_band_wword == $past(
+      o_band_wnext_word
+  ))
+  else $error("fwd %0d: write-back differs from its announcement", INDEX);
+  a_no_self_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (m_r.kind == OP_PIX && !m_hit_r) |-> !(wb_valid_r && wb_slot_r == m_r.slot
+                                           && wb_word_r == m_r.word))
+  else $error("fwd %0d: missed a write-back hit", INDEX);
+  a_row_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (a_valid_r && a_advance && !a_last_r && zq_valid) |-> zq_out.row == a_row_r)
+  else $error("fwd %0d: row changed without a last pixel", INDEX);
+  a_feed_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    feed |-> frame_active_r && DIM_BITS'(cur_x_r) < width_r)
+  else $error("fwd %0d: pixel fed outside its frame", INDEX);
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
+  else $error("fwd %0d: ready during reset", INDEX);
+`endif
+
+endmodule

@@ -1,0 +1,483 @@
+// ============================================================================
+// fdb_proj.sv : incremental projective map evaluator
+// ============================================================================
+
+module fdb_proj
+  import fdb_pkg::*;
+#(
+    parameter int TAG_BITS = 1,
+    parameter int INDEX    = 0
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  map_t                       i_map,
+    input  logic                       i_row_valid,
+    input  logic        [  Y_BITS-1:0] i_row_y,
+    input  logic                       i_valid,
+    input  logic        [  X_BITS-1:0] i_x,
+    input  code_t                      i_code,
+    input  logic        [TAG_BITS-1:0] i_tag,
+    output logic                       o_valid,
+    output logic                       o_ok,
+    output pos_t                       o_u,
+    output pos_t                       o_v,
+    output logic signed [MAP_BITS-1:0] o_w,
+    output code_t                      o_code,
+    output logic        [  X_BITS-1:0] o_x,
+    output logic        [  Y_BITS-1:0] o_y,
+    output logic        [TAG_BITS-1:0] o_tag
+);
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  // A and B are kept modulo 2^ACC_BITS and X, Y, W modulo 2^EVAL_BITS. Maps
+  // from the operating range never wrap, and the wrap keeps the result a
+  // defined function of the table outside it.
+  localparam int TERMS = 6;
+  localparam int ACC_BITS = 64;
+  localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
+  localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
+  localparam int OP_BITS = ((X_BITS > Y_BITS) ? X_BITS : Y_BITS) + 2;
+  localparam int CODE_OP = DEPTH_BITS + 1;
+  localparam int RECIP_OP = RECIP_BITS + 1;
+  localparam int POS_PROD = XT_BITS + RECIP_OP;
+  localparam int SHIFT_MIN = W_MIN_MSB - 7;
+  localparam int SHIFT_SPAN = RECIP_IN_BITS - 2 - W_MIN_MSB;
+  localparam int ROUND_BITS = POS_PROD - SHIFT_MIN;
+  localparam int RECIP_AT = 4;
+  localparam int MUL_AT = RECIP_AT + RECIP_LAT;
+  localparam int STAGES = MUL_AT + 4;
+  localparam int BLOCK_BITS = $clog2(RESEED_PERIOD);
+  localparam int JOB_BITS = $clog2(TERMS);
+
+  typedef logic signed [ACC_BITS-1:0] acc_t;
+  typedef logic signed [EVAL_BITS-1:0] eval_t;
+  typedef logic signed [XT_BITS-1:0] xt_t;
+
+  typedef struct packed {
+    code_t               code;
+    logic [X_BITS-1:0]   x;
+    logic [Y_BITS-1:0]   y;
+    logic [TAG_BITS-1:0] tag;
+  } meta_t;
+
+  // ==========================================================================
+  // Row announcement
+  // ==========================================================================
+  // Term j is row j of H0 for j < 3 and row j-3 of H1 otherwise.
+  map_entry_t [ TERMS-1:0] col_next_r;
+  map_entry_t [ TERMS-1:0] row_next_r;
+  map_entry_t [ TERMS-1:0] const_next_r;
+  logic       [Y_BITS-1:0] y_next_r;
+  acc_t       [ TERMS-1:0] base_next_r;
+  map_entry_t [ TERMS-1:0] col_r;
+  acc_t       [ TERMS-1:0] base_r;
+  acc_t       [ TERMS-1:0] seed_r;
+  logic       [Y_BITS-1:0] y_r;
+
+  function automatic map_entry_t map_entry(input map_t map, input int term, input int column);
+    return (term < 3) ? map.h0[3*term+column] : map.h1[3*(term-3)+column];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_valid) begin
+      for (int j = 0; j < TERMS; j++) begin
+        col_next_r[j]   <= map_entry(i_map, j, 0);
+        row_next_r[j]   <= map_entry(i_map, j, 1);
+        const_next_r[j] <= map_entry(i_map, j, 2);
+      end
+      y_next_r <= i_row_y;
+    end
+  end
+
+  // ==========================================================================
+  // Shared multiplier sequencer
+  // ==========================================================================
+  // A setup job forms row[j]*y + const[j] for the announced row, a reseed
+  // job forms col[j]*x0 + base[j] for the next block of the current row.
+  // Setup wins a tie because it has the tighter deadline.
+  logic                      setup_pend_r;
+  logic                      reseed_pend_r;
+  logic       [ OP_BITS-1:0] reseed_x_r;
+  logic                      job_busy_r;
+  logic                      job_reseed_r;
+  logic       [JOB_BITS-1:0] job_term_r;
+  logic                      job_start;
+  logic                      job_start_reseed;
+  logic                      issue;
+  map_entry_t                issue_coef;
+  logic       [ OP_BITS-1:0] issue_op;
+  acc_t                      issue_add;
+  logic       [         1:0] res_valid_r;
+  logic       [         1:0] res_reseed_r;
+  logic       [JOB_BITS-1:0] res_term_r       [2];
+  acc_t                      res_add_r        [2];
+  acc_t                      job_prod;
+  logic                      pixel_in;
+  logic                      row_first;
+  logic                      block_first;
+
+  assign pixel_in         = i_valid;
+  assign row_first        = pixel_in && (i_x == '0);
+  assign block_first      = pixel_in && (i_x[BLOCK_BITS-1:0] == '0);
+
+  assign job_start        = !job_busy_r && (setup_pend_r || reseed_pend_r);
+  assign job_start_reseed = !setup_pend_r;
+  assign issue            = job_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_pend_r  <= 1'b0;
+      reseed_pend_r <= 1'b0;
+      job_busy_r    <= 1'b0;
+      job_reseed_r  <= 1'b0;
+      job_term_r    <= '0;
+      res_valid_r   <= '0;
+    end else begin
+      if (i_row_valid) begin
+        setup_pend_r <= 1'b1;
+      end else if (job_start && !job_start_reseed) begin
+        setup_pend_r <= 1'b0;
+      end
+
+      if (block_first) begin
+        reseed_pend_r <= 1'b1;
+      end else if (job_start && job_start_reseed) begin
+        reseed_pend_r <= 1'b0;
+      end
+
+      if (job_start) begin
+        job_busy_r   <= 1'b1;
+        job_reseed_r <= job_start_reseed;
+        job_term_r   <= '0;
+      end else if (job_busy_r) begin
+        if (int'(job_term_r) == TERMS - 1) begin
+          job_busy_r <= 1'b0;
+        end
+        job_term_r <= job_term_r + 1'b1;
+      end
+
+      res_valid_r <= {res_valid_r[0], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (block_first) begin
+      reseed_x_r <= OP_BITS'(i_x) + OP_BITS'(RESEED_PERIOD);
+    end
+  end
+
+  always_comb begin
+    issue_coef = '0;
+    issue_add  = '0;
+    issue_op   = job_reseed_r ? reseed_x_r : OP_BITS'(y_next_r);
+    for (int j = 0; j < TERMS; j++) begin
+      if (int'(job_term_r) == j) begin
+        issue_coef = job_reseed_r ? col_r[j] : row_next_r[j];
+        issue_add  = job_reseed_r ? base_r[j] : acc_t'(const_next_r[j]);
+      end
+    end
+  end
+
+  fdb_mul #(
+      .A_BITS(OP_BITS),
+      .B_BITS(MAP_BITS),
+      .P_BITS(ACC_BITS),
+      .LAT   (2)
+  ) u_mul_job (
+      .i_clk(i_clk),
+      .i_a  (issue_op),
+      .i_b  (issue_coef),
+      .o_p  (job_prod)
+  );
+
+  always_ff @(posedge i_clk) begin
+    res_reseed_r  <= {res_reseed_r[0], job_reseed_r};
+    res_term_r[0] <= job_term_r;
+    res_term_r[1] <= res_term_r[0];
+    res_add_r[0]  <= issue_add;
+    res_add_r[1]  <= res_add_r[0];
+    for (int j = 0; j < TERMS; j++) begin
+      if (res_valid_r[1] && int'(res_term_r[1]) == j) begin
+        if (res_reseed_r[1]) begin
+          seed_r[j] <= job_prod + res_add_r[1];
+        end else begin
+          base_next_r[j] <= job_prod + res_add_r[1];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Incremental terms
+  // ==========================================================================
+  acc_t  [TERMS-1:0] acc_r;
+  acc_t  [TERMS-1:0] step;
+  logic  [ STAGES:1] valid_r;
+  meta_t             meta_r  [1:STAGES];
+
+  always_comb begin
+    for (int j = 0; j < TERMS; j++) begin
+      step[j] = acc_r[j] + acc_t'(col_r[j]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_first) begin
+      col_r  <= col_next_r;
+      base_r <= base_next_r;
+      y_r    <= y_next_r;
+    end
+    if (pixel_in) begin
+      for (int j = 0; j < TERMS; j++) begin
+        if (row_first) begin
+          acc_r[j] <= base_next_r[j];
+        end else if (block_first) begin
+          acc_r[j] <= seed_r[j];
+        end else begin
+          acc_r[j] <= step[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:1], pixel_in};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    meta_r[1] <= '{code: i_code, x: i_x, y: row_first ? y_next_r : y_r, tag: i_tag};
+    for (int s = 2; s <= STAGES; s++) begin
+      meta_r[s] <= meta_r[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Code products
+  // ==========================================================================
+  acc_t [2:0] code_prod;
+  acc_t [2:0] acc_d_r[2];
+
+  for (genvar k = 0; k < 3; k++) begin : g_code_mul
+    fdb_mul #(
+        .A_BITS(CODE_OP),
+        .B_BITS(ACC_BITS),
+        .P_BITS(ACC_BITS),
+        .LAT   (2)
+    ) u_mul_code (
+        .i_clk(i_clk),
+        .i_a  ({1'b0, meta_r[1].code}),
+        .i_b  (acc_r[3+k]),
+        .o_p  (code_prod[k])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_d_r[0] <= acc_r[2:0];
+    acc_d_r[1] <= acc_d_r[0];
+  end
+
+  // ==========================================================================
+  // Homogeneous point
+  // ==========================================================================
+  eval_t x_r;
+  eval_t y_hom_r;
+  eval_t w_r;
+
+  always_ff @(posedge i_clk) begin
+    x_r     <= eval_t'(acc_d_r[1][0]) + eval_t'(code_prod[0] >>> H1_SHIFT);
+    y_hom_r <= eval_t'(acc_d_r[1][1]) + eval_t'(code_prod[1] >>> H1_SHIFT);
+    w_r     <= eval_t'(acc_d_r[1][2]) + eval_t'(code_prod[2]);
+  end
+
+  // ==========================================================================
+  // Reciprocal of W
+  // ==========================================================================
+  // W outside (0, 2^47) fails here. A dummy input of one keeps the reciprocal
+  // away from zero on those pixels.
+  logic                            w_good;
+  logic        [RECIP_IN_BITS-1:0] recip_in;
+  logic                            recip_valid;
+  logic        [   RECIP_BITS-1:0] recip;
+  logic        [              5:0] recip_p;
+  xt_t                             xt_r        [RECIP_AT+1:MUL_AT];
+  xt_t                             yt_r        [RECIP_AT+1:MUL_AT];
+  logic signed [     MAP_BITS-1:0] w_d_r       [RECIP_AT+1:STAGES];
+  logic                            good_r      [RECIP_AT+1:MUL_AT];
+
+  assign w_good   = (w_r > 0) && (w_r[EVAL_BITS-1:MAP_BITS-1] == '0);
+  assign recip_in = w_good ? RECIP_IN_BITS'(w_r) : RECIP_IN_BITS'(1);
+
+  fdb_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[RECIP_AT]),
+      .i_x    (recip_in),
+      .o_valid(recip_valid),
+      .o_r    (recip),
+      .o_p    (recip_p)
+  );
+
+  always_ff @(posedge i_clk) begin
+    xt_r[RECIP_AT+1]   <= xt_t'(x_r >>> XT_SHIFT);
+    yt_r[RECIP_AT+1]   <= xt_t'(y_hom_r >>> XT_SHIFT);
+    w_d_r[RECIP_AT+1]  <= MAP_BITS'(w_r);
+    good_r[RECIP_AT+1] <= w_good;
+    for (int s = RECIP_AT + 2; s <= MUL_AT; s++) begin
+      xt_r[s]   <= xt_r[s-1];
+      yt_r[s]   <= yt_r[s-1];
+      good_r[s] <= good_r[s-1];
+    end
+    for (int s = RECIP_AT + 2; s <= STAGES; s++) begin
+      w_d_r[s] <= w_d_r[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Position products
+  // ==========================================================================
+  // rhu(P, p - 6) is taken as ((P >>> (p - 7)) + 1) >>> 1, so the rounding
+  // add runs on the narrow shifted value.
+  logic signed [            POS_PROD-1:0] u_prod;
+  logic signed [            POS_PROD-1:0] v_prod;
+  logic                                   p_good;
+  logic                                   p_good_r  [MUL_AT+1:MUL_AT+3];
+  logic        [$clog2(SHIFT_SPAN+1)-1:0] shift_amt;
+  logic        [$clog2(SHIFT_SPAN+1)-1:0] shift_r   [MUL_AT+1:MUL_AT+2];
+
+  assign p_good    = good_r[MUL_AT] && (int'(recip_p) >= W_MIN_MSB);
+  assign shift_amt = p_good ? $bits(shift_amt)'(int'(recip_p) - W_MIN_MSB) : '0;
+
+  fdb_mul #(
+      .A_BITS(XT_BITS),
+      .B_BITS(RECIP_OP),
+      .P_BITS(POS_PROD),
+      .LAT   (2)
+  ) u_mul_u (
+      .i_clk(i_clk),
+      .i_a  (xt_r[MUL_AT]),
+      .i_b  ({1'b0, recip}),
+      .o_p  (u_prod)
+  );
+
+  fdb_mul #(
+      .A_BITS(XT_BITS),
+      .B_BITS(RECIP_OP),
+      .P_BITS(POS_PROD),
+      .LAT   (2)
+  ) u_mul_v (
+      .i_clk(i_clk),
+      .i_a  (yt_r[MUL_AT]),
+      .i_b  ({1'b0, recip}),
+      .o_p  (v_prod)
+  );
+
+  always_ff @(posedge i_clk) begin
+    p_good_r[MUL_AT+1] <= p_good;
+    p_good_r[MUL_AT+2] <= p_good_r[MUL_AT+1];
+    p_good_r[MUL_AT+3] <= p_good_r[MUL_AT+2];
+    shift_r[MUL_AT+1]  <= shift_amt;
+    shift_r[MUL_AT+2]  <= shift_r[MUL_AT+1];
+  end
+
+  // ==========================================================================
+  // Rounding shift and range check
+  // ==========================================================================
+  logic signed [ROUND_BITS-1:0] u_shift_r;
+  logic signed [ROUND_BITS-1:0] v_shift_r;
+  logic signed [ROUND_BITS-1:0] u_round;
+  logic signed [ROUND_BITS-1:0] v_round;
+  logic                         u_fits;
+  logic                         v_fits;
+  logic                         ok_r;
+  pos_t                         u_r;
+  pos_t                         v_r;
+
+  always_ff @(posedge i_clk) begin
+    u_shift_r <= ROUND_BITS'((u_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
+    v_shift_r <= ROUND_BITS'((v_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
+  end
+
+  assign u_round = (u_shift_r + ROUND_BITS'(1)) >>> 1;
+  assign v_round = (v_shift_r + ROUND_BITS'(1)) >>> 1;
+  assign u_fits  = (u_round[ROUND_BITS-1:POS_BITS-1] == '0)
+                || (u_round[ROUND_BITS-1:POS_BITS-1] == '1);
+  assign v_fits  = (v_round[ROUND_BITS-1:POS_BITS-1] == '0)
+                || (v_round[ROUND_BITS-1:POS_BITS-1] == '1);
+
+  always_ff @(posedge i_clk) begin
+    ok_r <= p_good_r[MUL_AT+3] && u_fits && v_fits;
+    u_r  <= pos_t'(u_round);
+    v_r  <= pos_t'(v_round);
+  end
+
+  assign o_valid = valid_r[STAGES];
+  assign o_ok    = ok_r;
+  assign o_u     = ok_r ? u_r : '0;
+  assign o_v     = ok_r ? v_r : '0;
+  assign o_w     = w_d_r[STAGES];
+  assign o_code  = meta_r[STAGES].code;
+  assign o_x     = meta_r[STAGES].x;
+  assign o_y     = meta_r[STAGES].y;
+  assign o_tag   = meta_r[STAGES].tag;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [X_BITS-1:0] last_x_r;
+  logic              row_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_open_r <= 1'b0;
+    end else if (pixel_in) begin
+      row_open_r <= 1'b1;
+    end
+    if (pixel_in) begin
+      last_x_r <= i_x;
+    end
+  end
+
+  initial begin
+    assert (STAGES == PROJ_LAT)
+    else $error("pipeline depth differs from PROJ_LAT");
+    assert (INDEX >= 0 && INDEX < 8)
+    else $error("INDEX out of range");
+  end
+
+  a_reseed_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (block_first && !row_first) |-> (step == seed_r))
+  else $error("evaluator %0d: incremental terms differ from reseed at x %0d", INDEX, i_x);
+  a_x_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pixel_in && !row_first) |-> (row_open_r && i_x == last_x_r + 1'b1))
+  else $error("evaluator %0d: pixel out of order", INDEX);
+  a_setup_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_first |-> !setup_pend_r && !(job_busy_r && !job_reseed_r)
+                  && !(res_valid_r[0] && !res_reseed_r[0])
+                  && !(res_valid_r[1] && !res_reseed_r[1]))
+  else $error("evaluator %0d: row started before its setup finished", INDEX);
+  a_reseed_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (block_first && !row_first) |-> !reseed_pend_r && !(job_busy_r && job_reseed_r)
+                                    && !(res_valid_r[0] && res_reseed_r[0])
+                                    && !(res_valid_r[1] && res_reseed_r[1]))
+  else $error("evaluator %0d: reseed job still running", INDEX);
+  a_announce_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row_valid |-> !setup_pend_r && !(job_busy_r && !job_reseed_r))
+  else $error("evaluator %0d: row announced before the previous setup ended", INDEX);
+  a_recip_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == valid_r[MUL_AT])
+  else $error("evaluator %0d: reciprocal out of step", INDEX);
+`endif
+
+endmodule
