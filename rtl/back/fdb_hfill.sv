@@ -488,6 +488,8 @@ module fdb_hfill
       .NCH(1)
   ) u_interp_y (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (e2_valid_r),
       .i_present(e2_present_r),
       .i_dist   (e2_dist_r),
       .i_q      (e2_q_r),
@@ -501,6 +503,8 @@ module fdb_hfill
       .NCH(2)
   ) u_interp_c (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (e2_valid_r),
       .i_present(e2_cpresent_r),
       .i_dist   (e2_cdist_r),
       .i_q      (e2_cq_r),

@@ -9,6 +9,8 @@ module fdb_hfill_interp
     parameter int NCH = 1
 ) (
     input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  logic                                                       i_valid,
     input  logic    [FILL_CANDS-1:0]                                   i_present,
     input  logic    [FILL_CANDS-1:0][FILL_DIST_BITS-1:0]               i_dist,
     input  qdepth_t [FILL_CANDS-1:0]                                   i_q,
@@ -198,8 +200,20 @@ module fdb_hfill_interp
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Valid pipeline for the checks only, the datapath carries no valid
+  logic [4:0] check_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= '0;
+    end else begin
+      check_valid_r <= {check_valid_r[3:0], i_valid};
+    end
+  end
+
   a_sum_in_table :
-  assert property (@(posedge i_clk) (s5_sum_r != '0) |=> (s6_recip != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (check_valid_r[4] && (s5_sum_r != '0)) |=> (s6_recip != '0))
   else $error("weight sum missing from the reciprocal table");
 `endif
 

@@ -120,7 +120,7 @@ module fdb_tband
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(lwaddr),
             .i_wdata(wr_r.data),
-            .i_ren(i_req[reader].lvalid),
+            .i_ren(i_rst_n && i_req[reader].lvalid),
             .i_raddr({lslot[row_par][TEX_SLOT_BITS-1:1], lhalf[word_par]}),
             .o_rdata(ldata[row_par][word_par])
         );
@@ -134,7 +134,7 @@ module fdb_tband
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(cwaddr),
             .i_wdata(wr_r.data),
-            .i_ren(i_req[reader].cvalid),
+            .i_ren(i_rst_n && i_req[reader].cvalid),
             .i_raddr({cslot[row_par][TEX_CSLOT_BITS-1:1], chalf[word_par]}),
             .o_rdata(cdata[row_par][word_par])
         );
