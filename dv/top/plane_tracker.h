@@ -1,0 +1,111 @@
+// ============================================================================
+// plane_tracker.h : byte ownership of reference and eye planes
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <set>
+#include <tuple>
+#include <vector>
+
+#include "case_data.h"
+
+// One byte of a plane, attributed to the job whose frame it belongs to
+struct ByteOwner {
+  int slot = -1;  // job position since the last reset
+  int plane = -1;
+  int row = 0;
+  int column = 0;  // byte within the row
+};
+
+// Chosen bursts, by job slot, plane, row and 256-byte chunk of the row
+using BurstKey = std::tuple<int, int, int, int>;
+
+class PlaneTracker {
+public:
+  // Row readiness from the ISP model, by reference, job slot and luma row
+  std::function<bool(int, int, int)> row_ready;
+
+  void clear() {
+    jobs.clear();
+    count.clear();
+    written.clear();
+  }
+
+  void add_job(const Job* job) {
+    jobs.push_back(job);
+    count.emplace_back();
+    written.emplace_back();
+    for (int p = 0; p < NUM_PLANES; p++) count.back()[p].assign(size_t(job->plane_rows(p)) * job->row_bytes(), 0);
+    for (int k = 0; k < 4; k++) written.back()[k].assign(job->image[6 + k].size(), 0);
+  }
+
+  int num_jobs() const { return int(jobs.size()); }
+  const Job* job(int slot) const { return jobs[slot]; }
+
+  // Attributes one read byte: the earliest job covering the address that has not read it yet.
+  bool read_byte(uint64_t addr, ByteOwner& owner, uint8_t& data) {
+    if (!locate(addr, 0, NUM_REF_PLANES, owner)) return false;
+    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes() + owner.column;
+    uint8_t& n = count[owner.slot][owner.plane][index];
+    if (n) TB_ERROR("reference byte 0x%llx (%s row %d) read twice", (unsigned long long)addr, plane_name(owner.plane), owner.row);
+    n++;
+    data = jobs[owner.slot]->image[owner.plane][index];
+    return true;
+  }
+
+  bool write_byte(uint64_t addr, uint8_t data, ByteOwner& owner) {
+    if (!locate(addr, 6, NUM_PLANES, owner)) return false;
+    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes() + owner.column;
+    uint8_t& n = count[owner.slot][owner.plane][index];
+    if (n) TB_ERROR("eye byte 0x%llx (%s row %d) written twice", (unsigned long long)addr, plane_name(owner.plane), owner.row);
+    n++;
+    written[owner.slot][owner.plane - 6][index] = data;
+    return true;
+  }
+
+  bool ready(const ByteOwner& owner) const {
+    int luma_row = plane_is_chroma(owner.plane) ? 2 * owner.row + 1 : owner.row;
+    return row_ready(plane_reference(owner.plane), owner.slot, luma_row);
+  }
+
+  // Bytes of a job's planes not accessed exactly once
+  size_t missing(int slot, int first_plane, int end_plane) const {
+    size_t n = 0;
+    for (int p = first_plane; p < end_plane; p++)
+      for (uint8_t c : count[slot][p]) n += (c != 1);
+    return n;
+  }
+
+  const std::vector<uint8_t>& eye_image(int slot, int plane) const { return written[slot][plane - 6]; }
+
+private:
+  std::vector<const Job*> jobs;
+  std::vector<std::array<std::vector<uint8_t>, NUM_PLANES>> count;
+  std::vector<std::array<std::vector<uint8_t>, 4>> written;
+
+  bool locate(uint64_t addr, int first_plane, int end_plane, ByteOwner& owner) const {
+    ByteOwner last;
+    for (int slot = 0; slot < int(jobs.size()); slot++) {
+      const Job* j = jobs[slot];
+      for (int p = first_plane; p < end_plane; p++) {
+        const PlaneDesc& d = j->plane[p];
+        if (addr < d.addr || d.stride == 0) continue;
+        uint64_t offset = addr - d.addr;
+        uint64_t row = offset / d.stride;
+        uint64_t column = offset % d.stride;
+        if (row >= uint64_t(j->plane_rows(p)) || column >= uint64_t(j->row_bytes())) continue;
+        ByteOwner o{slot, p, int(row), int(column)};
+        if (!count[slot][p][row * j->row_bytes() + column]) {
+          owner = o;
+          return true;
+        }
+        last = o;
+      }
+    }
+    if (last.slot < 0) return false;
+    owner = last;
+    return true;
+  }
+};

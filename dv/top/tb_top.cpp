@@ -1,0 +1,831 @@
+// ============================================================================
+// tb_top.cpp : top-level harness for fdb_top
+// ============================================================================
+#include <cmath>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vfdb_top.h"
+#include "axi_mem.h"
+#include "case_data.h"
+#include "csr_master.h"
+#include "isp_model.h"
+#include "plane_tracker.h"
+#include "pos_monitor.h"
+#include "verilated.h"
+
+// ----------------------------------------------------------------------------
+// Register offsets
+// ----------------------------------------------------------------------------
+enum : uint32_t {
+  REG_ID = 0x000,
+  REG_BUILD = 0x004,
+  REG_CTRL = 0x008,
+  REG_STATUS = 0x00C,
+  REG_IRQ_STATUS = 0x010,
+  REG_IRQ_ENABLE = 0x014,
+  REG_ERR_FLAGS = 0x018,
+  REG_JOB_SEQ = 0x01C,
+  REG_CNT_BAND = 0x020,
+  REG_CNT_WIN = 0x024,
+  REG_CNT_RD_ERR = 0x028,
+  REG_CNT_WR_ERR = 0x02C,
+  REG_CNT_REFUSED = 0x030,
+  REG_CNT_FRAMES = 0x034,
+  REG_DONE_INFO = 0x040,
+  REG_EYE0_ROWS = 0x048,
+  REG_ISP0 = 0x050,
+  REG_ISP_FRAME = 0x218,
+  REG_UNMAPPED = 0x3FC,
+};
+
+constexpr uint32_t ID_VALUE = 0x46444230;
+constexpr uint32_t STATUS_IDLE = 1u << 4;
+constexpr uint32_t CTRL_PUSH = 1u << 0;
+constexpr uint32_t CTRL_DONE_POP = 1u << 2;
+constexpr uint32_t RESP_SLVERR = 2;
+
+// ----------------------------------------------------------------------------
+// Options
+// ----------------------------------------------------------------------------
+struct Options {
+  std::string case_dir;
+  std::string expect_dir;
+  std::string prepare_dir;
+  int jobs = 0;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 20000000;
+  uint64_t stall_limit = 400000;
+  std::string isp_mode = "paced";  // paced (one row time per row), burst, or a number of cycles per row
+  uint32_t isp_delay = 0;
+  uint32_t isp_gap = 0;
+  uint32_t isp_skew = 3;
+  int late_from = -1;
+  uint32_t late_delay = 0;
+  uint32_t late_pace = 0;
+  std::vector<BurstKey> read_errors, write_errors;
+  int64_t reset_after_reads = -1;
+  bool check_latency = false;
+  bool check_frame_time = false;
+  bool expect_identity = false;
+  bool expect_rotation = false;
+  uint32_t pos_mask = 0xFF;
+  std::string report;
+  std::string coverage;
+};
+
+static BurstKey parse_burst(const char* text) {
+  int j, p, r, c;
+  if (std::sscanf(text, "%d:%d:%d:%d", &j, &p, &r, &c) != 4) {
+    std::fprintf(stderr, "bad burst %s, expected job:plane:row:chunk\n", text);
+    std::exit(2);
+  }
+  return BurstKey(j, p, r, c);
+}
+
+static Options parse_options(int argc, char** argv) {
+  Options o;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    auto next = [&]() -> const char* {
+      if (i + 1 >= argc) {
+        std::fprintf(stderr, "%s needs a value\n", a.c_str());
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (a == "--case") o.case_dir = next();
+    else if (a == "--expect") o.expect_dir = next();
+    else if (a == "--prepare-error-case") o.prepare_dir = next();
+    else if (a == "--jobs") o.jobs = std::atoi(next());
+    else if (a == "--seed") o.seed = std::strtoull(next(), nullptr, 0);
+    else if (a == "--max-cycles") o.max_cycles = std::strtoull(next(), nullptr, 0);
+    else if (a == "--isp") o.isp_mode = next();
+    else if (a == "--isp-delay") o.isp_delay = std::strtoul(next(), nullptr, 0);
+    else if (a == "--isp-gap") o.isp_gap = std::strtoul(next(), nullptr, 0);
+    else if (a == "--isp-skew") o.isp_skew = std::strtoul(next(), nullptr, 0);
+    else if (a == "--late-from") o.late_from = std::atoi(next());
+    else if (a == "--late-delay") o.late_delay = std::strtoul(next(), nullptr, 0);
+    else if (a == "--late-pace") o.late_pace = std::strtoul(next(), nullptr, 0);
+    else if (a == "--rd-err") o.read_errors.push_back(parse_burst(next()));
+    else if (a == "--wr-err") o.write_errors.push_back(parse_burst(next()));
+    else if (a == "--reset-after-reads") o.reset_after_reads = std::atoll(next());
+    else if (a == "--check-latency") o.check_latency = true;
+    else if (a == "--check-frame-time") o.check_frame_time = true;
+    else if (a == "--expect-identity") o.expect_identity = true;
+    else if (a == "--expect-rotation") o.expect_rotation = true;
+    else if (a == "--pos-mask") o.pos_mask = std::strtoul(next(), nullptr, 0);
+    else if (a == "--report") o.report = next();
+    else if (a == "--coverage") o.coverage = next();
+    else if (a[0] == '+') continue;
+    else {
+      std::fprintf(stderr, "unknown option %s\n", a.c_str());
+      std::exit(2);
+    }
+  }
+  if (o.case_dir.empty()) {
+    std::fprintf(stderr, "--case DIR is required\n");
+    std::exit(2);
+  }
+  if (o.expect_dir.empty()) o.expect_dir = o.case_dir;
+  if (o.jobs == 0)
+    while (std::ifstream(o.case_dir + "/job" + std::to_string(o.jobs) + ".txt")) o.jobs++;
+  if (o.jobs == 0) {
+    std::fprintf(stderr, "no job0.txt in %s\n", o.case_dir.c_str());
+    std::exit(2);
+  }
+  return o;
+}
+
+// ----------------------------------------------------------------------------
+// Read-error case: the chosen bursts' row bytes are zeroed for the model
+// ----------------------------------------------------------------------------
+static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
+  for (const BurstKey& key : o.read_errors) {
+    int slot, plane, row, chunk;
+    std::tie(slot, plane, row, chunk) = key;
+    if (slot >= int(jobs.size()) || plane >= NUM_REF_PLANES || row >= jobs[slot].plane_rows(plane)) {
+      std::fprintf(stderr, "read error %d:%d:%d:%d is outside the case\n", slot, plane, row, chunk);
+      return 1;
+    }
+    Job& job = jobs[slot];
+    size_t begin = size_t(row) * job.row_bytes() + size_t(chunk) * 256;
+    size_t end = std::min(begin + 256, size_t(row + 1) * job.row_bytes());
+    if (begin >= end) {
+      std::fprintf(stderr, "read error chunk %d is past the row end\n", chunk);
+      return 1;
+    }
+    std::fill(job.image[plane].begin() + begin, job.image[plane].begin() + end, 0);
+  }
+  static const char* suffix[3] = {"_y.raw", "_c.raw", "_d.raw"};
+  for (const Job& job : jobs)
+    for (int p = 0; p < NUM_REF_PLANES; p++) {
+      std::string name = o.prepare_dir + "/r" + std::to_string(job.index) + "_" + std::to_string(p / 3) + suffix[p % 3];
+      std::ofstream out(name, std::ios::binary);
+      out.write(reinterpret_cast<const char*>(job.image[p].data()), std::streamsize(job.image[p].size()));
+      if (!out) {
+        std::fprintf(stderr, "cannot write %s\n", name.c_str());
+        return 1;
+      }
+    }
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
+// Harness
+// ----------------------------------------------------------------------------
+class Harness {
+public:
+  Harness(const Options& options, std::vector<Job>& jobs, VerilatedContext* context)
+      : opt(options), jobs(jobs), context(context), random(options.seed), mem(tracker, random), csr(random) {
+    context->fatalOnError(false);
+    top = std::make_unique<Vfdb_top>(context);
+    mem.read_errors.insert(opt.read_errors.begin(), opt.read_errors.end());
+    mem.write_errors.insert(opt.write_errors.begin(), opt.write_errors.end());
+    tracker.row_ready = [this](int r, int slot, int row) { return isp.row_ready(r, slot, row); };
+    pos_monitor().tracker = &tracker;
+    pos_monitor().code_max = (1 << build.depth_bits) - 1;
+    isp.skew = opt.isp_skew;
+    isp.may_start = [this](int frame) { return frame_gate(frame); };
+    row_time = 1.1 * jobs[0].width;
+  }
+
+  int run();
+
+private:
+  enum class Phase { Reset, Boot, Run, Final, Done };
+
+  const Options& opt;
+  std::vector<Job>& jobs;
+  VerilatedContext* context;
+  std::unique_ptr<Vfdb_top> top;
+  BuildParams build;
+  Random random;
+  PlaneTracker tracker;
+  AxiMemory mem;
+  CsrMaster csr;
+  IspModel isp;
+
+  uint64_t cycle = 0;
+  uint64_t last_progress = 0;
+  Phase phase = Phase::Reset;
+  int reset_left = 0;
+  int reset_held = 0;
+  bool reset_done_once = false;
+
+  int pushed = 0;         // jobs pushed since reset
+  int done = 0;           // frames done since reset
+  int done_checked = 0;   // DONE_INFO entries read
+  bool busy_sequence = false;
+  std::vector<uint64_t> done_cycles;
+
+  uint32_t eye_rows[2] = {0, 0}, eye_seq[2] = {0xFFFF, 0xFFFF};
+  bool eye_seen = false;
+  double row_time = 0;
+  double worst_latency = 0;
+  uint64_t frame_time_max = 0;
+  double worst_psnr_margin = 1e9;
+  uint64_t frames_compared = 0, mismatches = 0;
+
+  void start_reset(int cycles);
+  void tick();
+  void check_reset_outputs();
+  void watch_eye_rows();
+  void sequence();
+  void boot();
+  void push_job();
+  void read_done_info();
+  void final_checks();
+  void frame_done();
+  void compare_frame(int slot);
+  bool frame_gate(int frame);
+  bool reads_complete(int slot) const { return tracker.missing(slot, 0, NUM_REF_PLANES) == 0; }
+  void plan_isp();
+  uint32_t job_seq(int slot) const { return uint32_t(slot) & 0xFFFF; }
+  void summary();
+  void idle_poll(uint32_t status, Phase next);
+  uint32_t expected_flags(int slot) const;
+};
+
+// ----------------------------------------------------------------------------
+// ISP plan
+// ----------------------------------------------------------------------------
+void Harness::plan_isp() {
+  uint32_t pace = 1;
+  if (opt.isp_mode == "paced") pace = uint32_t(std::lround(row_time));
+  else if (opt.isp_mode == "burst") pace = 1;
+  else pace = uint32_t(std::strtoul(opt.isp_mode.c_str(), nullptr, 0));
+  for (int j = 0; j < int(jobs.size()); j++) {
+    IspFrame f;
+    f.height = jobs[j].height;
+    f.pace = (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_pace : pace;
+    f.delay = j == 0 ? opt.isp_delay : (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_delay : opt.isp_gap;
+    isp.add_frame(f);
+  }
+}
+
+// No frame of the plan starts while the block is in reset, where its pulse would be lost. Late frames
+// start, and their jobs are pushed, only once the previous frame has been read in full.
+bool Harness::frame_gate(int frame) {
+  if (phase == Phase::Reset) return false;
+  if (opt.late_from < 0 || frame < opt.late_from) return true;
+  return frame - 1 < pushed && reads_complete(frame - 1);
+}
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+void Harness::start_reset(int cycles) {
+  phase = Phase::Reset;
+  reset_left = cycles;
+  reset_held = 0;
+  mem.reset();
+  mem.read_errors_per_slot.clear();
+  mem.write_errors_per_slot.clear();
+  mem.stats = MemStats();
+  csr.reset();
+  tracker.clear();
+  pos_monitor().reset();
+  isp.block_reset();
+  plan_isp();
+  pushed = done = done_checked = 0;
+  busy_sequence = false;
+  done_cycles.clear();
+  eye_seen = false;
+}
+
+void Harness::check_reset_outputs() {
+  if (top->o_rd_arvalid || top->o_rd_rready || top->o_wr_awvalid || top->o_wr_wvalid || top->o_wr_bready)
+    TB_ERROR("reset: an AXI master valid or ready is high");
+  if (top->o_csr_awready || top->o_csr_wready || top->o_csr_bvalid || top->o_csr_arready || top->o_csr_rvalid)
+    TB_ERROR("reset: a CSR valid or ready is high");
+  if (top->o_frame_done) TB_ERROR("reset: o_frame_done is high");
+  if (top->o_irq) TB_ERROR("reset: o_irq is high");
+  if (uint32_t(top->o_eye_seq) != 0xFFFFFFFFu || top->o_eye_rows)
+    TB_ERROR("reset: eye counters seq 0x%08x rows 0x%08x, expected 0xffffffff and 0", uint32_t(top->o_eye_seq),
+             uint32_t(top->o_eye_rows));
+}
+
+// ----------------------------------------------------------------------------
+// One clock
+// ----------------------------------------------------------------------------
+void Harness::tick() {
+  Log::get().cycle = cycle;
+  bool in_reset = phase == Phase::Reset;
+
+  // inputs for this cycle
+  ReadDrive rd;
+  WriteDrive wd;
+  CsrDrive cd;
+  if (!in_reset) {
+    mem.drive(rd, wd);
+    csr.drive(cd);
+  }
+  bool start[2], row[2];
+  isp.step(cycle, start, row);
+
+  top->i_rst_n = !in_reset;
+  top->i_rd_arready = rd.arready;
+  top->i_rd_rvalid = rd.rvalid;
+  top->i_rd_rid = rd.rid;
+  for (int i = 0; i < 8; i++) top->i_rd_rdata[i] = rd.rdata[i];
+  top->i_rd_rresp = rd.rresp;
+  top->i_rd_rlast = rd.rlast;
+  top->i_wr_awready = wd.awready;
+  top->i_wr_wready = wd.wready;
+  top->i_wr_bvalid = wd.bvalid;
+  top->i_wr_bid = wd.bid;
+  top->i_wr_bresp = wd.bresp;
+  top->i_csr_awvalid = cd.awvalid;
+  top->i_csr_awaddr = cd.awaddr;
+  top->i_csr_awprot = 0;
+  top->i_csr_wvalid = cd.wvalid;
+  top->i_csr_wdata = cd.wdata;
+  top->i_csr_wstrb = cd.wstrb;
+  top->i_csr_bready = cd.bready;
+  top->i_csr_arvalid = cd.arvalid;
+  top->i_csr_araddr = cd.araddr;
+  top->i_csr_arprot = 0;
+  top->i_csr_rready = cd.rready;
+  top->i_isp_frame_start = (start[0] ? 1 : 0) | (start[1] ? 2 : 0);
+  top->i_isp_row_done = (row[0] ? 1 : 0) | (row[1] ? 2 : 0);
+  top->i_clk = 0;
+  top->eval();
+
+  // handshakes at the coming edge
+  if (in_reset) {
+    if (reset_held > 0) check_reset_outputs();
+  } else {
+    ReadPins rp;
+    rp.arvalid = top->o_rd_arvalid;
+    rp.arid = top->o_rd_arid;
+    rp.araddr = top->o_rd_araddr;
+    rp.arlen = top->o_rd_arlen;
+    rp.arsize = top->o_rd_arsize;
+    rp.arburst = top->o_rd_arburst;
+    rp.rready = top->o_rd_rready;
+    WritePins wp;
+    wp.awvalid = top->o_wr_awvalid;
+    wp.awid = top->o_wr_awid;
+    wp.awaddr = top->o_wr_awaddr;
+    wp.awlen = top->o_wr_awlen;
+    wp.awsize = top->o_wr_awsize;
+    wp.awburst = top->o_wr_awburst;
+    wp.wvalid = top->o_wr_wvalid;
+    for (int i = 0; i < 8; i++) wp.wdata[i] = top->o_wr_wdata[i];
+    wp.wstrb = top->o_wr_wstrb;
+    wp.wlast = top->o_wr_wlast;
+    wp.bready = top->o_wr_bready;
+    if ((rp.arvalid && rd.arready) || (rd.rvalid && rp.rready) || (wp.awvalid && wd.awready) ||
+        (wp.wvalid && wd.wready) || (wd.bvalid && wp.bready))
+      last_progress = cycle;
+    mem.sample(rp, wp, cycle);
+
+    CsrPins cp;
+    cp.awready = top->o_csr_awready;
+    cp.wready = top->o_csr_wready;
+    cp.bvalid = top->o_csr_bvalid;
+    cp.bresp = top->o_csr_bresp;
+    cp.arready = top->o_csr_arready;
+    cp.rvalid = top->o_csr_rvalid;
+    cp.rdata = top->o_csr_rdata;
+    cp.rresp = top->o_csr_rresp;
+    if (csr.sample(cp)) last_progress = cycle;
+
+    watch_eye_rows();
+    if (top->o_frame_done) frame_done();
+  }
+
+  context->timeInc(1);
+  top->i_clk = 1;
+  top->eval();
+  cycle++;
+
+  if (in_reset) {
+    reset_held++;
+    if (--reset_left == 0) {
+      phase = Phase::Boot;
+      boot();
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Eye row counters
+// ----------------------------------------------------------------------------
+void Harness::watch_eye_rows() {
+  uint32_t rows_port = top->o_eye_rows, seq_port = top->o_eye_seq;
+  for (int e = 0; e < 2; e++) {
+    uint32_t rows = (rows_port >> (16 * e)) & 0xFFFF;
+    uint32_t seq = (seq_port >> (16 * e)) & 0xFFFF;
+    if (!eye_seen) {
+      if (seq != 0xFFFF || rows != 0) TB_ERROR("eye %d counter after reset: seq 0x%04x rows %u, expected 0xffff and 0", e, seq, rows);
+      eye_seq[e] = 0xFFFF;
+      eye_rows[e] = 0;
+      continue;
+    }
+    if (seq == eye_seq[e] && rows == eye_rows[e]) continue;
+
+    int first = 0;
+    int slot = int(seq);
+    if (seq != eye_seq[e]) {
+      int old_slot = int(eye_seq[e]);
+      if (seq != ((eye_seq[e] + 1) & 0xFFFF)) TB_ERROR("eye %d: sequence went from 0x%04x to 0x%04x", e, eye_seq[e], seq);
+      if (eye_seq[e] != 0xFFFF && old_slot < pushed && eye_rows[e] != uint32_t(jobs[old_slot % jobs.size()].height))
+        TB_ERROR("eye %d: job %d left at %u rows", e, old_slot, eye_rows[e]);
+      if (rows != 1) TB_ERROR("eye %d: job %d starts at %u rows, expected 1", e, slot, rows);
+    } else {
+      if (rows < eye_rows[e]) TB_ERROR("eye %d: rows of job %d fell from %u to %u", e, slot, eye_rows[e], rows);
+      first = int(eye_rows[e]);
+    }
+    if (slot >= pushed) {
+      TB_ERROR("eye %d: rows reported for job %d, which was never pushed", e, slot);
+    } else {
+      const Job& job = *tracker.job(slot);
+      if (int(rows) > job.height) TB_ERROR("eye %d: %u rows of a %d-row frame", e, rows, job.height);
+      for (int t = first; t < int(rows) && t < job.height; t++) {
+        uint64_t ready = std::max(isp.row_done_cycle(0, slot, t), isp.row_done_cycle(1, slot, t));
+        if (!isp.row_done_cycle(0, slot, t) || !isp.row_done_cycle(1, slot, t)) {
+          TB_ERROR("eye %d job %d: row %d complete before reference row %d was ready", e, slot, t, t);
+          continue;
+        }
+        double latency = double(cycle - ready) / row_time;
+        worst_latency = std::max(worst_latency, latency);
+        if (opt.check_latency && latency > 48.0)
+          TB_ERROR("eye %d job %d row %d: written %.1f row times after its reference row was ready (limit 48)", e,
+                   slot, t, latency);
+      }
+    }
+    eye_seq[e] = seq;
+    eye_rows[e] = rows;
+  }
+  eye_seen = true;
+}
+
+// ----------------------------------------------------------------------------
+// Frame done and scoreboard
+// ----------------------------------------------------------------------------
+void Harness::frame_done() {
+  last_progress = cycle;
+  int slot = done;
+  if (slot >= pushed) {
+    TB_ERROR("frame done with no job outstanding");
+    return;
+  }
+  done++;
+  if (!done_cycles.empty()) {
+    uint64_t interval = cycle - done_cycles.back();
+    frame_time_max = std::max(frame_time_max, interval);
+    double limit = 1.1 * jobs[0].width * jobs[0].height;
+    TB_INFO("frame %d done, %llu cycles after the previous one (%.3f of W x H)", slot, (unsigned long long)interval,
+            double(interval) / (jobs[0].width * jobs[0].height));
+    if (opt.check_frame_time && double(interval) > limit)
+      TB_ERROR("frame %d took %llu cycles, above 1.1 x W x H = %.0f", slot, (unsigned long long)interval, limit);
+  } else {
+    TB_INFO("frame %d done", slot);
+  }
+  done_cycles.push_back(cycle);
+
+  for (int e = 0; e < 2; e++) {
+    uint32_t rows = (uint32_t(top->o_eye_rows) >> (16 * e)) & 0xFFFF;
+    uint32_t seq = (uint32_t(top->o_eye_seq) >> (16 * e)) & 0xFFFF;
+    bool finished = seq == job_seq(slot) && int(rows) == tracker.job(slot)->height;
+    bool moved_on = seq != job_seq(slot) && seq != 0xFFFF && ((seq - job_seq(slot)) & 0xFFFF) < 0x8000;
+    if (!finished && !moved_on)
+      TB_ERROR("frame %d done while eye %d reports seq 0x%04x rows %u", slot, e, seq, rows);
+  }
+  compare_frame(slot);
+}
+
+void Harness::compare_frame(int slot) {
+  const Job& job = *tracker.job(slot);
+  frames_compared++;
+  for (int p = 6; p < NUM_PLANES; p++) {
+    size_t missing = tracker.missing(slot, p, p + 1);
+    if (missing) TB_ERROR("job %d %s: %zu bytes not written exactly once", slot, plane_name(p), missing);
+    const std::vector<uint8_t>& seen = tracker.eye_image(slot, p);
+    const std::vector<uint8_t>& want = job.image[p];
+    size_t bad = 0, first = 0;
+    for (size_t i = 0; i + 1 < want.size(); i += 2)
+      if (seen[i] != want[i] || seen[i + 1] != want[i + 1]) {
+        if (!bad) first = i;
+        bad++;
+      }
+    mismatches += bad;
+    if (bad) {
+      int row = int(first / job.row_bytes());
+      int sample = int(first % job.row_bytes()) / 2;
+      const char* what = plane_is_chroma(p) ? (sample % 2 ? "Cr" : "Cb") : "Y";
+      int column = plane_is_chroma(p) ? sample / 2 : sample;
+      TB_ERROR("job %d %s: %zu samples differ from the model, first %s at (%d, %d): model %u, seen %u", slot,
+               plane_name(p), bad, what, column, row, want[first] | (want[first + 1] << 8),
+               seen[first] | (seen[first + 1] << 8));
+    }
+  }
+
+  // an eye that coincides with a reference must return it bit for bit, unless a read of it failed
+  int identities = 0;
+  bool read_failed = slot < int(mem.read_errors_per_slot.size()) && mem.read_errors_per_slot[slot];
+  for (int e = 0; e < 2 && !read_failed; e++)
+    for (int r = 0; r < 2; r++) {
+      bool same = true;
+      for (const char* key : {"FX", "FY", "CX", "CY", "R00", "R01", "R02", "R10", "R11", "R12", "R20", "R21", "R22",
+                              "TX", "TY", "TZ"}) {
+        std::string k = std::string(key);
+        if (job.values.at("CAM" + std::to_string(r) + "_" + k) != job.values.at("CAM" + std::to_string(2 + e) + "_" + k))
+          same = false;
+      }
+      if (!same) continue;
+      identities++;
+      for (int c = 0; c < 2; c++) {
+        const std::vector<uint8_t>& seen = tracker.eye_image(slot, 6 + 2 * e + c);
+        if (seen != job.image[3 * r + c])
+          TB_ERROR("job %d: eye %d coincides with reference %d but its %s plane differs from the input", slot, e, r,
+                   c ? "CbCr" : "luma");
+      }
+    }
+  if (opt.expect_identity && !identities) TB_ERROR("job %d: no eye coincides with a reference", slot);
+
+  // Y-PSNR against the true view
+  for (int e = 0; e < 2; e++) {
+    std::vector<uint16_t> seen = bytes_to_u16(tracker.eye_image(slot, 6 + 2 * e));
+    double hw = psnr_y(seen, job.truth_y[e]);
+    double fixed = psnr_y(bytes_to_u16(job.image[6 + 2 * e]), job.truth_y[e]);
+    bool same = (std::isinf(fixed) && std::isinf(job.psnr_fixed[e])) || std::fabs(fixed - job.psnr_fixed[e]) <= 0.01;
+    if (!same)
+      TB_ERROR("job %d eye %d: model output gives %.3f dB against the true view, its counters file says %.3f dB", slot,
+               e, fixed, job.psnr_fixed[e]);
+    TB_INFO("job %d eye %d: Y-PSNR %.3f dB, double path %.3f dB", slot, e, hw, job.psnr_double[e]);
+    if (std::isinf(job.psnr_double[e])) {
+      if (!std::isinf(hw)) TB_ERROR("job %d eye %d: Y-PSNR %.3f dB where the double path is exact", slot, e, hw);
+      continue;
+    }
+    double margin = hw - job.psnr_double[e];
+    worst_psnr_margin = std::min(worst_psnr_margin, margin);
+    if (margin < -0.1)
+      TB_ERROR("job %d eye %d: Y-PSNR %.3f dB is more than 0.1 dB below the double path's %.3f dB", slot, e, hw,
+               job.psnr_double[e]);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Register sequences
+// ----------------------------------------------------------------------------
+void Harness::boot() {
+  busy_sequence = true;
+  csr.immediate = true;
+  csr.expect(REG_ID, ID_VALUE, ~0u, "ID in the first cycle after reset");
+  uint32_t build_value = uint32_t(build.max_width) | (uint32_t(build.band) << 16) | (uint32_t(build.depth_bits) << 24);
+  csr.expect(REG_BUILD, build_value, 0x0FFFFFFF, "BUILD");
+  csr.write(REG_ID, 0, [](uint32_t, uint32_t resp) {
+    if (resp) TB_ERROR("CSR write to ID: resp %u, expected OKAY", resp);
+  });
+  csr.expect(REG_ID, ID_VALUE, ~0u, "ID after a write to it");
+  csr.read(REG_UNMAPPED, [](uint32_t data, uint32_t resp) {
+    if (resp != RESP_SLVERR || data) TB_ERROR("CSR unmapped read: 0x%08x resp %u, expected 0 and SLVERR", data, resp);
+  });
+  csr.expect(REG_EYE0_ROWS, 0xFFFF0000, ~0u, "EYE0_ROWS after reset");
+  csr.expect(REG_JOB_SEQ, 0, 0xFFFF, "JOB_SEQ after reset");
+  csr.write(REG_IRQ_ENABLE, 0xF);
+  csr.expect(REG_IRQ_ENABLE, 0xF, 0xF, "IRQ_ENABLE");
+
+  csr.read(REG_STATUS, [this](uint32_t status, uint32_t) { idle_poll(status, Phase::Run); });
+}
+
+// Polls STATUS until the block is idle, then moves on.
+void Harness::idle_poll(uint32_t status, Phase next) {
+  if (status & STATUS_IDLE) {
+    busy_sequence = false;
+    phase = next;
+    if (next == Phase::Final) final_checks();
+    return;
+  }
+  csr.read(REG_STATUS, [this, next](uint32_t value, uint32_t) { idle_poll(value, next); });
+}
+
+void Harness::push_job() {
+  int slot = pushed;
+  const Job& job = jobs[slot];
+  busy_sequence = true;
+  csr.read(REG_STATUS, [this, slot, &job](uint32_t status, uint32_t) {
+    if ((status & 7) >= 4) {
+      busy_sequence = false;
+      return;
+    }
+    for (auto& reg : job.registers) csr.write(reg.first, reg.second);
+    csr.write(REG_ISP_FRAME, (uint32_t(slot) << 16) | uint32_t(slot));
+    tracker.add_job(&job);
+    pushed++;
+    csr.write(REG_CTRL, CTRL_PUSH);
+    csr.expect(REG_JOB_SEQ, uint32_t(slot + 1), 0xFFFF, "JOB_SEQ after a push");
+    csr.read(REG_ERR_FLAGS, [this, slot](uint32_t flags, uint32_t) {
+      busy_sequence = false;
+      if (flags & 0xC) TB_ERROR("push of job %d refused, ERR_FLAGS 0x%02x", slot, flags);
+    });
+  });
+}
+
+// Flags a frame must report, from the model and the errors injected into it
+uint32_t Harness::expected_flags(int slot) const {
+  const Job& job = *tracker.job(slot);
+  uint32_t flags = 0;
+  if (slot < int(mem.read_errors_per_slot.size()) && mem.read_errors_per_slot[slot]) flags |= 1u << 0;
+  if (slot < int(mem.write_errors_per_slot.size()) && mem.write_errors_per_slot[slot]) flags |= 1u << 1;
+  if (job.pose) flags |= 1u << 3;
+  if (job.band_drops) flags |= 1u << 4;
+  if (job.win_drops) flags |= 1u << 5;
+  return flags;
+}
+
+void Harness::read_done_info() {
+  int slot = done_checked++;
+  busy_sequence = true;
+  csr.read(REG_DONE_INFO, [this, slot](uint32_t info, uint32_t resp) {
+    uint32_t want = 0x80000000u | (expected_flags(slot) << 16) | job_seq(slot);
+    if (resp || info != want)
+      TB_ERROR("DONE_INFO of job %d: 0x%08x, expected 0x%08x (valid, flags, seq)", slot, info, want);
+    csr.write(REG_CTRL, CTRL_DONE_POP, [this](uint32_t, uint32_t) { busy_sequence = false; });
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Sequencer, run between CSR sequences
+// ----------------------------------------------------------------------------
+void Harness::sequence() {
+  if (phase != Phase::Run || busy_sequence || !csr.idle()) return;
+  if (done_checked < done) {
+    read_done_info();
+    return;
+  }
+  if (pushed < int(jobs.size())) {
+    bool gate = opt.late_from < 0 || pushed < opt.late_from || frame_gate(pushed);
+    if (gate) push_job();
+    return;
+  }
+  if (done == int(jobs.size()) && done_checked == done) {
+    busy_sequence = true;
+    csr.read(REG_STATUS, [this](uint32_t status, uint32_t) { idle_poll(status, Phase::Final); });
+  }
+}
+
+void Harness::final_checks() {
+  busy_sequence = true;
+  int64_t band = 0, win = 0;
+  uint32_t flags = 0;
+  for (int slot = 0; slot < pushed; slot++) {
+    band += tracker.job(slot)->band_drops;
+    win += tracker.job(slot)->win_drops;
+    uint32_t f = expected_flags(slot);
+    if (f & 1) flags |= 1u << 0;
+    if (f & 2) flags |= 1u << 1;
+    if (f & 8) flags |= 1u << 5;
+    if (f & 16) flags |= 1u << 6;
+    if (f & 32) flags |= 1u << 7;
+  }
+  csr.expect(REG_STATUS, STATUS_IDLE, 0xFF, "STATUS at the end (idle, queue empty, banks free)");
+  csr.expect(REG_CNT_BAND, uint32_t(band), ~0u, "CNT_BAND");
+  csr.expect(REG_CNT_WIN, uint32_t(win), ~0u, "CNT_WIN");
+  csr.expect(REG_CNT_RD_ERR, uint32_t(mem.stats.read_errors), ~0u, "CNT_RD_ERR");
+  csr.expect(REG_CNT_WR_ERR, uint32_t(mem.stats.write_errors), ~0u, "CNT_WR_ERR");
+  csr.expect(REG_CNT_REFUSED, 0, ~0u, "CNT_REFUSED");
+  csr.expect(REG_CNT_FRAMES, uint32_t(done), ~0u, "CNT_FRAMES");
+  csr.expect(REG_ERR_FLAGS, flags, 0xFF, "ERR_FLAGS");
+  csr.expect(REG_DONE_INFO, 0, 0xC0000000u, "DONE_INFO after every pop");
+
+  int last = pushed - 1;
+  const Job& job = *tracker.job(last);
+  for (int e = 0; e < 2; e++)
+    csr.expect(REG_EYE0_ROWS + 4 * e, (job_seq(last) << 16) | uint32_t(job.height), ~0u, "EYEe_ROWS at the end");
+  for (int r = 0; r < 2; r++)
+    csr.expect(REG_ISP0 + 4 * r, 0x80000000u | (uint32_t(job.height) << 16) | uint32_t(last), ~0u, "ISPr at the end");
+
+  // interrupt causes and their clearing
+  csr.read(REG_IRQ_STATUS, [this, flags](uint32_t status, uint32_t) {
+    uint32_t want = 1u | (flags ? 4u : 0u) | ((flags >> 5) & 1u ? 8u : 0u);
+    if ((status & 0xD) != want) TB_ERROR("IRQ_STATUS 0x%x, expected 0x%x in bits 0, 2 and 3", status, want);
+    if (!top->o_irq) TB_ERROR("o_irq low with IRQ_STATUS 0x%x enabled", status);
+  });
+  csr.write(REG_ERR_FLAGS, 0xFF);
+  csr.write(REG_IRQ_STATUS, 0xF);
+  csr.expect(REG_ERR_FLAGS, 0, 0xFF, "ERR_FLAGS after clearing");
+  csr.read(REG_IRQ_STATUS, [this](uint32_t status, uint32_t) {
+    if (status & 0xF) TB_ERROR("IRQ_STATUS 0x%x after clearing", status);
+    if (top->o_irq) TB_ERROR("o_irq high after clearing every cause");
+    phase = Phase::Done;
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Main loop
+// ----------------------------------------------------------------------------
+int Harness::run() {
+  plan_isp();
+  start_reset(int(random.range(5, 15)));
+  last_progress = cycle;
+  while (phase != Phase::Done) {
+    tick();
+    if (phase == Phase::Run) sequence();
+
+    if (opt.reset_after_reads >= 0 && !reset_done_once && phase == Phase::Run &&
+        int64_t(mem.stats.read_bursts) >= opt.reset_after_reads) {
+      reset_done_once = true;
+      TB_INFO("reset in mid-traffic: %d jobs pushed, %llu reads and %llu writes issued, %d reads outstanding", pushed,
+              (unsigned long long)mem.stats.read_bursts, (unsigned long long)mem.stats.write_bursts,
+              mem.reads_outstanding());
+      start_reset(int(random.range(3, 12)));
+      last_progress = cycle;
+    }
+
+    if (context->gotError() || context->gotFinish()) {
+      Log::get().cycle = cycle;
+      TB_ERROR("simulation stopped by an RTL assertion or $stop, printed above with its cycle as the time");
+      break;
+    }
+    if (cycle >= opt.max_cycles) {
+      TB_ERROR("watchdog: %llu cycles without finishing", (unsigned long long)cycle);
+      break;
+    }
+    if (phase != Phase::Reset && cycle - last_progress > opt.stall_limit) {
+      TB_ERROR("watchdog: no bus activity or frame for %llu cycles (%d pushed, %d done, %d reads outstanding)",
+               (unsigned long long)opt.stall_limit, pushed, done, mem.reads_outstanding());
+      break;
+    }
+    if (Log::get().errors > 2000000) break;
+  }
+
+  // completion of every reference read and every evaluator seen
+  for (int slot = 0; slot < pushed; slot++) {
+    size_t missing = tracker.missing(slot, 0, NUM_REF_PLANES);
+    if (missing) TB_ERROR("job %d: %zu reference bytes not read exactly once", slot, missing);
+  }
+  for (int i = 0; i < NUM_EVALUATORS; i++) {
+    const PosMonitor::Stats& s = pos_monitor().stats[i];
+    if (((opt.pos_mask >> i) & 1) && s.checked == 0)
+      TB_ERROR("evaluator %d reported no position (monitor not bound or evaluator idle)", i);
+  }
+  if (opt.reset_after_reads >= 0 && !reset_done_once) TB_ERROR("the mid-traffic reset never happened");
+  if (opt.expect_rotation && !pos_monitor().zero_increment_maps)
+    TB_ERROR("no evaluator ran a map between cameras that share a centre");
+  if (opt.expect_identity && !pos_monitor().identity_maps) TB_ERROR("no evaluator ran a map between identical cameras");
+  summary();
+  return Log::get().errors ? 1 : 0;
+}
+
+void Harness::summary() {
+  Log::get().summary();
+  double max_pos = 0;
+  uint64_t checked = 0;
+  for (auto& s : pos_monitor().stats) {
+    max_pos = std::max(max_pos, s.max_error);
+    checked += s.checked;
+  }
+  char margin[32] = "none";
+  if (worst_psnr_margin < 1e9) std::snprintf(margin, sizeof(margin), "%.3f", worst_psnr_margin);
+  char text[2048];
+  std::snprintf(text, sizeof(text),
+                "cycles %llu\nframes %d\nframe_time_max %llu\nframe_time_ratio %.4f\nlatency_rows_max %.2f\n"
+                "positions_checked %llu\nposition_error_max_px %.5f\npsnr_margin_min_db %s\n"
+                "read_bursts %llu\nwrite_bursts %llu\nread_errors %llu\nwrite_errors %llu\n"
+                "early_read_bursts %llu\nbytes_read_outside %llu\nbytes_written_outside %llu\n"
+                "frames_compared %llu\nsample_mismatches %llu\nerrors %d\n",
+                (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
+                double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
+                (unsigned long long)checked, max_pos, margin, (unsigned long long)mem.stats.read_bursts,
+                (unsigned long long)mem.stats.write_bursts, (unsigned long long)mem.stats.read_errors,
+                (unsigned long long)mem.stats.write_errors, (unsigned long long)mem.stats.early_reads,
+                (unsigned long long)mem.stats.read_bytes_outside, (unsigned long long)mem.stats.write_bytes_outside,
+                (unsigned long long)frames_compared, (unsigned long long)mismatches, Log::get().errors);
+  std::fputs(text, stdout);
+  if (!opt.report.empty()) {
+    std::ofstream out(opt.report);
+    out << text;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Entry
+// ----------------------------------------------------------------------------
+int main(int argc, char** argv) {
+  Options opt = parse_options(argc, argv);
+  BuildParams build;
+
+  std::vector<Job> jobs(opt.jobs);
+  bool prepare = !opt.prepare_dir.empty();
+  for (int j = 0; j < opt.jobs; j++)
+    if (!load_job(opt.case_dir, opt.expect_dir, j, jobs[j], !prepare)) return 1;
+  if (prepare) return prepare_error_case(opt, jobs);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Harness harness(opt, jobs, context.get());
+  int rc = harness.run();
+#if VM_COVERAGE
+  if (!opt.coverage.empty()) context->coveragep()->write(opt.coverage.c_str());
+#endif
+  std::printf("%s\n", rc ? "FAIL" : "PASS");
+  return rc;
+}

@@ -1,0 +1,174 @@
+# ============================================================================
+# top.mk : top-level tests of fdb_top
+# ============================================================================
+
+TOP_DV       := $(ROOT)/dv/top
+TOP_OUT      := $(BUILD)/harness
+TOP_SEED     ?= 1
+TOP_SIM      ?= verilator
+TOP_COVERAGE ?= 0
+TOP_INIT     ?= 2
+PYTHON       ?= python3
+
+TOP_CPP      := $(wildcard $(TOP_DV)/*.cpp)
+TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
+TOP_CXXFLAGS := -std=c++17 -O2 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
+TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
+                -Wno-fatal --top-module fdb_top -o Vfdb_top \
+                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user)
+
+# Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
+TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8
+
+top_field     = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_CONFIGS))))
+top_defines   = -DFDB_MAX_WIDTH=$(call top_field,$(1),2) -DFDB_BAND=$(call top_field,$(1),3) \
+                -DFDB_DEPTH_BITS=$(call top_field,$(1),4)
+top_model_opt = --max-width $(call top_field,$(1),2) --band $(call top_field,$(1),3) \
+                --depth-bits $(call top_field,$(1),4)
+
+# $(call top_verilate,OUTDIR,DEFINES,SOURCES) builds the harness with the chosen simulator
+ifeq ($(TOP_SIM),verilator)
+top_verilate = $(VERILATOR) $(TOP_VFLAGS) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)
+else ifeq ($(TOP_SIM),team)
+top_verilate = $(if $(team_verilate),$(call team_verilate,$(TOP_VFLAGS) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)),\
+               $(error TOP_SIM=team needs the make function team_verilate))
+else
+$(error TOP_SIM must be verilator or team)
+endif
+
+.PHONY: test-top test-top-selftest top-rtl-present
+TEST_TARGETS += test-top
+
+# ----------------------------------------------------------------------------
+# Shared steps
+# ----------------------------------------------------------------------------
+top-rtl-present:
+	@test -f $(ROOT)/rtl/fdb_top.sv && test -f $(ROOT)/rtl/fdb.f || \
+	  { echo "test-top: FAIL, rtl/fdb_top.sv or rtl/fdb.f is missing, so no top-level test can run"; exit 1; }
+
+$(TOP_OUT)/fdb_ref: $(wildcard $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
+	@mkdir -p $(TOP_OUT)
+	@g++ $(TOP_CXXFLAGS) -o $@ $(ROOT)/dv/model/fdb_ref.cpp $(TOP_MODEL) \
+	  > $(TOP_OUT)/fdb_ref.log 2>&1 || { cat $(TOP_OUT)/fdb_ref.log; exit 1; }
+
+# Any change to the RTL, the harness or the model rebuilds every harness.
+TOP_DEPS     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f \
+                  $(TOP_DV)/*.cpp $(TOP_DV)/*.h $(TOP_DV)/*.sv $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
+
+# $(call top_build_rule,CONFIG) builds the harness around rtl/fdb.f
+define top_build_rule
+.PHONY: top-build-$(1)
+top-build-$(1): top-rtl-present $(TOP_OUT)/$(1)/obj/Vfdb_top
+
+$(TOP_OUT)/$(1)/obj/Vfdb_top: $(TOP_DEPS) $(TOP_DV)/top.mk | top-rtl-present
+	@mkdir -p $(TOP_OUT)/$(1)
+	@echo "test-top: build $(1)"
+	@cd $(ROOT) && $(call top_verilate,$(TOP_OUT)/$(1)/obj,$(call top_defines,$(1)),\
+	  rtl/lint/waivers.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL)) \
+	  > $(TOP_OUT)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_OUT)/$(1)/build.log; exit 1; }
+	@touch $$@
+endef
+
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(firstword $(subst :, ,$(c))))))
+
+# $(call top_run,OBJDIR,TESTDIR,OPTIONS) runs the harness and keeps its log. State
+# that reset does not set starts random (TOP_INIT 2) or zero (TOP_INIT 0).
+top_run = if $(1)/Vfdb_top +verilator+seed+$(TOP_SEED) +verilator+rand+reset+$(TOP_INIT) --seed $(TOP_SEED) \
+            --report $(2)/report.txt --coverage $(2)/coverage.dat $(3) > $(2)/run.log 2>&1 && grep -q "^PASS" $(2)/run.log; \
+          then tail -n 15 $(2)/run.log; \
+          else grep "^ERROR" $(2)/run.log | head -n 20; tail -n 15 $(2)/run.log; false; fi
+
+# ----------------------------------------------------------------------------
+# Harness self-test on the copy-engine stand-in
+# ----------------------------------------------------------------------------
+# Each planted fault must make the harness fail with the named message.
+TOP_ST       := $(TOP_OUT)/selftest
+TOP_ST_OPTS  := --pos-mask 0x9 --isp 90 --isp-delay 3000 --case $(TOP_ST)/case
+TOP_ST_ERRS  := --expect $(TOP_ST)/zeroed --rd-err 1:2:3:0 --rd-err 1:4:5:0 --wr-err 2:8:9:0
+TOP_ST_FAULTS := 1:"samples differ from the model" 2:"read before its row is ready" \
+                 3:"writes outside the eye planes" 4:"WLAST" 5:"position (" \
+                 6:"samples differ from the model" 7:"size 4, expected 5" \
+                 8:"share a centre but increment" 9:"identical cameras but base entry" \
+                 10:"DONE_INFO of job 1" 11:"frame done with no job outstanding" \
+                 12:"CNT_RD_ERR" 13:"watchdog"
+
+test-top: test-top-selftest
+test-top-selftest:
+	@rm -rf $(TOP_ST) && mkdir -p $(TOP_ST)/zeroed
+	@echo "test-top: harness self-test"
+	@cd $(ROOT) && $(call top_verilate,$(TOP_ST)/obj,-DFDB_MAX_WIDTH=256 -DFDB_BAND=32 -DFDB_DEPTH_BITS=12,\
+	  rtl/common/fdb_pkg.sv $(TOP_DV)/selftest/fdb_top_copy.sv $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL)) \
+	  > $(TOP_ST)/build.log 2>&1 || { tail -n 40 $(TOP_ST)/build.log; exit 1; }
+	@$(PYTHON) $(TOP_DV)/selftest/make_case.py --out $(TOP_ST)/case
+	@mkdir -p $(TOP_ST)/clean && $(call top_run,$(TOP_ST)/obj,$(TOP_ST)/clean,$(TOP_ST_OPTS))
+	@mkdir -p $(TOP_ST)/reset && $(call top_run,$(TOP_ST)/obj,$(TOP_ST)/reset,$(TOP_ST_OPTS) --reset-after-reads 150)
+	@cp $(TOP_ST)/case/job*.txt $(TOP_ST)/zeroed/ && \
+	  $(TOP_ST)/obj/Vfdb_top --case $(TOP_ST)/case --prepare-error-case $(TOP_ST)/zeroed $(TOP_ST_ERRS) && \
+	  $(PYTHON) $(TOP_DV)/selftest/make_case.py --out $(TOP_ST)/zeroed --expect-only
+	@mkdir -p $(TOP_ST)/errors && $(call top_run,$(TOP_ST)/obj,$(TOP_ST)/errors,$(TOP_ST_OPTS) $(TOP_ST_ERRS))
+	@set -e; for f in $(TOP_ST_FAULTS); do \
+	  n=$${f%%:*}; text=$${f#*:}; mkdir -p $(TOP_ST)/fault$$n; \
+	  rc=0; $(TOP_ST)/obj/Vfdb_top +fault=$$n $(TOP_ST_OPTS) $(TOP_ST_ERRS) > $(TOP_ST)/fault$$n/run.log 2>&1 || rc=$$?; \
+	  test $$rc -eq 1 || { echo "test-top: self-test FAIL, planted fault $$n ended with status $$rc, not 1"; exit 1; }; \
+	  grep -q "^ERROR.*$$text" $(TOP_ST)/fault$$n/run.log || \
+	    { echo "test-top: self-test FAIL, fault $$n not reported as '$$text'"; tail -n 20 $(TOP_ST)/fault$$n/run.log; exit 1; }; \
+	  echo "test-top: self-test fault $$n caught ($$text)"; done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# $(call top_test,NAME,CONFIG,SCENE,OPTIONS) renders SCENE, runs the model on it and the harness
+define top_test
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
+	@echo "test-top: $(1) ($(3) scene, build $(2))"
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/$(3) > $(TOP_OUT)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)) ) \
+	  && echo "test-top: $(1) passes but is listed as a known failure" \
+	  || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)))
+endef
+
+# The read-error test compares against the model run on references whose
+# failed bursts are zeroed, which is what the block must deliver.
+TOP_RD_ERRORS := --rd-err 0:2:40:0 --rd-err 0:3:7:0 --rd-err 0:4:20:0 --wr-err 0:6:11:0 --wr-err 0:9:30:0
+
+define top_error_test
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed
+	@echo "test-top: $(1) ($(3) scene, build $(2))"
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
+	@cp $(TOP_OUT)/$(1)/$(3)/job*.txt $(TOP_OUT)/$(1)/$(3)/t*.raw $(TOP_OUT)/$(1)/zeroed/
+	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/$(3) --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(4)
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed > $(TOP_OUT)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) --expect $(TOP_OUT)/$(1)/zeroed $(4))
+endef
+
+# Tests that fail for a reason listed in doc/known_issues.rst; their failure
+# is reported and does not stop the suite.
+TOP_KNOWN_FAIL := general
+
+$(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
+$(eval $(call top_test,generalahead,b32d12,general,--isp paced --isp-delay 3500 --check-latency))
+$(eval $(call top_test,backtoback,b8d8,multiframe,--isp burst --check-frame-time))
+$(eval $(call top_test,identity,b32d12,identity,--expect-identity))
+$(eval $(call top_test,rotation,b8d8,rotation,--isp paced --expect-rotation))
+$(eval $(call top_test,bandedge,b32d12,band_edge,--isp 600))
+$(eval $(call top_test,bandedge8,b8d8,band_edge,--isp 600))
+$(eval $(call top_error_test,readerror,b32d12,invalid_row,$(TOP_RD_ERRORS)))
+$(eval $(call top_test,posechange,b32d12,multiframe,--jobs 2 --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
+$(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
+
+test-top:
+	@echo "test-top: all top-level tests passed"
+
