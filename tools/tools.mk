@@ -41,3 +41,6 @@ check-tools:
 	@for tool in $(TEAM_SIM) $(TEAM_SYNTH) verilator slang; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# $(call team_verilate,ARGS) builds a Verilator-style C++ harness in the team simulator
+team_verilate = $(TEAM_SIM) verilate $(1)
