@@ -1,0 +1,470 @@
+// ============================================================================
+// fdb_top.sv : Farandole-DIBR view synthesis engine top level
+// ============================================================================
+
+module fdb_top
+  import fdb_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+
+    // Register slave
+    input  logic                                i_csr_awvalid,
+    output logic                                o_csr_awready,
+    input  logic [CSR_ADDR_BITS-1:0]            i_csr_awaddr,
+    input  logic [2:0]                          i_csr_awprot,
+    input  logic                                i_csr_wvalid,
+    output logic                                o_csr_wready,
+    input  logic [CSR_DATA_BITS-1:0]            i_csr_wdata,
+    input  logic [CSR_DATA_BITS/8-1:0]          i_csr_wstrb,
+    output logic                                o_csr_bvalid,
+    input  logic                                i_csr_bready,
+    output logic [1:0]                          o_csr_bresp,
+    input  logic                                i_csr_arvalid,
+    output logic                                o_csr_arready,
+    input  logic [CSR_ADDR_BITS-1:0]            i_csr_araddr,
+    input  logic [2:0]                          i_csr_arprot,
+    output logic                                o_csr_rvalid,
+    input  logic                                i_csr_rready,
+    output logic [CSR_DATA_BITS-1:0]            o_csr_rdata,
+    output logic [1:0]                          o_csr_rresp,
+
+    // Read master
+    output logic                                o_rd_arvalid,
+    input  logic                                i_rd_arready,
+    output logic [RD_ID_BITS-1:0]               o_rd_arid,
+    output logic [AXI_ADDR_BITS-1:0]            o_rd_araddr,
+    output logic [AXI_LEN_BITS-1:0]             o_rd_arlen,
+    output logic [2:0]                          o_rd_arsize,
+    output logic [1:0]                          o_rd_arburst,
+    input  logic                                i_rd_rvalid,
+    output logic                                o_rd_rready,
+    input  logic [RD_ID_BITS-1:0]               i_rd_rid,
+    input  logic [AXI_DATA_BITS-1:0]            i_rd_rdata,
+    input  logic [1:0]                          i_rd_rresp,
+    input  logic                                i_rd_rlast,
+
+    // Write master
+    output logic                                o_wr_awvalid,
+    input  logic                                i_wr_awready,
+    output logic [WR_ID_BITS-1:0]               o_wr_awid,
+    output logic [AXI_ADDR_BITS-1:0]            o_wr_awaddr,
+    output logic [AXI_LEN_BITS-1:0]             o_wr_awlen,
+    output logic [2:0]                          o_wr_awsize,
+    output logic [1:0]                          o_wr_awburst,
+    output logic                                o_wr_wvalid,
+    input  logic                                i_wr_wready,
+    output logic [AXI_DATA_BITS-1:0]            o_wr_wdata,
+    output logic [AXI_STRB_BITS-1:0]            o_wr_wstrb,
+    output logic                                o_wr_wlast,
+    input  logic                                i_wr_bvalid,
+    output logic                                o_wr_bready,
+    input  logic [WR_ID_BITS-1:0]               i_wr_bid,
+    input  logic [1:0]                          i_wr_bresp,
+
+    // ISP pulses and compositor counters
+    input  logic [1:0]                          i_isp_frame_start,
+    input  logic [1:0]                          i_isp_row_done,
+    output logic [1:0][15:0]                    o_eye_rows,
+    output logic [1:0][SEQ_BITS-1:0]            o_eye_seq,
+    output logic                                o_frame_done,
+    output logic                                o_irq
+);
+
+  // ==========================================================================
+  // Control and table banks
+  // ==========================================================================
+  logic                            job_valid;
+  job_t                            job;
+  logic                            job_take;
+  bank_t [1:0]                     bank;
+  logic  [1:0]                     bank_release;
+  logic                            pose_event;
+  logic                            pose_bank;
+
+  logic  [1:0]                     isp_started;
+  logic  [1:0][SEQ_BITS-1:0]       isp_frame;
+  logic  [1:0][15:0]               isp_rows;
+
+  logic                            rd_err;
+  logic                            rd_err_bank;
+  logic                            wr_err;
+  logic                            wr_err_bank;
+  logic  [3:0]                     band_drop;
+  logic  [3:0]                     band_drop_bank;
+  logic  [3:0]                     win_drop;
+  logic  [3:0]                     win_drop_bank;
+  logic                            frame_done;
+  logic  [SEQ_BITS-1:0]            frame_done_seq;
+  logic                            frame_done_bank;
+
+  logic                            xfm_busy;
+  logic                            rd_busy;
+  logic  [3:0]                     fwd_busy;
+  logic  [3:0]                     median_busy;
+  logic  [3:0]                     band_ready;
+  logic                            busy;
+
+  // The band sweep after reset counts as busy so that idle means a frame can start
+  assign busy = xfm_busy || rd_busy || (|fwd_busy) || (|median_busy) || !(&band_ready);
+
+  fdb_ctrl u_ctrl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_csr_awvalid    (i_csr_awvalid),
+      .o_csr_awready    (o_csr_awready),
+      .i_csr_awaddr     (i_csr_awaddr),
+      .i_csr_awprot     (i_csr_awprot),
+      .i_csr_wvalid     (i_csr_wvalid),
+      .o_csr_wready     (o_csr_wready),
+      .i_csr_wdata      (i_csr_wdata),
+      .i_csr_wstrb      (i_csr_wstrb),
+      .o_csr_bvalid     (o_csr_bvalid),
+      .i_csr_bready     (i_csr_bready),
+      .o_csr_bresp      (o_csr_bresp),
+      .i_csr_arvalid    (i_csr_arvalid),
+      .o_csr_arready    (o_csr_arready),
+      .i_csr_araddr     (i_csr_araddr),
+      .i_csr_arprot     (i_csr_arprot),
+      .o_csr_rvalid     (o_csr_rvalid),
+      .i_csr_rready     (i_csr_rready),
+      .o_csr_rdata      (o_csr_rdata),
+      .o_csr_rresp      (o_csr_rresp),
+      .i_isp_frame_start(i_isp_frame_start),
+      .i_isp_row_done   (i_isp_row_done),
+      .o_isp_started    (isp_started),
+      .o_isp_frame      (isp_frame),
+      .o_isp_rows       (isp_rows),
+      .o_job_valid      (job_valid),
+      .o_job            (job),
+      .i_job_take       (job_take),
+      .i_bank           (bank),
+      .i_busy           (busy),
+      .i_pose_event     (pose_event),
+      .i_pose_bank      (pose_bank),
+      .i_rd_err         (rd_err),
+      .i_rd_err_bank    (rd_err_bank),
+      .i_wr_err         (wr_err),
+      .i_wr_err_bank    (wr_err_bank),
+      .i_band_drop      (band_drop),
+      .i_band_drop_bank (band_drop_bank),
+      .i_win_drop       (win_drop),
+      .i_win_drop_bank  (win_drop_bank),
+      .i_frame_done     (frame_done),
+      .i_frame_done_seq (frame_done_seq),
+      .i_frame_done_bank(frame_done_bank),
+      .i_eye_rows       (o_eye_rows),
+      .i_eye_seq        (o_eye_seq),
+      .o_irq            (o_irq)
+  );
+
+  fdb_xfm u_xfm (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (job_valid),
+      .i_job         (job),
+      .o_job_take    (job_take),
+      .o_bank        (bank),
+      .i_bank_release(bank_release),
+      .o_pose_event  (pose_event),
+      .o_pose_bank   (pose_bank),
+      .o_busy        (xfm_busy)
+  );
+
+  // ==========================================================================
+  // Read engine
+  // ==========================================================================
+  logic    [3:0]                 dep_valid;
+  logic    [3:0]                 dep_ready;
+  logic    [3:0][DWORD_BITS-1:0] dep_data;
+  logic    [1:0]                 tex_wvalid;
+  tex_wr_t [1:0]                 tex_wr;
+  logic    [1:0][ROW_BITS-1:0]   tex_rows;
+  logic    [1:0][ROW_BITS-1:0]   tex_crows;
+  logic    [1:0][ROW_BITS-1:0]   tex_lfree;
+  logic    [1:0][ROW_BITS-1:0]   tex_cfree;
+
+  fdb_rd u_rd (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bank       (bank),
+      .i_isp_started(isp_started),
+      .i_isp_frame  (isp_frame),
+      .i_isp_rows   (isp_rows),
+      .o_rd_arvalid (o_rd_arvalid),
+      .i_rd_arready (i_rd_arready),
+      .o_rd_arid    (o_rd_arid),
+      .o_rd_araddr  (o_rd_araddr),
+      .o_rd_arlen   (o_rd_arlen),
+      .o_rd_arsize  (o_rd_arsize),
+      .o_rd_arburst (o_rd_arburst),
+      .i_rd_rvalid  (i_rd_rvalid),
+      .o_rd_rready  (o_rd_rready),
+      .i_rd_rid     (i_rd_rid),
+      .i_rd_rdata   (i_rd_rdata),
+      .i_rd_rresp   (i_rd_rresp),
+      .i_rd_rlast   (i_rd_rlast),
+      .o_dep_valid  (dep_valid),
+      .i_dep_ready  (dep_ready),
+      .o_dep_data   (dep_data),
+      .o_tex_wvalid (tex_wvalid),
+      .o_tex_wr     (tex_wr),
+      .o_tex_rows   (tex_rows),
+      .o_tex_crows  (tex_crows),
+      .i_tex_lfree  (tex_lfree),
+      .i_tex_cfree  (tex_cfree),
+      .o_rd_err     (rd_err),
+      .o_rd_err_bank(rd_err_bank),
+      .o_busy       (rd_busy)
+  );
+
+  // ==========================================================================
+  // Forward depth path, index 2*ref + eye
+  // ==========================================================================
+  logic  [3:0] med_valid;
+  logic  [3:0] med_ready;
+  code_t [3:0] med_code;
+
+  for (genvar i = 0; i < 4; i++) begin : g_fwd
+    logic                       band_init_done;
+    logic [ROW_BITS-1:0]        clr_rows;
+    logic [ROW_BITS-1:0]        done_rows;
+    logic                       band_ren;
+    logic [DBAND_SLOT_BITS-1:0] band_rslot;
+    logic [WORD_IDX_BITS-1:0]   band_rword;
+    logic [DWORD_BITS-1:0]      band_rdata;
+    logic                       band_wen;
+    logic [DBAND_SLOT_BITS-1:0] band_wslot;
+    logic [WORD_IDX_BITS-1:0]   band_wword;
+    logic [DWORD_BITS-1:0]      band_wdata;
+    logic                       band_wnext;
+    logic [WORD_IDX_BITS-1:0]   band_wnext_word;
+    logic                       band_hold;
+    logic                       pf_req;
+    logic [DBAND_SLOT_BITS-1:0] pf_slot;
+    logic [WORD_IDX_BITS-1:0]   pf_word;
+    logic                       pf_gnt;
+    logic                       pf_rvalid;
+    logic [DWORD_BITS-1:0]      pf_rdata;
+
+    fdb_fwd #(
+        .INDEX(i)
+    ) u_fwd (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_bank           (bank),
+        .i_dep_valid      (dep_valid[i]),
+        .o_dep_ready      (dep_ready[i]),
+        .i_dep_data       (dep_data[i]),
+        .o_band_drop      (band_drop[i]),
+        .o_band_drop_bank (band_drop_bank[i]),
+        .i_band_init_done (band_init_done),
+        .i_clr_rows       (clr_rows),
+        .o_band_ren       (band_ren),
+        .o_band_rslot     (band_rslot),
+        .o_band_rword     (band_rword),
+        .i_band_rdata     (band_rdata),
+        .o_band_wen       (band_wen),
+        .o_band_wslot     (band_wslot),
+        .o_band_wword     (band_wword),
+        .o_band_wdata     (band_wdata),
+        .o_band_wnext     (band_wnext),
+        .o_band_wnext_word(band_wnext_word),
+        .i_band_hold      (band_hold),
+        .o_done_rows      (done_rows),
+        .o_busy           (fwd_busy[i])
+    );
+
+    fdb_dband #(
+        .INDEX(i)
+    ) u_dband (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .o_init_done     (band_init_done),
+        .i_fwd_ren       (band_ren),
+        .i_fwd_rslot     (band_rslot),
+        .i_fwd_rword     (band_rword),
+        .o_fwd_rdata     (band_rdata),
+        .i_fwd_wen       (band_wen),
+        .i_fwd_wslot     (band_wslot),
+        .i_fwd_wword     (band_wword),
+        .i_fwd_wdata     (band_wdata),
+        .i_fwd_wnext     (band_wnext),
+        .i_fwd_wnext_word(band_wnext_word),
+        .o_fwd_hold      (band_hold),
+        .i_pf_req        (pf_req),
+        .i_pf_slot       (pf_slot),
+        .i_pf_word       (pf_word),
+        .o_pf_gnt        (pf_gnt),
+        .o_pf_rvalid     (pf_rvalid),
+        .o_pf_rdata      (pf_rdata)
+    );
+
+    fdb_median #(
+        .INDEX(i)
+    ) u_median (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_bank     (bank),
+        .i_done_rows(done_rows),
+        .o_clr_rows (clr_rows),
+        .o_pf_req   (pf_req),
+        .o_pf_slot  (pf_slot),
+        .o_pf_word  (pf_word),
+        .i_pf_gnt   (pf_gnt),
+        .i_pf_rvalid(pf_rvalid),
+        .i_pf_rdata (pf_rdata),
+        .o_med_valid(med_valid[i]),
+        .i_med_ready(med_ready[i]),
+        .o_med_code (med_code[i]),
+        .o_busy     (median_busy[i])
+    );
+
+    assign band_ready[i] = band_init_done;
+  end
+
+  // ==========================================================================
+  // Texture bands and reverse warpers, reverse index 2*eye + ref
+  // ==========================================================================
+  fdb_rev_pkg::tex_req_t  [1:0][1:0] tex_req;
+  fdb_rev_pkg::tex_rsp_t  [1:0][1:0] tex_rsp;
+  fdb_rev_pkg::tex_need_t [1:0][1:0] tex_need;
+  logic [1:0][ROW_BITS-1:0]          band_rows;
+  logic [1:0][ROW_BITS-1:0]          band_crows;
+
+  logic  [1:0][1:0] rev_valid;
+  logic  [1:0][1:0] rev_ready;
+  epix_t [1:0][1:0] rev_pix;
+
+  for (genvar r = 0; r < 2; r++) begin : g_tband
+    fdb_tband u_tband (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_tex_wvalid(tex_wvalid[r]),
+        .i_tex_wr    (tex_wr[r]),
+        .i_tex_rows  (tex_rows[r]),
+        .i_tex_crows (tex_crows[r]),
+        .o_lfree     (tex_lfree[r]),
+        .o_cfree     (tex_cfree[r]),
+        .o_rows      (band_rows[r]),
+        .o_crows     (band_crows[r]),
+        .i_req       (tex_req[r]),
+        .o_rsp       (tex_rsp[r]),
+        .i_need      (tex_need[r])
+    );
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_eye
+    for (genvar r = 0; r < 2; r++) begin : g_ref
+      fdb_rev #(
+          .INDEX(2 * e + r)
+      ) u_rev (
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_bank         (bank),
+          .i_med_valid    (med_valid[2*r+e]),
+          .o_med_ready    (med_ready[2*r+e]),
+          .i_med_code     (med_code[2*r+e]),
+          .o_pix_valid    (rev_valid[e][r]),
+          .i_pix_ready    (rev_ready[e][r]),
+          .o_pix          (rev_pix[e][r]),
+          .o_win_drop     (win_drop[2*e+r]),
+          .o_win_drop_bank(win_drop_bank[2*e+r]),
+          .o_tex_req      (tex_req[r][e]),
+          .i_tex_rsp      (tex_rsp[r][e]),
+          .o_tex_need     (tex_need[r][e]),
+          .i_tex_rows     (band_rows[r]),
+          .i_tex_crows    (band_crows[r])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Blenders and hole fillers, per eye
+  // ==========================================================================
+  logic  [1:0] blend_valid;
+  logic  [1:0] blend_ready;
+  epix_t [1:0] blend_pix;
+  logic  [1:0] fill_valid;
+  logic  [1:0] fill_ready;
+  opix_t [1:0] fill_pix;
+
+  for (genvar e = 0; e < 2; e++) begin : g_back
+    fdb_blend #(
+        .EYE(e)
+    ) u_blend (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_bank     (bank),
+        .i_pix_valid(rev_valid[e]),
+        .o_pix_ready(rev_ready[e]),
+        .i_pix      (rev_pix[e]),
+        .o_valid    (blend_valid[e]),
+        .i_ready    (blend_ready[e]),
+        .o_pix      (blend_pix[e])
+    );
+
+    fdb_hfill u_hfill (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_bank (bank),
+        .i_valid(blend_valid[e]),
+        .o_ready(blend_ready[e]),
+        .i_pix  (blend_pix[e]),
+        .o_valid(fill_valid[e]),
+        .i_ready(fill_ready[e]),
+        .o_pix  (fill_pix[e])
+    );
+  end
+
+  // ==========================================================================
+  // Write engine
+  // ==========================================================================
+  fdb_wr u_wr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_bank           (bank),
+      .i_valid          (fill_valid),
+      .o_ready          (fill_ready),
+      .i_pix            (fill_pix),
+      .o_wr_awvalid     (o_wr_awvalid),
+      .i_wr_awready     (i_wr_awready),
+      .o_wr_awid        (o_wr_awid),
+      .o_wr_awaddr      (o_wr_awaddr),
+      .o_wr_awlen       (o_wr_awlen),
+      .o_wr_awsize      (o_wr_awsize),
+      .o_wr_awburst     (o_wr_awburst),
+      .o_wr_wvalid      (o_wr_wvalid),
+      .i_wr_wready      (i_wr_wready),
+      .o_wr_wdata       (o_wr_wdata),
+      .o_wr_wstrb       (o_wr_wstrb),
+      .o_wr_wlast       (o_wr_wlast),
+      .i_wr_bvalid      (i_wr_bvalid),
+      .o_wr_bready      (o_wr_bready),
+      .i_wr_bid         (i_wr_bid),
+      .i_wr_bresp       (i_wr_bresp),
+      .o_eye_rows       (o_eye_rows),
+      .o_eye_seq        (o_eye_seq),
+      .o_frame_done     (frame_done),
+      .o_frame_done_seq (frame_done_seq),
+      .o_frame_done_bank(frame_done_bank),
+      .o_bank_release   (bank_release),
+      .o_wr_err         (wr_err),
+      .o_wr_err_bank    (wr_err_bank)
+  );
+
+  assign o_frame_done = frame_done;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_release_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bank_release != 2'b11)
+    else $error("both banks released in one cycle");
+  a_done_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_done |-> (frame_done_bank == frame_done_seq[0]))
+    else $error("frame done bank does not match its sequence number");
+`endif
+
+endmodule
