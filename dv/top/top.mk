@@ -166,6 +166,7 @@ $(eval $(call top_test,rotation,b8d8,rotation,--isp paced --expect-rotation))
 $(eval $(call top_test,bandedge,b32d12,band_edge,--isp 600))
 $(eval $(call top_test,bandedge8,b8d8,band_edge,--isp 600))
 $(eval $(call top_error_test,readerror,b32d12,invalid_row,$(TOP_RD_ERRORS)))
+$(eval $(call top_error_test,readerrornext,b8d8,multiframe,--isp burst --rd-err 1:2:1:0 --rd-err 1:0:2:0))
 $(eval $(call top_test,posechange,b32d12,multiframe,--jobs 2 --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
 $(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
 
