@@ -10,8 +10,7 @@ part in it and worked only from the requirements and the plan. Each fault was
 shown with a concrete case worked through the plan step by step. A second
 reading of the revised plan added three cases on frame bookkeeping. The table
 below records each fault, its severity, the change made and the test or run
-that covers it. A covering test marked as planned is not yet in the suite and
-is listed in the known issues.
+that covers it.
 
 2 Findings
 ==========
@@ -31,37 +30,37 @@ The findings and their resolution are listed below.
      - Warped depth re-encoded as an eye-frame code overflowed the code range. With the eye 40 mm ahead of the reference and a surface at 200 mm the eye code 5140 clamps to 4095 and the reverse position is 33 pixels off. Rounding alone cost 0.39 pixel at 8 bits, and clamped surfaces tied in the z-test.
      - High
      - The depth band stores the reference code unchanged. The reverse map is exactly affine in that code with a full increment matrix, and the blender's eye inverse depth is derived from it in the reverse warper.
-     - Position check of the reverse evaluator against the double-precision model at the near plane with the eye 40 mm ahead and to the side, DEPTH_BITS 8 and 12 (``test-xfm``, ``test-model``, planned in ``test-top``)
+     - Position check of the reverse evaluator against the double-precision model at the near plane with the eye 40 mm ahead and to the side, DEPTH_BITS 8 and 12 (``test-xfm``, ``test-model``), and the position monitor on all eight evaluators in every ``test-top-*`` test
    * - R2
      - The z-test write-back register held a row's last word after the row was declared final. With an identity pose the post-filter read 16 zeros from the last source row, and the late write put phantom near codes into the next frame's row.
      - High
      - The register is written back at the end of every source row, and a row is final only when all its writes have reached the band.
-     - Forward warper and band unit test with a row ending on a merged word and a slot reused across frames (``test-fwd``); identity and multi-frame top-level tests with an idle gap (planned in ``test-top``)
+     - Forward warper and band unit test with a row ending on a merged word and a slot reused across frames (``test-fwd``); ``test-top-identity``, and ``test-top-posechange``, whose second frame starts after an idle gap
    * - R3
      - Chroma footprints reach one CbCr row beyond the luma window. At BAND 32, eye row 100 sampling v = 132.25 needs CbCr row 67, whose luma rows 134 and 135 were not yet fetched, so its slot still held an old row.
      - Medium
      - Separate luma and CbCr windows gate fetches, slot release and the window check. Eye row t waits for reference rows through t + BAND + 5 in all.
-     - Reverse warper unit test with displacements of exactly BAND rows downward and late rows (``test-rev``); chroma compared exactly at the top level (planned)
+     - Reverse warper unit test with displacements of exactly BAND rows downward and late rows (``test-rev``); ``test-top-bandedge`` and ``test-top-bandedge8`` compare chroma exactly
    * - R4
      - The displacement bound taken at the four corners missed the largest displacement, which lay inside a side column. With a pitch of 0.8° and 10 mm vertical translation the corners gave 28.9 rows against a true maximum of 40.8, and pixels were dropped with no pose flag.
      - Medium
      - The bound also evaluates the stationary point of v′ − v down each side column at both extreme codes.
-     - Generator unit test of the bound against a brute-force scan of the double-precision mapping (``test-xfm``); pose flag against the drop counter at the top level (planned)
+     - Generator unit test of the bound against a brute-force scan of the double-precision mapping (``test-xfm``); pose flag and drop counter compared with the model in ``test-top-bandedge`` and ``test-top-bandedge8``
    * - R5
      - An identity pose was not returned bit for bit: a foreground sample from the other reference landed on a background pixel and won the depth-threshold rule.
      - Medium
      - A reference with weight exactly one is taken wherever it is valid, and two references both at zero distance get one half each.
-     - Blender unit test with weights 1024, 0 and 512 (``test-blend``); identity scene in the model (``test-model``) and at the top level (planned)
+     - Blender unit test with weights 1024, 0 and 512 (``test-blend``); identity scene in the model (``test-model``) and at the top level (``test-top-identity``)
    * - R6
      - The row-ready check went wrong when the streams of one reference were in different frames. The luma stream moved to frame n + 1 row 0 while depth was still in frame n, and passed the ready test against frame n's row count.
      - High
      - Each stream compares against the ISP frame named in its own job (see S1), with frame-start and row-done pulses per reference.
-     - Read engine unit test with late ISP rows and back-to-back frames of different sizes (``test-rd``); queued pose change with late rows at the top level (planned)
+     - Read engine unit test with late ISP rows and back-to-back frames of different sizes (``test-rd``); queued pose change with late rows (``test-top-posechange``)
    * - R7
      - A reset of the block alone in mid-frame left the row count out of step with the ISP for every later frame, and a read response issued before the reset could match an ID reused after it.
      - Medium
      - Row pulses before the first frame start after reset are ignored. The AXI side must be reset with the block or be quiescent, as the interface document states.
-     - Control unit test of row pulses before the first frame start and of an access in the first cycle after reset (``test-ctrl``); reset in mid-traffic at the top level (planned)
+     - Control unit test of row pulses before the first frame start and of an access in the first cycle after reset (``test-ctrl``); reset in mid-traffic followed by three frames checked exactly (``test-top-reset``)
    * - R8
      - A narrow-hole limit of 7 is more than a window nine pixels wide can bracket, so some pixels of the run saw only a foreground border.
      - Low
@@ -71,22 +70,22 @@ The findings and their resolution are listed below.
      - With a texture ring of 3 × BAND rows, BAND 8 leaves one CbCr row of slack, so at width 256 every row waits a full read latency.
      - Medium
      - The texture ring holds max(3 × BAND, 2 × BAND + 16) luma rows.
-     - Frame-time measurement at MAX_WIDTH 256, BAND 8 with 600-cycle reads (planned in ``test-top``)
+     - Frame time with back-to-back jobs at the MAX_WIDTH 256, BAND 8 build, 128 × 128 frames and reads of 200 to 600 cycles (``test-top-backtoback``, 1.008 × W × H)
    * - R10
      - With the chroma windows, the eye-row latency estimate at width 256 rises to about 43 of 48 row times.
      - Low
      - None. The margin is measured.
-     - Latency measurement at MAX_WIDTH 256, BAND 32, reads up to 600 cycles and 30% write backpressure (planned in ``test-top``)
+     - Latency at MAX_WIDTH 256, BAND 32, reads of 200 to 600 cycles and 30% write backpressure: 43.1 row times with the job pushed ahead (``test-top-generalahead``), 50.5 when pushed as the frame starts (``test-top-general``, a known issue)
    * - S1
      - Matching jobs to ISP frames by count lets the block read unwritten rows. If software misses ISP frame 10, job 10 names the buffers of ISP frame 11, and when frame 11 starts every row of job 10 counts as ready. A reset between the two references' frame starts offsets one reference by a frame.
      - High
      - Each job names the ISP frame it reads for each reference (ISP_FRAME), rows are gated on that number, and both ISP frame counts are readable (ISP0, ISP1).
-     - Read engine unit test with explicit ISP frame numbers and late rows (``test-rd``); control unit test of the ISP counters (``test-ctrl``)
+     - Read engine unit test with explicit ISP frame numbers and late rows (``test-rd``); control unit test of the ISP counters (``test-ctrl``); late ISP frames at the top level (``test-top-posechange``)
    * - S2
      - Sticky error flags blame the wrong frame when frames overlap. A read error in row 5 of frame n + 1 sets the flag while frame n drains, software discards the good frame n and clears the flag, and the corrupted frame n + 1 is accepted.
      - Medium
      - Flags are collected per table bank, and at frame done they are copied with the job sequence number into a completion queue entry (DONE_INFO) held until software pops it.
-     - Control unit test with an error tagged to the next frame's bank before the current frame completes (``test-ctrl``); read error in back-to-back frames at the top level (planned)
+     - Control unit test with an error tagged to the next frame's bank before the current frame completes (``test-ctrl``); read errors in the first rows of the second frame while the first drains, with each completion entry checked (``test-top-readerrornext``)
    * - S3
      - The eye row counters do not say which frame they count. A counter that restarts at a new frame makes a lagging compositor wait a whole frame, and one that holds the old height lets a compositor that moved on read unwritten rows.
      - Medium

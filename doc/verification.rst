@@ -15,7 +15,8 @@ views with depth and the true eye views. Where the model and the RTL disagree,
 the specification decides which one is fixed.
 
 A C++ harness runs the top level under Verilator, which also measures line
-and branch coverage, and under the team simulator. The hardest units
+and branch coverage, and can be built for the team simulator
+(``TOP_SIM=team``). The hardest units
 (transform generator, forward warper with depth band, read engine, reverse
 warper with texture band, hole filler) also have testbenches of their own,
 whose expected values come from independent implementations of the
@@ -36,7 +37,11 @@ per-change suite.
    * - ``test``
      - Every unit test and the top-level tests
    * - ``test-<unit>``
-     - One unit's testbench
+     - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, model)
+   * - ``test-top-<name>``
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback)
+   * - ``mutants``
+     - The mutation campaign of section 8
 
 2 Top-level harness
 ===================
@@ -95,17 +100,17 @@ Every corner case of the requirements has a directed test.
    * - Case
      - Test
    * - Identity pose returns the input bit for bit
-     - Identity scene (eye 0 equal to reference 0, reference 1 40 mm away, a box edge in view): model self-test and top level
+     - Identity scene (eye 0 equal to reference 0, reference 1 40 mm away, a box edge in view): model self-test and ``test-top-identity``
    * - Pure rotation makes the mapping depth-independent
-     - Generator unit test (zero increments exactly), rotation scene in the model and at the top level
+     - Generator unit test (zero increments exactly), rotation scene in the model and ``test-top-rotation``
    * - Displacements of exactly 32 and 33 rows
-     - Band-edge scene at BAND 32 and the forward warper unit test with targets at BAND and BAND + 1
+     - Band-edge scene at BAND 32 and BAND 8 (``test-top-bandedge``, ``test-top-bandedge8``) and the generator unit test with shifts of BAND and BAND + 1 rows
    * - A row of entirely invalid depth
-     - Invalid-row scene at the top level, hole filler unit test with whole invalid rows including the first
+     - Invalid-row scene at the top level (``test-top-readerror``), hole filler unit test with whole invalid rows including the first
    * - A pose change queued while the previous frame drains, with reference rows late
-     - Top level, three back-to-back jobs with different poses and a late ISP
+     - ``test-top-posechange``: the second job is pushed while the first drains and its ISP rows arrive late
    * - Reset of the block in mid-traffic and an access in the first cycle after reset
-     - Every unit test with handshakes, and the top level
+     - Every unit test with handshakes, and ``test-top-reset``
 
 5 Invariants
 ============
@@ -118,7 +123,7 @@ The three invariants of the block are checked as follows.
    * - Invariant
      - Check
    * - Each target pixel's depth is the nearest of all source pixels that map there, whatever their order
-     - Forward warper unit test against a reference z-buffer with random and adversarial orders; model self-test of order independence; a bounded proof of the z-test with forwarding at small widths (planned)
+     - Forward warper unit test against a reference z-buffer with random and adversarial orders; model self-test of order independence; a proof of the z-test with forwarding at small widths (``make formal``, not yet in the per-change suite)
    * - Every reference pixel fetched once and every eye pixel written once per frame
      - Byte maps in the harness memory model; read engine and write engine unit tests
    * - Nothing outside the band is written
@@ -164,3 +169,14 @@ The cover points below must each be hit by the suite.
 
 Every review finding has its covering test named in the design review
 document.
+
+8 Mutation campaign
+===================
+
+Thirty one-line faults are drawn once with ``shuf`` over the units' RTL, half
+in control logic, each with an operator from a fixed list. The table
+``dv/mutants/mutants.tsv`` holds the old and new text of each line and the unit
+test expected to catch it. These are deliberate test bugs, applied only to a
+copy of the tree. ``make mutants`` runs each against its test, and a survivor
+fails the target unless it is proved equivalent or waived with a reason (at
+most two waivers).

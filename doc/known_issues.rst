@@ -1,0 +1,46 @@
+=============================
+Farandole-DIBR known issues
+=============================
+
+1 Status
+========
+
+Every unit is built and passes its own testbench (``make test``). The
+top-level tests run the whole block against the reference model. Each known
+failing test, missed target, unbuilt feature and weakness is listed below with
+its reason. A listed failing test stays in the suite and is reported by it,
+and it does not fail the per-change suite.
+
+2 Open items
+============
+
+The open items are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Eye-row latency with a job pushed as its ISP frame starts (``test-top-general``, listed as a known failure)
+     - The transform generator needs 2872 cycles from taking a job to a valid table bank. When the job is pushed in the same cycle as its ISP frame starts, the first 27 eye rows at MAX_WIDTH 256 and BAND 32 are written up to 50.5 row times after their reference rows became ready, against a limit of 48. With the job pushed 3500 cycles ahead (``test-top-generalahead``) the worst row takes 43.1 row times. At MAX_WIDTH 2048 the generator time is 1.3 row times.
+   * - No place and route
+     - ``make pnr`` does not exist yet. No layout, routed-netlist equivalence or gate-level test has been run.
+   * - Timing not closed
+     - Synthesis of each unit at 2222 ps (``make synth-unit``) showed negative slack on the synthesized netlist before buffering: the post-filter path from ``i_done_rows`` to its final-row register (−148 ps to −192 ps), the control unit's saturating counters from the drop inputs (−117 ps), the forward warper's ring check from ``i_clr_rows`` (−132 ps at the layout build), and, at the layout build, the control unit's job queue read from the macro tiles (−1.7 ns). The synthesis tool's layout-aware estimate meets the clock on these paths.
+   * - Coverage and formal targets not in the suite
+     - Line and branch coverage and the formal target are not part of ``make test`` yet.
+   * - MAX_WIDTH must be a power of two
+     - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
+   * - Identity pose exact only for an orthogonal register rotation
+     - A rotation matrix that is not exactly orthogonal in Q2.30 gives map entries a few units off the identity, well under 1/1000 pixel.
+   * - Hole filler storage above the plan's budget
+     - The two hole fillers hold about 0.22 MB of line buffers and run tables at MAX_WIDTH 2048, against about 0.1 MB planned for all line buffers.
+   * - Reverse warper unit test covers reference 0 only
+     - Reference 1 uses the same RTL and is exercised only at the top level.
+   * - Double-precision path computes luma only
+     - Only Y-PSNR needs it.
+   * - No scene produces reverse window drops
+     - Window drops are covered by the reverse warper's unit test, not by a top-level scene.
+   * - Mutation survivors cannot yet be proved equivalent
+     - The proof path with eqy did not finish on a whole unit. A survivor needs a cut-down module, and none has been needed yet.
