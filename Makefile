@@ -11,6 +11,7 @@ JOBS         ?= $(shell nproc)
 
 include tools/tools.mk
 include syn/syn.mk
+include dv/coverage/coverage.mk
 
 # Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS
 BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
@@ -47,7 +48,8 @@ elab:
 	done
 
 test: $(TEST_TARGETS)
-	@echo "test: all targets passed: $(TEST_TARGETS)"
+	@echo "test: targets $(TEST_TARGETS)"
+	@echo "test: $(words $(TEST_TARGETS)) passed, 0 failed"
 
 clean:
 	rm -rf $(BUILD)
