@@ -22,6 +22,13 @@ module fdb_xfm
   localparam int CTL_STAGES = EXEC_LAT + 2;
   localparam int WB         = CTL_STAGES - 1;
 
+  localparam int ROM_INDEX = 7;
+  localparam int ROM_BANKS = 1 << (PC_BITS - ROM_INDEX);
+
+  localparam int QUEUE = 3;
+
+  localparam logic [PC_BITS-1:0] PC_IDLE = PC_BITS'(1);
+
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
     ST_RUN   = 2'd1,
@@ -33,15 +40,21 @@ module fdb_xfm
     uinstr_t word;
   } ctl_t;
 
-  state_e                 state_r;
-  logic                   bank_sel_r;
-  logic    [ PC_BITS-1:0] pc_r;
-  uinstr_t                word_r;
-  logic    [NUM_REGS-1:0] pending_r;
-  ctl_t                   ctl_r        [CTL_STAGES];
-  bank_t   [         1:0] bank_r;
-  logic                   pose_event_r;
-  logic                   pose_bank_r;
+  state_e                          state_r;
+  logic                            bank_sel_r;
+  logic    [          PC_BITS-1:0] pc_r;
+  logic    [        ROM_INDEX-1:0] rom_index_r  [ ROM_BANKS];
+  uinstr_t                         rom_r        [ ROM_BANKS];
+  logic    [PC_BITS-ROM_INDEX-1:0] rom_sel_r;
+  uinstr_t                         word_r;
+  uinstr_t                         queue_r      [   QUEUE-1];
+  logic    [                  1:0] count_r;
+  logic                            fetched_r;
+  logic    [         NUM_REGS-1:0] pending_r;
+  ctl_t                            ctl_r        [CTL_STAGES];
+  bank_t   [                  1:0] bank_r;
+  logic                            pose_event_r;
+  logic                            pose_bank_r;
 
   // ==========================================================================
   // Instruction classes
@@ -90,7 +103,7 @@ module fdb_xfm
   ) && pending_r[word_r.src_b[REG_BITS-1:0]]) || (writes_reg(
       word_r.op
   ) && pending_r[word_r.dst[REG_BITS-1:0]]));
-  assign issue = (state_r == ST_RUN) && !hazard;
+  assign issue = (state_r == ST_RUN) && (count_r != '0) && !hazard;
 
   // ==========================================================================
   // Register file
@@ -268,39 +281,140 @@ module fdb_xfm
   end
 
   // ==========================================================================
+  // Microcode fetch
+  // ==========================================================================
+  // The table is read in two cycles. Every bank of ROM_INDEX address bits is
+  // looked up and registered, and the next cycle selects one into a queue of
+  // QUEUE words whose head is word_r. The fetch runs ahead of the issue and is
+  // held back only by a full queue, counted from registers, so that the issue
+  // decision drives no enable of the banks. While idle, pc_r rests at PC_IDLE
+  // and the banks hold word 1 for the take.
+  logic    [PC_BITS-1:0] pc_nxt;
+  logic                  fetch;
+  uinstr_t               arrival;
+  uinstr_t               entry     [QUEUE];
+  uinstr_t               entry_nxt [QUEUE];
+  logic    [        1:0] kept;
+  logic    [        1:0] count_nxt;
+
+  always_comb begin
+    fetch = 1'b0;
+    if (state_r == ST_IDLE) begin
+      fetch = take;
+    end else if (state_r == ST_RUN) begin
+      fetch = ({1'b0, count_r} + fetched_r) < 3'(QUEUE);
+    end
+  end
+
+  always_comb begin
+    pc_nxt = pc_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take) begin
+          pc_nxt = PC_IDLE + 1'b1;
+        end
+      end
+      ST_RUN: begin
+        if (fetch) begin
+          pc_nxt = pc_r + 1'b1;
+        end
+      end
+      default: begin
+        if (wb_end) begin
+          pc_nxt = PC_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // Every bank reads its own copy of the low pc bits, which is loaded only
+  // while pc_r points into that bank. A shared index would drive every bank
+  // and miss the clock on its fan-out alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < ROM_BANKS; b++) begin
+        rom_index_r[b] <= '0;
+      end
+      rom_index_r[PC_IDLE[PC_BITS-1:ROM_INDEX]] <= PC_IDLE[ROM_INDEX-1:0];
+    end else begin
+      for (int b = 0; b < ROM_BANKS; b++) begin
+        if (pc_nxt[PC_BITS-1:ROM_INDEX] == (PC_BITS - ROM_INDEX)'(b)) begin
+          rom_index_r[b] <= pc_nxt[ROM_INDEX-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < ROM_BANKS; b++) begin
+      rom_r[b] <= ucode_word({(PC_BITS - ROM_INDEX)'(b), rom_index_r[b]});
+    end
+    rom_sel_r <= pc_r[PC_BITS-1:ROM_INDEX];
+  end
+
+  // ==========================================================================
+  // Instruction queue
+  // ==========================================================================
+  assign arrival = rom_r[rom_sel_r];
+
+  always_comb begin
+    entry[0] = word_r;
+    for (int i = 1; i < QUEUE; i++) begin
+      entry[i] = queue_r[i-1];
+    end
+    for (int i = 0; i < QUEUE; i++) begin
+      entry_nxt[i] = (issue && (i < QUEUE - 1)) ? entry[(i+1)%QUEUE] : entry[i];
+    end
+    kept = count_r - 2'(issue);
+    if (fetched_r) begin
+      entry_nxt[kept] = arrival;
+    end
+    count_nxt = kept + 2'(fetched_r);
+  end
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ST_IDLE;
       bank_sel_r <= 1'b0;
-      pc_r       <= '0;
+      pc_r       <= PC_IDLE;
+      fetched_r  <= 1'b0;
+      count_r    <= '0;
       word_r     <= '0;
     end else begin
+      pc_r      <= pc_nxt;
+      fetched_r <= fetch;
       case (state_r)
         ST_IDLE: begin
           if (take) begin
             state_r    <= ST_RUN;
             bank_sel_r <= i_job.seq[0];
-            pc_r       <= PC_BITS'(1);
+            count_r    <= 2'd1;
             word_r     <= ucode_word('0);
           end
         end
         ST_RUN: begin
-          if (issue) begin
-            pc_r   <= pc_r + 1'b1;
-            word_r <= ucode_word(pc_r);
-            if (word_r.op == XOP_END) begin
-              state_r <= ST_DRAIN;
-            end
+          count_r <= count_nxt;
+          word_r  <= entry_nxt[0];
+          if (issue && (word_r.op == XOP_END)) begin
+            state_r <= ST_DRAIN;
           end
         end
         default: begin
           if (wb_end) begin
             state_r <= ST_IDLE;
+            count_r <= '0;
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 1; i < QUEUE; i++) begin
+      queue_r[i-1] <= entry_nxt[i];
     end
   end
 
@@ -393,7 +507,7 @@ module fdb_xfm
   initial begin
     assert (UCODE_ISSUE_LAT == ISSUE_LAT && ISSUE_LAT == CTL_STAGES + 1)
     else $error("microcode was scheduled for another pipeline depth");
-    assert (UCODE_REGS <= NUM_REGS && UCODE_LEN <= (1 << PC_BITS))
+    assert (UCODE_REGS <= NUM_REGS && UCODE_LEN + 2 <= (1 << PC_BITS))
     else $error("microcode does not fit the register file or the program counter");
   end
 
@@ -435,8 +549,18 @@ module fdb_xfm
   else $error("end of program outside the drain state");
 
   a_issue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (int'(pc_r) <= UCODE_LEN))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (int'(pc_r) <= UCODE_LEN + 2))
   else $error("program counter ran past the microcode");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == ST_RUN) && fetched_r) |-> (kept < 2'(QUEUE)))
+  else $error("instruction queue overflow");
+
+  a_index_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rom_index_r[pc_r[PC_BITS-1:ROM_INDEX]] == pc_r[ROM_INDEX-1:0])
+  else $error("bank index copy differs from the program counter");
 
   a_store_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_store |-> (int'(wb_entry) < 9))

@@ -15,6 +15,8 @@ module fdb_xfm_fadd
   localparam int MAG_BITS   = FP_BITS - 1;
   localparam int EXT_BITS   = FP_MANT_BITS + 3;
   localparam int SUM_BITS   = EXT_BITS + 1;
+  localparam int LOW_BITS   = 28;
+  localparam int HIGH_BITS  = SUM_BITS - LOW_BITS;
   localparam int SHIFT_BITS = 6;
   localparam int LZ_BITS    = 6;
   localparam int EXP_BITS   = 13;
@@ -33,6 +35,7 @@ module fdb_xfm_fadd
   logic                    sign_a;
   logic                    sign_b;
   logic                    a_big;
+  logic                    exp_a_big;
   logic [ FP_EXP_BITS-1:0] diff_ab;
   logic [ FP_EXP_BITS-1:0] diff_ba;
 
@@ -50,47 +53,52 @@ module fdb_xfm_fadd
   assign sign_a  = i_a[FP_BITS-1];
   assign sign_b  = i_b[FP_BITS-1] ^ i_sub;
   assign a_big   = (mag_a >= mag_b);
-  assign diff_ab = exp_a - exp_b;
-  assign diff_ba = exp_b - exp_a;
+  assign exp_a_big = (exp_a >= exp_b);
+  assign diff_ab   = exp_a - exp_b;
+  assign diff_ba   = exp_b - exp_a;
 
   function automatic logic [FP_MANT_BITS-1:0] mantissa(input logic [MAG_BITS-1:0] mag);
     return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
   endfunction
 
+  // The larger magnitude has the larger exponent, so the shift is the size
+  // of the exponent difference and waits for no magnitude compare.
   always_ff @(posedge i_clk) begin
-    sub1_r <= sign_a ^ sign_b;
+    sub1_r  <= sign_a ^ sign_b;
+    diff1_r <= exp_a_big ? diff_ab : diff_ba;
     if (a_big) begin
       sign1_r  <= sign_a;
       exp1_r   <= exp_a;
       big1_r   <= mantissa(mag_a);
       small1_r <= mantissa(mag_b);
-      diff1_r  <= diff_ab;
     end else begin
       sign1_r  <= sign_b;
       exp1_r   <= exp_b;
       big1_r   <= mantissa(mag_b);
       small1_r <= mantissa(mag_a);
-      diff1_r  <= diff_ba;
     end
   end
 
   // ==========================================================================
   // Stage 2: align the smaller operand
   // ==========================================================================
-  // Three extra bits below the mantissa: guard, round and a sticky bit.
+  // Three extra bits below the mantissa: guard, round and a sticky bit. A
+  // subtraction registers the aligned operand inverted and adds one later.
   logic [  SHIFT_BITS-1:0] shift2;
   logic [  2*EXT_BITS-1:0] aligned2;
   logic                    sign2_r;
   logic                    sub2_r;
   logic [ FP_EXP_BITS-1:0] exp2_r;
   logic [FP_MANT_BITS-1:0] big2_r;
-  logic [    EXT_BITS-1:0] small2_r;
+  logic [    SUM_BITS-1:0] small2;
+  logic [    SUM_BITS-1:0] small2_r;
 
   assign shift2   = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
   assign aligned2 = {small1_r, 3'b000, EXT_BITS'(0)} >> shift2;
+  assign small2   = SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
 
   always_ff @(posedge i_clk) begin
-    small2_r <= {aligned2[2*EXT_BITS-1:EXT_BITS+1], aligned2[EXT_BITS] | (|aligned2[EXT_BITS-1:0])};
+    small2_r <= small2 ^ {SUM_BITS{sub1_r}};
     sign2_r <= sign1_r;
     sub2_r <= sub1_r;
     exp2_r <= exp1_r;
@@ -100,21 +108,29 @@ module fdb_xfm_fadd
   // ==========================================================================
   // Stage 3: add or subtract
   // ==========================================================================
-  logic [   SUM_BITS-1:0] sum3_r;
+  // The sum is split at LOW_BITS. The high part is added for both carries,
+  // and stage 4 picks one.
+  logic [   SUM_BITS-1:0] big3;
+  logic [     LOW_BITS:0] low3_r;
+  logic [  HIGH_BITS-1:0] high3_r[2];
+  logic [   SUM_BITS-1:0] sum3;
   logic                   sign3_r;
   logic                   sub3_r;
   logic [FP_EXP_BITS-1:0] exp3_r;
 
+  assign big3 = SUM_BITS'({big2_r, 3'b000});
+
   always_ff @(posedge i_clk) begin
-    if (sub2_r) begin
-      sum3_r <= SUM_BITS'({big2_r, 3'b000}) - SUM_BITS'(small2_r);
-    end else begin
-      sum3_r <= SUM_BITS'({big2_r, 3'b000}) + SUM_BITS'(small2_r);
-    end
-    sign3_r <= sign2_r;
-    sub3_r  <= sub2_r;
-    exp3_r  <= exp2_r;
+    low3_r     <= (LOW_BITS + 1)'(big3[LOW_BITS-1:0]) + (LOW_BITS + 1)'(small2_r[LOW_BITS-1:0])
+                + (LOW_BITS + 1)'(sub2_r);
+    high3_r[0] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS];
+    high3_r[1] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS] + 1'b1;
+    sign3_r    <= sign2_r;
+    sub3_r     <= sub2_r;
+    exp3_r     <= exp2_r;
   end
+
+  assign sum3 = {high3_r[low3_r[LOW_BITS]], low3_r[LOW_BITS-1:0]};
 
   // ==========================================================================
   // Stage 4: leading zero count
@@ -129,7 +145,7 @@ module fdb_xfm_fadd
   always_comb begin
     lz4 = LZ_BITS'(SUM_BITS);
     for (int i = 0; i < SUM_BITS; i++) begin
-      if (sum3_r[i]) begin
+      if (sum3[i]) begin
         lz4 = LZ_BITS'(SUM_BITS - 1 - i);
       end
     end
@@ -137,7 +153,7 @@ module fdb_xfm_fadd
 
   always_ff @(posedge i_clk) begin
     lz4_r   <= lz4;
-    sum4_r  <= sum3_r;
+    sum4_r  <= sum3;
     sign4_r <= sign3_r;
     sub4_r  <= sub3_r;
     exp4_r  <= exp3_r;
