@@ -23,3 +23,14 @@ mutants-unit:
 
 mutants-draw:
 	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT)
+
+# Every unit's rows at once, each unit in its own folder
+MUTANTS_UNITS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 ~ /^m[0-9]+$$/ {print $$4}' $(MUTANTS_TABLE) 2>/dev/null))
+
+.PHONY: mutants-parallel $(addprefix mutants-of-,$(MUTANTS_UNITS))
+mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_UNITS))
+	@echo "mutants: every unit's rows ran: $(MUTANTS_UNITS)"
+
+$(addprefix mutants-of-,$(MUTANTS_UNITS)): mutants-of-%:
+	cd $(ROOT) && python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/$* \
+	  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS) --unit $*
