@@ -157,8 +157,14 @@ def run_row(args, files, row, limit):
             original = handle.read()
         lines = original.split("\n")
     number = int(row["line"])
+    if lines and number <= len(lines) and lines[number - 1] != row["old"]:
+        # Edits above the line move it; a single exact copy elsewhere is still the line
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(matches) == 1:
+            detail = f"line moved from {number} to {matches[0]}"
+            number = matches[0]
     if not lines or number > len(lines) or lines[number - 1] != row["old"]:
-        result, detail = "line-gone", "old text not at this line"
+        result, detail = "line-gone", "old text not found once in the file"
     else:
         lines[number - 1] = row["new"]
         with open(path, "w", encoding="utf-8") as handle:
