@@ -11,7 +11,7 @@ JOBS         ?= $(shell nproc)
 
 include tools/tools.mk
 include syn/syn.mk
-include dv/coverage/coverage.mk
+include $(wildcard dv/coverage/coverage.mk)
 
 # Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS
 BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
