@@ -182,6 +182,9 @@ def run_row(args, files, row, limit):
                 result, detail = "timeout", f"no result within {limit:.0f} s"
             elif status == 0:
                 result = "survived"
+            elif first_match(test_log, r"Exiting due to|^make: \*\*\* \[[^\]]*/obj/[^\]]*\] Error"):
+                # The unit's own build refused the mutant, which is no kill
+                result, detail = "no-build", first_match(test_log, r"^%Warning-|^%Error")
             else:
                 result = "killed"
                 detail = first_match(test_log, r"(^|\s)(FAIL|ERROR|Error|Fatal|FATAL)\b|Assertion failed|watchdog|mismatch")
