@@ -423,7 +423,7 @@ min(H/2 − 1, ⌊(t + BAND + 1)/2⌋ + 1) complete. The CbCr condition is appli
 odd rows too. Rows follow each other without a bubble, and a frame start costs
 PROJ_ROW_SETUP + 1 cycles. Counted from the post-filter transfer, the
 evaluator output comes 16 cycles later, the window-drop pulse and the band
-request 21 cycles later, and the pixel at the output 34 cycles later when the
+request 21 cycles later, and the pixel at the output 37 cycles later when the
 output FIFO is empty. The FIFO holds 64 pixels, and pixels are admitted only
 against credits for free entries. The warper reports the oldest texture rows
 it still needs once the band read of the last pixel of each row has issued.

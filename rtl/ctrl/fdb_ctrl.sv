@@ -393,11 +393,21 @@ module fdb_ctrl
     return INC_BITS'(bits[0]) + INC_BITS'(bits[1]) + INC_BITS'(bits[2]) + INC_BITS'(bits[3]);
   endfunction
 
+  // The increments come late from the ports, so only the low bits add them.
+  // The upper bits choose between their value and its successor, both formed
+  // from the register alone.
   function automatic logic [CNT_BITS-1:0] add_sat(input logic [CNT_BITS-1:0] value,
                                                   input logic [INC_BITS-1:0] inc);
-    logic [CNT_BITS:0] sum;
-    sum = {1'b0, value} + (CNT_BITS + 1)'(inc);
-    return sum[CNT_BITS] ? '1 : sum[CNT_BITS-1:0];
+    logic [           INC_BITS:0] low;
+    logic [CNT_BITS-INC_BITS-1:0] high;
+    logic [CNT_BITS-INC_BITS-1:0] high_next;
+    low       = {1'b0, value[INC_BITS-1:0]} + (INC_BITS + 1)'(inc);
+    high      = value[CNT_BITS-1:INC_BITS];
+    high_next = high + 1'b1;
+    if (low[INC_BITS] && (&high)) begin
+      return '1;
+    end
+    return {low[INC_BITS] ? high_next : high, low[INC_BITS-1:0]};
   endfunction
 
   always_comb begin

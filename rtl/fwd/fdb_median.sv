@@ -74,6 +74,10 @@ module fdb_median
   logic                  frame_start;
   logic   [DIM_BITS-1:0] final_src;
   logic   [ROW_BITS-1:0] final_margin;
+  logic   [ROW_BITS-1:0] done_rows_r;
+  logic   [DIM_BITS-1:0] final_src_r;
+  logic   [ROW_BITS-1:0] final_need_r;
+  logic   [         1:0] row_moved_r;
   logic                  row_final;
   logic                  row_final_r;
   logic                  word_last;
@@ -85,12 +89,14 @@ module fdb_median
   assign frame_start  = !active_r && i_bank[frame_r[0]].valid
                      && i_bank[frame_r[0]].job.seq == frame_r;
 
-  // Row j is final once source row min(H-1, j+BAND) is warped. The test is
-  // registered to keep the wide subtractions off the grant path, and it is
-  // cleared for a cycle whenever the row or the frame changes.
+  // Row j is final once source row min(H-1, j+BAND) is warped. The done
+  // count and the running row it must pass are registered ahead of the test,
+  // which is safe because the count only grows. The test is registered too,
+  // and it is cleared for three cycles whenever the row or the frame changes,
+  // while the needed row catches up.
   assign final_src    = (row_r + DIM_BITS'(BAND) >= height_r) ? height_r - 1'b1
                                                               : row_r + DIM_BITS'(BAND);
-  assign final_margin = i_done_rows - base_r - ROW_BITS'(final_src);
+  assign final_margin = done_rows_r - final_need_r;
   assign row_final = !final_margin[ROW_BITS-1] && final_margin != '0;
   assign word_last = (word_r == word_t'((width_r >> LANE_BITS) - 1'b1));
   assign req = active_r && row_final_r && (int'(wq_used_r) < WQ_DEPTH);
@@ -106,20 +112,28 @@ module fdb_median
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r     <= '0;
-      active_r    <= 1'b0;
-      width_r     <= '0;
-      height_r    <= '0;
-      base_r      <= '0;
-      row_r       <= '0;
-      word_r      <= '0;
-      slot_r      <= '0;
-      clr_rows_r  <= '0;
-      clr_pulse_r <= '0;
-      wq_used_r   <= '0;
-      row_final_r <= 1'b0;
+      frame_r      <= '0;
+      active_r     <= 1'b0;
+      width_r      <= '0;
+      height_r     <= '0;
+      base_r       <= '0;
+      row_r        <= '0;
+      word_r       <= '0;
+      slot_r       <= '0;
+      clr_rows_r   <= '0;
+      clr_pulse_r  <= '0;
+      wq_used_r    <= '0;
+      row_final_r  <= 1'b0;
+      done_rows_r  <= '0;
+      final_src_r  <= '0;
+      final_need_r <= '0;
+      row_moved_r  <= '0;
     end else begin
-      row_final_r <= row_final && !frame_start && !(i_pf_gnt && word_last);
+      row_final_r  <= row_final && !frame_start && !(i_pf_gnt && word_last) && (row_moved_r == '0);
+      done_rows_r  <= i_done_rows;
+      final_src_r  <= final_src;
+      final_need_r <= base_r + ROW_BITS'(final_src_r);
+      row_moved_r  <= {row_moved_r[0], frame_start || (i_pf_gnt && word_last)};
 
       if (frame_start) begin
         active_r <= 1'b1;

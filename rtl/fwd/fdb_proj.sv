@@ -45,9 +45,10 @@ module fdb_proj
   localparam int SHIFT_MIN = W_MIN_MSB - 7;
   localparam int SHIFT_SPAN = RECIP_IN_BITS - 2 - W_MIN_MSB;
   localparam int ROUND_BITS = POS_PROD - SHIFT_MIN;
-  localparam int RECIP_AT = 4;
+  localparam int CODE_LAT = 3;
+  localparam int RECIP_AT = CODE_LAT + 2;
   localparam int MUL_AT = RECIP_AT + RECIP_LAT;
-  localparam int STAGES = MUL_AT + 4;
+  localparam int STAGES = MUL_AT + 3;
   localparam int BLOCK_BITS = $clog2(RESEED_PERIOD);
   localparam int JOB_BITS = $clog2(TERMS);
 
@@ -261,14 +262,14 @@ module fdb_proj
   // Code products
   // ==========================================================================
   acc_t [2:0] code_prod;
-  acc_t [2:0] acc_d_r[2];
+  acc_t [2:0] acc_d_r[CODE_LAT];
 
   for (genvar k = 0; k < 3; k++) begin : g_code_mul
     fdb_mul #(
         .A_BITS(CODE_OP),
         .B_BITS(ACC_BITS),
         .P_BITS(ACC_BITS),
-        .LAT   (2)
+        .LAT   (CODE_LAT)
     ) u_mul_code (
         .i_clk(i_clk),
         .i_a  ({1'b0, meta_r[1].code}),
@@ -279,7 +280,9 @@ module fdb_proj
 
   always_ff @(posedge i_clk) begin
     acc_d_r[0] <= acc_r[2:0];
-    acc_d_r[1] <= acc_d_r[0];
+    for (int s = 1; s < CODE_LAT; s++) begin
+      acc_d_r[s] <= acc_d_r[s-1];
+    end
   end
 
   // ==========================================================================
@@ -290,9 +293,9 @@ module fdb_proj
   eval_t w_r;
 
   always_ff @(posedge i_clk) begin
-    x_r     <= eval_t'(acc_d_r[1][0]) + eval_t'(code_prod[0] >>> H1_SHIFT);
-    y_hom_r <= eval_t'(acc_d_r[1][1]) + eval_t'(code_prod[1] >>> H1_SHIFT);
-    w_r     <= eval_t'(acc_d_r[1][2]) + eval_t'(code_prod[2]);
+    x_r     <= eval_t'(acc_d_r[CODE_LAT-1][0]) + eval_t'(code_prod[0] >>> H1_SHIFT);
+    y_hom_r <= eval_t'(acc_d_r[CODE_LAT-1][1]) + eval_t'(code_prod[1] >>> H1_SHIFT);
+    w_r     <= eval_t'(acc_d_r[CODE_LAT-1][2]) + eval_t'(code_prod[2]);
   end
 
   // ==========================================================================
@@ -346,7 +349,7 @@ module fdb_proj
   logic signed [            POS_PROD-1:0] u_prod;
   logic signed [            POS_PROD-1:0] v_prod;
   logic                                   p_good;
-  logic                                   p_good_r  [MUL_AT+1:MUL_AT+3];
+  logic                                   p_good_r  [MUL_AT+1:MUL_AT+2];
   logic        [$clog2(SHIFT_SPAN+1)-1:0] shift_amt;
   logic        [$clog2(SHIFT_SPAN+1)-1:0] shift_r   [MUL_AT+1:MUL_AT+2];
 
@@ -380,7 +383,6 @@ module fdb_proj
   always_ff @(posedge i_clk) begin
     p_good_r[MUL_AT+1] <= p_good;
     p_good_r[MUL_AT+2] <= p_good_r[MUL_AT+1];
-    p_good_r[MUL_AT+3] <= p_good_r[MUL_AT+2];
     shift_r[MUL_AT+1]  <= shift_amt;
     shift_r[MUL_AT+2]  <= shift_r[MUL_AT+1];
   end
@@ -388,32 +390,45 @@ module fdb_proj
   // ==========================================================================
   // Rounding shift and range check
   // ==========================================================================
-  logic signed [ROUND_BITS-1:0] u_shift_r;
-  logic signed [ROUND_BITS-1:0] v_shift_r;
-  logic signed [ROUND_BITS-1:0] u_round;
-  logic signed [ROUND_BITS-1:0] v_round;
+  // The shift and the rounding share a stage. Only the low bits of the
+  // shifted value are incremented, and the range of (s + 1) >>> 1 is judged
+  // on s itself, so no carry runs through the upper bits.
+  function automatic logic [POS_BITS-1:0] round_low(input logic [POS_BITS:0] value);
+    return POS_BITS'((value + 1'b1) >> 1);
+  endfunction
+
+  function automatic logic round_fits(input logic [ROUND_BITS-1:0] value);
+    logic low_ones;
+    low_ones = &value[POS_BITS-1:0];
+    if (value[ROUND_BITS-1:POS_BITS] == '0) begin
+      return !low_ones;
+    end else if (value[ROUND_BITS-1:POS_BITS] == '1) begin
+      return 1'b1;
+    end
+    return (value[ROUND_BITS-1:POS_BITS+1] == '1) && !value[POS_BITS] && low_ones;
+  endfunction
+
+  logic signed [ROUND_BITS-1:0] u_shift;
+  logic signed [ROUND_BITS-1:0] v_shift;
+  logic        [  POS_BITS-1:0] u_round;
+  logic        [  POS_BITS-1:0] v_round;
   logic                         u_fits;
   logic                         v_fits;
   logic                         ok_r;
   pos_t                         u_r;
   pos_t                         v_r;
 
-  always_ff @(posedge i_clk) begin
-    u_shift_r <= ROUND_BITS'((u_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
-    v_shift_r <= ROUND_BITS'((v_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
-  end
-
-  assign u_round = (u_shift_r + ROUND_BITS'(1)) >>> 1;
-  assign v_round = (v_shift_r + ROUND_BITS'(1)) >>> 1;
-  assign u_fits  = (u_round[ROUND_BITS-1:POS_BITS-1] == '0)
-                || (u_round[ROUND_BITS-1:POS_BITS-1] == '1);
-  assign v_fits  = (v_round[ROUND_BITS-1:POS_BITS-1] == '0)
-                || (v_round[ROUND_BITS-1:POS_BITS-1] == '1);
+  assign u_shift = ROUND_BITS'((u_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
+  assign v_shift = ROUND_BITS'((v_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
+  assign u_round = round_low(u_shift[POS_BITS:0]);
+  assign v_round = round_low(v_shift[POS_BITS:0]);
+  assign u_fits  = round_fits(u_shift);
+  assign v_fits  = round_fits(v_shift);
 
   always_ff @(posedge i_clk) begin
-    ok_r <= p_good_r[MUL_AT+3] && u_fits && v_fits;
-    u_r  <= pos_t'(u_round);
-    v_r  <= pos_t'(v_round);
+    ok_r <= p_good_r[MUL_AT+2] && u_fits && v_fits;
+    u_r  <= u_round;
+    v_r  <= v_round;
   end
 
   assign o_valid = valid_r[STAGES];

@@ -50,12 +50,15 @@ module fdb_recip
     return index;
   endfunction
 
+  localparam int T_LAT = 2;
+  localparam int R_LAT = 3;
+  localparam int E_AT = 2 + T_LAT + 1;
+
   logic        [         STAGES-1:0] valid_r;
-  logic        [  RECIP_IN_BITS-1:0] x_r;
   logic        [                5:0] p_r        [1:STAGES];
   logic        [      MANT_BITS-1:0] mant_r;
   logic        [      MANT_BITS-1:0] mant_idx_r;
-  logic        [RECIP_SEED_BITS-1:0] seed_r     [     3:6];
+  logic        [RECIP_SEED_BITS-1:0] seed_r     [  2:E_AT];
   // The low bits of the normalized input and of the final product are
   // dropped by the format.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -77,21 +80,24 @@ module fdb_recip
   end
 
   // ==========================================================================
-  // Normalize
+  // Normalize and seed
   // ==========================================================================
-  assign shifted = x_r << (6'(RECIP_IN_BITS - 1) - p_r[1]);
+  // The leading one and the shift share a stage, which leaves a stage for the
+  // final add of the second product.
+  logic [5:0] lead;
+
+  assign lead    = leading_one(i_x);
+  assign shifted = i_x << (6'(RECIP_IN_BITS - 1) - lead);
 
   always_ff @(posedge i_clk) begin
-    x_r        <= i_x;
-    p_r[1]     <= leading_one(i_x);
+    p_r[1]     <= lead;
     mant_r     <= shifted[RECIP_IN_BITS-1-:MANT_BITS];
-    p_r[2]     <= p_r[1];
     mant_idx_r <= mant_r;
-    seed_r[3]  <= SEED[mant_r[MANT_BITS-2-:RECIP_IDX_BITS]];
-    for (int s = 3; s <= STAGES; s++) begin
+    seed_r[2]  <= SEED[mant_r[MANT_BITS-2-:RECIP_IDX_BITS]];
+    for (int s = 2; s <= STAGES; s++) begin
       p_r[s] <= p_r[s-1];
     end
-    for (int s = 4; s <= 6; s++) begin
+    for (int s = 3; s <= E_AT; s++) begin
       seed_r[s] <= seed_r[s-1];
     end
   end
@@ -103,10 +109,10 @@ module fdb_recip
       .A_BITS(RECIP_SEED_BITS + 1),
       .B_BITS(MANT_BITS + 1),
       .P_BITS(T_BITS),
-      .LAT   (2)
+      .LAT   (T_LAT)
   ) u_mul_t (
       .i_clk(i_clk),
-      .i_a  ({1'b0, seed_r[3]}),
+      .i_a  ({1'b0, seed_r[2]}),
       .i_b  ({1'b0, mant_idx_r}),
       .o_p  (t_full)
   );
@@ -119,10 +125,10 @@ module fdb_recip
       .A_BITS(RECIP_SEED_BITS + 1),
       .B_BITS(E_BITS + 1),
       .P_BITS(R_BITS),
-      .LAT   (2)
+      .LAT   (R_LAT)
   ) u_mul_r (
       .i_clk(i_clk),
-      .i_a  ({1'b0, seed_r[6]}),
+      .i_a  ({1'b0, seed_r[E_AT]}),
       .i_b  ({1'b0, e_r}),
       .o_p  (r_full)
   );
@@ -138,6 +144,8 @@ module fdb_recip
   initial begin
     assert (STAGES == RECIP_LAT)
     else $error("pipeline depth differs from RECIP_LAT");
+    assert (E_AT + R_LAT == STAGES)
+    else $error("product stages do not fill the pipeline");
     assert (SEED[0] == 16'd65504 && SEED[SEED_COUNT-1] == 16'd32776)
     else $error("seed table end points wrong");
   end

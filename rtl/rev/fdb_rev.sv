@@ -342,8 +342,18 @@ module fdb_rev
   logic [ROW_BITS-1:0] lneed_r;
   logic [ROW_BITS-1:0] cneed_r;
   logic [DIM_BITS-1:0] ad_height;
+  logic [ROW_BITS-1:0] lbase_next_r;
+  logic [ROW_BITS-1:0] cbase_next_r;
 
   assign ad_height = i_bank[ad_sel].job.height;
+
+  // The next bases are formed a cycle ahead to keep the table ports off the
+  // adders. The cycle before a frame's last pixel always carries the same
+  // bank and base.
+  always_ff @(posedge i_clk) begin
+    lbase_next_r <= lbase_r + ROW_BITS'(ad_height);
+    cbase_next_r <= cbase_r + ROW_BITS'(ad_height >> 1);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,10 +364,10 @@ module fdb_rev
       cneed_r     <= '0;
     end else if (ad_valid && ad_frame_last) begin
       done_rows_r <= '0;
-      lbase_r     <= lbase_r + ROW_BITS'(ad_height);
-      cbase_r     <= cbase_r + ROW_BITS'(ad_height >> 1);
-      lneed_r     <= lbase_r + ROW_BITS'(ad_height);
-      cneed_r     <= cbase_r + ROW_BITS'(ad_height >> 1);
+      lbase_r     <= lbase_next_r;
+      cbase_r     <= cbase_next_r;
+      lneed_r     <= lbase_next_r;
+      cneed_r     <= cbase_next_r;
     end else if (ad_valid && ad_row_last) begin
       done_rows_r <= done_rows_r + 1'b1;
       if (done_rows_r >= DIM_BITS'(BAND + 1)) begin
@@ -399,6 +409,11 @@ module fdb_rev
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_pix_valid && !o_pix.valid) |-> (o_pix == '0))
   else $error("hole with non-zero fields");
+  a_base_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ad_valid && ad_frame_last) |-> (lbase_next_r == lbase_r + ROW_BITS'(ad_height))
+                                    && (cbase_next_r == cbase_r + ROW_BITS'(ad_height >> 1)))
+  else $error("next texture bases not ready at the frame end");
 `endif
 
 endmodule

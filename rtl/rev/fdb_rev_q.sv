@@ -28,7 +28,14 @@ module fdb_rev_q
   localparam int PROD_BITS = NW_BITS + RD_BITS;
   localparam int PD_BITS = 6;
   localparam int SH_BITS = 6;
-  localparam int LAT = 17;
+  localparam int MUL_LAT = 3;
+  localparam int DEN_LO_BITS = DEN_BITS / 2;
+  localparam int DEN_HI_BITS = DEN_BITS - DEN_LO_BITS;
+  localparam int NW_AT = 1 + MUL_LAT;
+  localparam int RECIP_AT = MUL_LAT + 3;
+  localparam int PROD_AT = RECIP_AT + RECIP_LAT + MUL_LAT;
+  localparam int NW_WAIT = RECIP_AT + RECIP_LAT - NW_AT;
+  localparam int LAT = PROD_AT + 3;
 
   // ==========================================================================
   // Control pipeline
@@ -47,7 +54,7 @@ module fdb_rev_q
   // Denominator c0 + d * c1 and numerator (g + d * 2^8) * (W >>> 24)
   // ==========================================================================
   logic signed [DEN_BITS-1:0] den_prod;
-  logic signed [MAP_BITS-1:0] c0_r[2];
+  logic signed [MAP_BITS-1:0] c0_r[MUL_LAT];
   logic signed [GD_BITS-1:0] gd_r;
   logic signed [WQ_BITS-1:0] wq_r;
   logic signed [NW_BITS-1:0] nw;
@@ -55,7 +62,8 @@ module fdb_rev_q
   fdb_mul #(
       .A_BITS(MAP_BITS),
       .B_BITS(CODE_BITS),
-      .P_BITS(DEN_BITS)
+      .P_BITS(DEN_BITS),
+      .LAT   (MUL_LAT)
   ) u_den_mul (
       .i_clk(i_clk),
       .i_a  (i_qc.c1),
@@ -66,6 +74,7 @@ module fdb_rev_q
   always_ff @(posedge i_clk) begin
     c0_r[0] <= i_qc.c0;
     c0_r[1] <= c0_r[0];
+    c0_r[2] <= c0_r[1];
     gd_r    <= $signed(GD_BITS'(i_g) + (GD_BITS'(i_code) << 8));
     wq_r    <= WQ_BITS'(i_w >>> 24);
   end
@@ -73,7 +82,8 @@ module fdb_rev_q
   fdb_mul #(
       .A_BITS(WQ_BITS),
       .B_BITS(GD_BITS),
-      .P_BITS(NW_BITS)
+      .P_BITS(NW_BITS),
+      .LAT   (MUL_LAT)
   ) u_nw_mul (
       .i_clk(i_clk),
       .i_a  (wq_r),
@@ -81,24 +91,36 @@ module fdb_rev_q
       .o_p  (nw)
   );
 
-  // Stages 3 and 4: denominator, then its sign and range
+  // Denominator add in two halves, then its sign and range
+  logic        [    DEN_LO_BITS:0] den_lo_r;
+  logic        [  DEN_HI_BITS-1:0] den_hi_a_r;
+  logic        [  DEN_HI_BITS-1:0] den_hi_b_r;
+  logic signed [     DEN_BITS-1:0] den_c0;
+  logic        [  DEN_HI_BITS-1:0] den_hi;
   logic signed [     DEN_BITS-1:0] den_sum_r;
   logic        [RECIP_IN_BITS-1:0] den_r;
   logic                            den_bad_r;
   logic                            den_low;
   logic                            den_high;
-  logic                            wq_bad_r  [3];
+  logic                            wq_bad_r   [RECIP_AT-1];
 
+  assign den_c0   = DEN_BITS'(c0_r[MUL_LAT-1]);
+  assign den_hi   = den_hi_a_r + den_hi_b_r + DEN_HI_BITS'(den_lo_r[DEN_LO_BITS]);
   assign den_low  = den_sum_r <= 0;
   assign den_high = den_sum_r > $signed(DEN_BITS'({RECIP_IN_BITS{1'b1}}));
 
   always_ff @(posedge i_clk) begin
-    den_sum_r   <= den_prod + DEN_BITS'(c0_r[1]);
-    den_bad_r   <= den_low || den_high;
-    den_r       <= den_low ? RECIP_IN_BITS'(1) : RECIP_IN_BITS'(den_sum_r);
+    den_lo_r <= (DEN_LO_BITS + 1)'(den_prod[DEN_LO_BITS-1:0])
+              + (DEN_LO_BITS + 1)'(den_c0[DEN_LO_BITS-1:0]);
+    den_hi_a_r <= den_prod[DEN_BITS-1:DEN_LO_BITS];
+    den_hi_b_r <= den_c0[DEN_BITS-1:DEN_LO_BITS];
+    den_sum_r <= {den_hi, den_lo_r[DEN_LO_BITS-1:0]};
+    den_bad_r <= den_low || den_high;
+    den_r <= den_low ? RECIP_IN_BITS'(1) : RECIP_IN_BITS'(den_sum_r);
     wq_bad_r[0] <= (wq_r <= 0);
-    wq_bad_r[1] <= wq_bad_r[0];
-    wq_bad_r[2] <= wq_bad_r[1];
+    for (int stage = 1; stage < RECIP_AT - 1; stage++) begin
+      wq_bad_r[stage] <= wq_bad_r[stage-1];
+    end
   end
 
   // ==========================================================================
@@ -111,7 +133,7 @@ module fdb_rev_q
   fdb_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_r[4]),
+      .i_valid(valid_r[RECIP_AT]),
       .i_x    (den_r),
       .o_valid(recip_valid),
       .o_r    (rd),
@@ -119,18 +141,16 @@ module fdb_rev_q
   );
 
   // Numerator and hole flags wait for the reciprocal
-  localparam int WAIT = RECIP_LAT + 1;
-
-  logic signed [NW_BITS-1:0] nw_r [    WAIT];
-  logic                      bad_r[1:WAIT-1];
+  logic signed [NW_BITS-1:0] nw_r [    NW_WAIT];
+  logic                      bad_r[1:RECIP_LAT];
 
   always_ff @(posedge i_clk) begin
     nw_r[0] <= nw;
-    for (int stage = 1; stage < WAIT; stage++) begin
+    for (int stage = 1; stage < NW_WAIT; stage++) begin
       nw_r[stage] <= nw_r[stage-1];
     end
-    bad_r[1] <= den_bad_r || wq_bad_r[2];
-    for (int stage = 2; stage < WAIT; stage++) begin
+    bad_r[1] <= den_bad_r || wq_bad_r[RECIP_AT-2];
+    for (int stage = 2; stage <= RECIP_LAT; stage++) begin
       bad_r[stage] <= bad_r[stage-1];
     end
   end
@@ -139,58 +159,68 @@ module fdb_rev_q
   // Product, rounding and shift by 10 + pd
   // ==========================================================================
   logic signed [PROD_BITS-1:0] prod;
-  logic        [  PD_BITS-1:0] pd_r  [2];
-  logic                        bad2_r[2];
+  logic        [  PD_BITS-1:0] pd_r  [MUL_LAT];
+  logic                        bad2_r[MUL_LAT];
 
   fdb_mul #(
       .A_BITS(NW_BITS),
       .B_BITS(RD_BITS),
-      .P_BITS(PROD_BITS)
+      .P_BITS(PROD_BITS),
+      .LAT   (MUL_LAT)
   ) u_q_mul (
       .i_clk(i_clk),
-      .i_a  (nw_r[WAIT-1]),
+      .i_a  (nw_r[NW_WAIT-1]),
       .i_b  ($signed({1'b0, rd})),
       .o_p  (prod)
   );
 
   always_ff @(posedge i_clk) begin
     pd_r[0]   <= pd;
-    pd_r[1]   <= pd_r[0];
-    bad2_r[0] <= bad_r[WAIT-1];
-    bad2_r[1] <= bad2_r[0];
+    bad2_r[0] <= bad_r[RECIP_LAT];
+    for (int stage = 1; stage < MUL_LAT; stage++) begin
+      pd_r[stage]   <= pd_r[stage-1];
+      bad2_r[stage] <= bad2_r[stage-1];
+    end
   end
 
-  // Rounding constant 2^(9 + pd)
-  logic [PROD_BITS-1:0] rounded_r;
-  logic [  SH_BITS-1:0] shift_r;
-  logic                 bad3_r;
-
-  always_ff @(posedge i_clk) begin
-    rounded_r <= PROD_BITS'(prod) + (PROD_BITS'(1) << (9 + pd_r[1]));
-    shift_r   <= SH_BITS'(10) + pd_r[1];
-    bad3_r    <= bad2_r[1];
-  end
-
-  // Shift by multiples of eight
+  // Rounding to nearest, half up, is taken as ((P >> (9 + pd)) + 1) >> 1, so
+  // that the add runs on the short shifted value.
   logic [PROD_BITS-1:0] coarse_r;
   logic [          2:0] fine_r;
-  logic                 bad4_r;
+  logic [  SH_BITS-1:0] shift;
+  logic                 bad3_r;
+
+  assign shift = SH_BITS'(9) + pd_r[MUL_LAT-1];
 
   always_ff @(posedge i_clk) begin
-    coarse_r <= rounded_r >> {shift_r[SH_BITS-1:3], 3'b000};
-    fine_r   <= shift_r[2:0];
-    bad4_r   <= bad3_r;
+    coarse_r <= PROD_BITS'(prod) >> {shift[SH_BITS-1:3], 3'b000};
+    fine_r   <= shift[2:0];
+    bad3_r   <= bad2_r[MUL_LAT-1];
   end
 
-  // Remaining shift and saturation
-  logic    [PROD_BITS-1:0] shifted;
-  qdepth_t                 q_r;
-  logic                    hole_r;
+  // Remaining shift
+  logic [PROD_BITS-1:0] halved;
+  logic [QDEPTH_BITS:0] half_r;
+  logic                 over_r;
+  logic                 bad4_r;
 
-  assign shifted = coarse_r >> fine_r;
+  assign halved = coarse_r >> fine_r;
 
   always_ff @(posedge i_clk) begin
-    q_r    <= (|shifted[PROD_BITS-1:QDEPTH_BITS]) ? '1 : shifted[QDEPTH_BITS-1:0];
+    half_r <= halved[QDEPTH_BITS:0];
+    over_r <= |halved[PROD_BITS-1:QDEPTH_BITS+1];
+    bad4_r <= bad3_r;
+  end
+
+  // Round and saturate
+  logic    [QDEPTH_BITS+1:0] rounded;
+  qdepth_t                   q_r;
+  logic                      hole_r;
+
+  assign rounded = ((QDEPTH_BITS + 2)'(half_r) + 1'b1) >> 1;
+
+  always_ff @(posedge i_clk) begin
+    q_r    <= (over_r || rounded[QDEPTH_BITS]) ? '1 : rounded[QDEPTH_BITS-1:0];
     hole_r <= bad4_r;
   end
 
@@ -208,11 +238,12 @@ module fdb_rev_q
   end
 
   a_recip_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == valid_r[4+RECIP_LAT])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    recip_valid == valid_r[RECIP_AT+RECIP_LAT])
   else $error("reciprocal out of step with the pipeline");
   a_prod_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r[LAT-3] && !bad2_r[1]) |-> (prod >= 0))
+    (valid_r[PROD_AT] && !bad2_r[MUL_LAT-1]) |-> (prod >= 0))
   else $error("negative inverse depth product");
 `endif
 

@@ -56,6 +56,8 @@ module fdb_rev_row
   logic   [    SETUP_BITS-1:0] setup_r;
   logic   [      DIM_BITS-1:0] lrel_r;
   logic   [      DIM_BITS-1:0] crel_r;
+  logic   [      ROW_BITS-1:0] tex_rows_r;
+  logic   [      ROW_BITS-1:0] tex_crows_r;
   logic   [      DIM_BITS-1:0] lavail_r;
   logic   [      DIM_BITS-1:0] cavail_r;
   logic   [   CREDIT_BITS-1:0] credit_r;
@@ -106,13 +108,19 @@ module fdb_rev_row
     return diff[DIM_BITS-1:0];
   endfunction
 
+  // The counts are registered before the subtract to take the port delay off
+  // it. Both only grow, so the older view can only hold a row back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lavail_r <= '0;
-      cavail_r <= '0;
+      tex_rows_r  <= '0;
+      tex_crows_r <= '0;
+      lavail_r    <= '0;
+      cavail_r    <= '0;
     end else begin
-      lavail_r <= avail(i_tex_rows, lbase_r);
-      cavail_r <= avail(i_tex_crows, cbase_r);
+      tex_rows_r  <= i_tex_rows;
+      tex_crows_r <= i_tex_crows;
+      lavail_r    <= avail(tex_rows_r, lbase_r);
+      cavail_r    <= avail(tex_crows_r, cbase_r);
     end
   end
 
