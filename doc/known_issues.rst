@@ -27,7 +27,7 @@ The open items are listed below.
    * - No place and route
      - ``make pnr`` does not exist yet. No layout, routed-netlist equivalence or gate-level test has been run.
    * - Timing not closed
-     - Synthesis of each unit at 2222 ps (``make synth-unit``) showed negative slack on the synthesized netlist before buffering: the post-filter path from ``i_done_rows`` to its final-row register (−148 ps to −192 ps), the control unit's saturating counters from the drop inputs (−117 ps), the forward warper's ring check from ``i_clr_rows`` (−132 ps at the layout build), and, at the layout build, the control unit's job queue read from the macro tiles (−1.7 ns). The synthesis tool's layout-aware estimate meets the clock on these paths.
+     - After two rounds of pipelining, unit synthesis at 2222 ps and the default build (``make synth-unit``) still shows these worst setup slacks on the synthesized netlist before buffering: ``fdb_xfm`` −52 ps (the binary64 multiplier's last add and rounding increment, and the table conversion), −106 ps at the layout build; ``fdb_fwd`` −135 ps (the ring check from ``i_clr_rows`` into the evaluator's row start); ``fdb_proj`` −47 ps and ``fdb_rev`` −28 ps (final adds of the 64-bit code multiply and of the reciprocal's 50-bit multiply). At the layout build the control unit's job queue, tiled from register-file macros, reads in −1.7 ns. The synthesis tool's layout-aware estimate meets the clock on all of these except ``fdb_xfm`` and ``fdb_proj`` (−5 ps). Synthesis of the whole default build (``make synth``, 750,966 cells) gives a worst slack of −309 ps on the same ring check, from the post-filter's cleared-row count into the forward warper's row wait.
    * - Coverage and formal targets not in the suite
      - Line and branch coverage and the formal target are not part of ``make test`` yet.
    * - MAX_WIDTH must be a power of two
