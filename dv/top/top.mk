@@ -13,9 +13,11 @@ PYTHON       ?= python3
 TOP_CPP      := $(wildcard $(TOP_DV)/*.cpp)
 TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
 TOP_CXXFLAGS := -std=c++17 -O2 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
+# Coverage builds split the registration of the points, which otherwise is one
+# function that the C++ compiler spends tens of minutes on.
 TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wno-fatal --top-module fdb_top -o Vfdb_top \
-                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user)
+                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500)
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
 TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8

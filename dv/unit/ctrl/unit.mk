@@ -9,7 +9,7 @@ CTRL_SOURCES := $(shell cat rtl/common.f rtl/ctrl/fdb_ctrl.f) dv/unit/ctrl/tb_fd
                 dv/unit/ctrl/fdb_regs_check.c sw/fdb_regs.h
 CTRL_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --top-module tb_fdb_ctrl \
                 -j $(JOBS) --Mdir $(CTRL_BUILD)/obj -o Vtb_fdb_ctrl \
-                rtl/lint/waivers.vlt dv/unit/ctrl/waivers.vlt
+                rtl/lint/waivers.vlt dv/unit/ctrl/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-ctrl test-ctrl-sim
 
@@ -21,7 +21,7 @@ $(CTRL_BUILD)/obj/Vtb_fdb_ctrl: $(CTRL_SOURCES) dv/unit/ctrl/waivers.vlt
 	  grep -A4 '%Warning' $(CTRL_BUILD)/build.log; rm -f $@; exit 1; fi
 
 test-ctrl: $(CTRL_BUILD)/obj/Vtb_fdb_ctrl
-	@$(CTRL_BUILD)/obj/Vtb_fdb_ctrl +seed=$(CTRL_SEED) > $(CTRL_BUILD)/run.log 2>&1; \
+	@$(CTRL_BUILD)/obj/Vtb_fdb_ctrl +seed=$(CTRL_SEED) $(call cov_file,$(CTRL_BUILD)/coverage.dat) > $(CTRL_BUILD)/run.log 2>&1; \
 	  status=$$?; grep -E '^ctrl: [0-9]+ (writes|reads)' $(CTRL_BUILD)/run.log; \
 	  grep -m 20 -E 'FAIL|%Error|watchdog' $(CTRL_BUILD)/run.log; \
 	  summary=$$(grep -E '^ctrl: [0-9]+ passed' $(CTRL_BUILD)/run.log | tail -n 1); \

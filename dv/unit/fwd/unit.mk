@@ -8,7 +8,7 @@ FWD_COMMON   := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f))
 FWD_RTL      := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/fwd/fwd.f))
 FWD_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) -O2 \
                 -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique \
-                $(FWD_DV)/waivers.vlt
+                $(FWD_DV)/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-fwd test-fwd-recip test-fwd-proj test-fwd-band
 TEST_TARGETS += test-fwd
@@ -26,9 +26,9 @@ fwd-$(1)-$(3):
 	@$(VERILATOR) $(FWD_VFLAGS) -Mdir $(FWD_OUT)/$(1)_$(3) --top-module $(2) -o $(1) \
 	  +define+FDB_MAX_WIDTH=$(4) +define+FDB_BAND=$(5) +define+FDB_DEPTH_BITS=$(6) $(8) \
 	  -CFLAGS "-I$(FWD_DV) -DMAX_WIDTH=$(4) -DBAND=$(5) -DDEPTH_BITS=$(6)" \
-	  $(7) > $(FWD_OUT)/$(1)_$(3)/build.log 2>&1 || { cat $(FWD_OUT)/$(1)_$(3)/build.log; exit 1; }
+	  $(7) $(call cov_dump,$(2)) > $(FWD_OUT)/$(1)_$(3)/build.log 2>&1 || { cat $(FWD_OUT)/$(1)_$(3)/build.log; exit 1; }
 	@echo "fwd: run $(1) $(3)"
-	@$(FWD_OUT)/$(1)_$(3)/$(1) +verilator+seed+7 +verilator+rand+reset+2 > $(FWD_OUT)/$(1)_$(3)/run.log 2>&1; \
+	@$(call cov_env,$(FWD_OUT)/$(1)_$(3)/coverage.dat) $(FWD_OUT)/$(1)_$(3)/$(1) +verilator+seed+7 +verilator+rand+reset+2 > $(FWD_OUT)/$(1)_$(3)/run.log 2>&1; \
 	  status=$$$$?; tail -n 4 $(FWD_OUT)/$(1)_$(3)/run.log; \
 	  grep -q "^fwd $(1): [0-9]* passed, 0 failed" $(FWD_OUT)/$(1)_$(3)/run.log || status=1; \
 	  exit $$$$status
@@ -49,11 +49,11 @@ FWD_RECIP_SRC := $(ROOT)/rtl/common/fdb_pkg.sv $(ROOT)/rtl/common/fdb_mul.sv \
 test-fwd-recip:
 	@mkdir -p $(FWD_OUT)/recip
 	@echo "fwd: build recip"
-	@$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(FWD_DV)/waivers.vlt \
+	@$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(FWD_DV)/waivers.vlt $(COV_VFLAGS) \
 	  -Mdir $(FWD_OUT)/recip --top-module tb_fwd_recip -o recip $(FWD_RECIP_SRC) \
 	  > $(FWD_OUT)/recip/build.log 2>&1 || { cat $(FWD_OUT)/recip/build.log; exit 1; }
 	@echo "fwd: run recip"
-	@$(FWD_OUT)/recip/recip +verilator+seed+7 > $(FWD_OUT)/recip/run.log 2>&1; \
+	@$(FWD_OUT)/recip/recip +verilator+seed+7 $(call cov_file,$(FWD_OUT)/recip/coverage.dat) > $(FWD_OUT)/recip/run.log 2>&1; \
 	  status=$$?; grep "fwd recip" $(FWD_OUT)/recip/run.log || status=1; exit $$status
 	@printf '%s\n' $(FWD_RECIP_SRC) > $(FWD_OUT)/recip/files.f
 	@echo "fwd: run recip in the team simulator"

@@ -13,13 +13,13 @@ test-hfill:
 	@set -e -o pipefail; cd $(ROOT); \
 	for b in default:2048:32:12 small:256:8:8; do \
 	  IFS=: read -r n w band d <<< "$$b"; \
-	  $(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) \
+	  $(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(COV_VFLAGS) \
 	    -DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d \
 	    dv/unit/hfill/tb.vlt -f dv/unit/hfill/files.f --top-module tb_hfill \
 	    -Mdir $(HFILL_OUT)/$$n -o tb_hfill > $(HFILL_OUT)/$$n.build.log 2>&1 \
 	    || { cat $(HFILL_OUT)/$$n.build.log; exit 1; }; \
 	  echo "hfill: $$n build"; \
-	  $(HFILL_OUT)/$$n/tb_hfill | tee $(HFILL_OUT)/$$n.log | grep "^tb_hfill\|^hfill:"; \
+	  $(HFILL_OUT)/$$n/tb_hfill $(call cov_file,$(HFILL_OUT)/$$n/coverage.dat) | tee $(HFILL_OUT)/$$n.log | grep "^tb_hfill\|^hfill:"; \
 	done
 	@set -o pipefail; cd $(ROOT) && $(call team_sim_run,dv/unit/hfill/files.f,tb_hfill,1,) \
 	  > $(HFILL_OUT)/team_sim.log 2>&1 || { cat $(HFILL_OUT)/team_sim.log; exit 1; }

@@ -18,7 +18,7 @@ test-rd-verilator:
 	  IFS=: read -r n w band d <<< "$$b"; \
 	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
 	  mkdir -p $(RD_OUT)/$$n; \
-	  ( $(VERILATOR) --binary --timing --assert -Wall $$defs -j $(JOBS) \
+	  ( $(VERILATOR) --binary --timing --assert -Wall $$defs -j $(JOBS) $(COV_VFLAGS) \
 	    dv/unit/rd/tb_rd.vlt $(RD_RTL) $(RD_TB) --top-module tb_fdb_rd \
 	    -Mdir $(RD_OUT)/$$n/obj -o tb_fdb_rd > $(RD_OUT)/$$n/build.log 2>&1 ) & \
 	done; \
@@ -27,7 +27,7 @@ test-rd-verilator:
 	  n=$${b%%:*}; \
 	  [ $$status -eq 0 ] || { cat $(RD_OUT)/$$n/build.log; exit 1; }; \
 	  echo "rd: build $$n"; \
-	  $(RD_OUT)/$$n/obj/tb_fdb_rd +seed=$(RD_SEED) > $(RD_OUT)/$$n/run.log 2>&1 \
+	  $(RD_OUT)/$$n/obj/tb_fdb_rd +seed=$(RD_SEED) $(call cov_file,$(RD_OUT)/$$n/coverage.dat) > $(RD_OUT)/$$n/run.log 2>&1 \
 	    || { cat $(RD_OUT)/$$n/run.log; exit 1; }; \
 	  grep '^rd:' $(RD_OUT)/$$n/run.log; \
 	done

@@ -9,7 +9,7 @@ REV_FILES    := $(shell cat $(ROOT)/rtl/common.f) $(REV_EVAL) $(shell cat $(ROOT
 REV_SRC      := $(addprefix $(ROOT)/,$(REV_FILES)) $(REV_DV)/tb_rev_top.sv $(REV_DV)/tb_rev.cpp
 REV_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) \
                 -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique \
-                $(ROOT)/rtl/lint/waivers.vlt
+                $(ROOT)/rtl/lint/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-rev
 TEST_TARGETS += test-rev
@@ -24,9 +24,9 @@ rev-$(1):
 	@$(VERILATOR) $(REV_VFLAGS) -Mdir $(REV_OUT)/$(1) --top-module tb_rev_top -o tb_rev \
 	  +define+FDB_MAX_WIDTH=$(2) +define+FDB_BAND=$(3) +define+FDB_DEPTH_BITS=$(4) \
 	  -CFLAGS "-I$(REV_DV) -DMAX_WIDTH=$(2) -DBAND=$(3) -DDEPTH_BITS=$(4)" \
-	  $(REV_SRC) > $(REV_OUT)/$(1)/build.log 2>&1 || { cat $(REV_OUT)/$(1)/build.log; exit 1; }
+	  $(REV_SRC) $(call cov_dump,tb_rev_top) > $(REV_OUT)/$(1)/build.log 2>&1 || { cat $(REV_OUT)/$(1)/build.log; exit 1; }
 	@echo "rev: run $(1)"
-	@$(REV_OUT)/$(1)/tb_rev +verilator+seed+11 +verilator+rand+reset+2 > $(REV_OUT)/$(1)/run.log 2>&1; \
+	@$(call cov_env,$(REV_OUT)/$(1)/coverage.dat) $(REV_OUT)/$(1)/tb_rev +verilator+seed+11 +verilator+rand+reset+2 > $(REV_OUT)/$(1)/run.log 2>&1; \
 	  status=$$$$?; tail -n 4 $(REV_OUT)/$(1)/run.log; exit $$$$status
 test-rev: rev-$(1)
 endef
