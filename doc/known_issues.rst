@@ -28,8 +28,8 @@ The open items are listed below.
      - ``make pnr`` does not exist yet. No layout, routed-netlist equivalence or gate-level test has been run.
    * - Timing not closed
      - After two rounds of pipelining, unit synthesis at 2222 ps and the default build (``make synth-unit``) still shows these worst setup slacks on the synthesized netlist before buffering: ``fdb_xfm`` −52 ps (the binary64 multiplier's last add and rounding increment, and the table conversion), −106 ps at the layout build; ``fdb_fwd`` −135 ps (the ring check from ``i_clr_rows`` into the evaluator's row start); ``fdb_proj`` −47 ps and ``fdb_rev`` −28 ps (final adds of the 64-bit code multiply and of the reciprocal's 50-bit multiply). At the layout build the control unit's job queue, tiled from register-file macros, reads in −1.7 ns. The synthesis tool's layout-aware estimate meets the clock on all of these except ``fdb_xfm`` and ``fdb_proj`` (−5 ps). Synthesis of the whole default build (``make synth``, 750,966 cells) gives a worst slack of −309 ps on the same ring check, from the post-filter's cleared-row count into the forward warper's row wait.
-   * - Coverage and formal targets not in the suite
-     - Line and branch coverage and the formal target are not part of ``make test`` yet.
+   * - Coverage target fails on cover points and is not in CI
+     - ``make coverage`` measures 98.8% of RTL lines and 97.3% of branches against the 90% target, but 14 of the 27 cover points of the test plan are not yet counted by any test: a source row ending on a merged word, a refused post-filter read winning after its wait, the four read engine events (32 slots in use, out-of-order completion, read errors on depth and on texture counted apart), CbCr window drops, hole-filler run lengths 1 to 4, edge runs and whole invalid rows counted apart, the blender's weight cases and depth test, and simultaneous AW, W and B backpressure. Verilator also does not count an ``if`` arm that ends in ``return`` inside a function, which leaves a few reachable lines unmeasured.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation
@@ -42,5 +42,7 @@ The open items are listed below.
      - Only Y-PSNR needs it.
    * - No scene produces reverse window drops
      - Window drops are covered by the reverse warper's unit test, not by a top-level scene.
-   * - Mutation survivors cannot yet be proved equivalent
-     - The proof path with eqy did not finish on a whole unit. A survivor needs a cut-down module, and none has been needed yet.
+   * - Equivalent mutant waived, not proved
+     - Row m027 of the mutation table (``<`` to ``<=`` in a select of the post-filter's median where both arms are equal when the operands are) survives, because the fault cannot change the result. It is waived with that reason. The proof path with eqy did not finish on a whole unit, so no survivor is proved equivalent by a tool.
+   * - Proof of the z-test covers the band word and forwarding only
+     - ``make formal`` proves the z-test with forwarding by k-induction at small widths. The post-filter's clear, the ring order of the depth band and the logic ahead of the z-test are covered by simulation only.

@@ -180,3 +180,24 @@ test expected to catch it. These are deliberate test bugs, applied only to a
 copy of the tree. ``make mutants`` runs each against its test, and a survivor
 fails the target unless it is proved equivalent or waived with a reason (at
 most two waivers).
+
+9 Coverage and proofs
+=====================
+
+``make coverage`` builds every unit testbench and the top-level harness with
+Verilator line and branch coverage, merges the data and reports it per unit
+for the RTL alone. The branch points are the arms of every ``if`` (both arms,
+also without an ``else``), both arms of ``?:`` and every case item. The
+exclusions, each with its reason, are listed in
+``dv/coverage/exclusions.txt``: the assertion blocks, the simulation models of
+the SRAM macros and functions that only compute parameters at elaboration.
+The target also requires every cover point of section 6 to be counted by a
+test.
+
+``make formal`` proves the z-test of the forward warper with forwarding, at
+16 and 64 word addresses of 16 lanes with 2-bit codes, by k-induction of
+depth 3. It shows that once a row is flushed every lane holds the largest
+code written to it, that no lane exceeds it, that nothing is lost or written
+twice, that no word outside the addressed one changes, and that a flush is
+counted within three cycles. Each proved property is also a concurrent
+assertion, run with random stimulus in the team simulator.

@@ -48,7 +48,9 @@ make lint test elab
 
 `lint` runs Verilator and slang on the three shipped builds, `test` runs the
 unit and top-level testbenches, and `elab` runs the synthesis tool's structural
-checks. The programs behind each step and their versions are listed in
+checks. CI also runs `make formal` (the z-test proof) and `make
+mutants-parallel` (the mutation campaign). `make coverage`, `make synth` and
+`make synth-unit UNIT=<module>` run outside CI. The programs behind each step and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -70,3 +72,7 @@ names the make target that produced it. Open items are listed in
 | Blender and hole filler rate, 256-wide frames | 1 px/clk | 0.997 and 0.996 px/clk | `test-blend`, `test-hfill` |
 | Write engine with 30% backpressure on AW, W and B | 1 px/clk per eye | 1.000 px/clk per eye | `test-wr` |
 | Transform generator, take to valid tables | | 2872 cycles | `test-xfm` |
+| RTL line and branch coverage, unit and top-level tests | 90% | 98.8% and 97.3% (14 cover points not yet counted) | `coverage` |
+| Mutation campaign, 30 deliberate one-line faults | all caught | 29 caught, 1 equivalent (waived) | `mutants-parallel` |
+| Z-test with forwarding, small widths | proved | proved by k-induction, depth 3 | `formal` |
+| Synthesis of the default build at 2222 ps | no negative slack | 750,966 cells, worst slack -309 ps (known issue) | `synth` |
