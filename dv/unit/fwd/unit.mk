@@ -67,6 +67,6 @@ $(eval $(call fwd_rule,band,tb_fwd_band,small,256,8,8,$(FWD_BAND_SRC)))
 $(eval $(call fwd_rule,band,tb_fwd_band,layout,512,8,12,$(FWD_BAND_SRC)))
 
 # The layout build again, with the band and line buffers on the macro models
-FWD_MACROS   := $(addprefix $(ROOT)/,$(shell grep fakeregfile $(ROOT)/rtl/common/macros/macros.f))
+FWD_MACROS   := $(addprefix $(ROOT)/,$(shell grep -E 'fakeregfile|fdb_regfile_model' $(ROOT)/rtl/common/macros/macros.f))
 
 $(eval $(call fwd_rule,band,tb_fwd_band,macros,512,8,12,$(FWD_MACROS) $(FWD_BAND_SRC),+define+FDB_SRAM_MACROS))

@@ -3,48 +3,30 @@
 // ============================================================================
 
 module fakeregfile_64x64 (
-  output logic [63:0] rdata_out,
-  input  logic [5:0]  raddr_in,
-  input  logic        ren_in,
-  input  logic [63:0] wdata_in,
-  input  logic [5:0]  waddr_in,
-  input  logic        wen_in,
-  input  logic [63:0] wmask_in,
-  input  logic        rclk,
-  input  logic        wclk
+    output logic [63:0] rdata_out,
+    input  logic [ 5:0] raddr_in,
+    input  logic        ren_in,
+    input  logic [63:0] wdata_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic        wen_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        wclk
 );
 
-  localparam int WORDS = 64;
-
-  logic [63:0] mem [WORDS];
-
-  // The Liberty arc from rclk to rdata_out has no condition, so the output is
-  // only defined after an edge with ren_in high. A read of the word written at
-  // the same edge is undefined too. Both give x here so that a user relying on
-  // either shows up in simulation. The collision check assumes rclk and wclk
-  // are the same clock.
-  always @(posedge rclk) begin
-    if (ren_in !== 1'b1) begin
-      rdata_out <= 'x;
-    end else if (wen_in === 1'b1 && waddr_in == raddr_in) begin
-      rdata_out <= 'x;
-    end else begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-  always @(posedge wclk) begin
-    if (wen_in === 1'b1) begin
-      for (int bit_index = 0; bit_index < 64; bit_index++) begin
-        if (wmask_in[bit_index]) begin
-          mem[waddr_in][bit_index] <= wdata_in[bit_index];
-        end
-      end
-    end else if (wen_in !== 1'b0) begin
-      for (int word = 0; word < WORDS; word++) begin
-        mem[word] <= 'x;
-      end
-    end
-  end
+  fdb_regfile_model #(
+      .WORDS(64),
+      .WIDTH(64)
+  ) u_model (
+      .rdata_out(rdata_out),
+      .raddr_in (raddr_in),
+      .ren_in   (ren_in),
+      .wdata_in (wdata_in),
+      .waddr_in (waddr_in),
+      .wen_in   (wen_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .wclk     (wclk)
+  );
 
 endmodule
