@@ -44,5 +44,7 @@ The open items are listed below.
      - Window drops are covered by the reverse warper's unit test, not by a top-level scene.
    * - Equivalent mutant waived, not proved
      - Row m027 of the mutation table (``<`` to ``<=`` in a select of the post-filter's median where both arms are equal when the operands are) survives, because the fault cannot change the result. It is waived with that reason. The proof path with eqy did not finish on a whole unit, so no survivor is proved equivalent by a tool.
+   * - Mutant m013 survives, waived as a test gap
+     - The fault inverts the depth band's wait counter, so a post-filter read refused many times in a row is never forced through. The first campaign run caught it with the bounded-wait assertion, but after the post-filter's row start moved two cycles later the forward warper's unit test no longer refuses one bank for more than four cycles in a row. A directed test of a long refusal streak (for example a map that sends a row down one column) is needed. Until then the row is waived, the second of the two waivers allowed.
    * - Proof of the z-test covers the band word and forwarding only
      - ``make formal`` proves the z-test with forwarding by k-induction at small widths. The post-filter's clear, the ring order of the depth band and the logic ahead of the z-test are covered by simulation only.
