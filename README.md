@@ -73,6 +73,6 @@ names the make target that produced it. Open items are listed in
 | Write engine with 30% backpressure on AW, W and B | 1 px/clk per eye | 1.000 px/clk per eye | `test-wr` |
 | Transform generator, take to valid tables | | 2872 cycles | `test-xfm` |
 | RTL line and branch coverage, unit and top-level tests | 90% | 98.8% and 97.3% (14 cover points not yet counted) | `coverage` |
-| Mutation campaign, 30 deliberate one-line faults | all caught | 29 caught, 1 equivalent (waived) | `mutants-parallel` |
+| Mutation campaign, 30 deliberate one-line faults | all caught | 28 caught, 1 equivalent and 1 test gap (both waived, known issues) | `mutants-parallel` |
 | Z-test with forwarding, small widths | proved | proved by k-induction, depth 3 | `formal` |
 | Synthesis of the default build at 2222 ps | no negative slack | 750,966 cells, worst slack -309 ps (known issue) | `synth` |
