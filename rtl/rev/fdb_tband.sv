@@ -32,6 +32,9 @@ module fdb_tband
   // ==========================================================================
   // Write port
   // ==========================================================================
+  // The RAM write enables also take the reset, because wvalid_r keeps its
+  // start state until the first edge in reset, and a stray write address can
+  // lie past the end of a ring that is not a power of two deep.
   logic    wvalid_r;
   tex_wr_t wr_r;
 
@@ -116,7 +119,7 @@ module fdb_tband
             .DEPTH(LDEPTH)
         ) u_luma (
             .i_clk(i_clk),
-            .i_wen   (wvalid_r && !wr_r.chroma && (wr_r.slot[0] == 1'(row_par))
+            .i_wen   (i_rst_n && wvalid_r && !wr_r.chroma && (wr_r.slot[0] == 1'(row_par))
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(lwaddr),
             .i_wdata(wr_r.data),
@@ -130,7 +133,7 @@ module fdb_tband
             .DEPTH(CDEPTH)
         ) u_chroma (
             .i_clk(i_clk),
-            .i_wen   (wvalid_r && wr_r.chroma && (wr_r.slot[0] == 1'(row_par))
+            .i_wen   (i_rst_n && wvalid_r && wr_r.chroma && (wr_r.slot[0] == 1'(row_par))
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(cwaddr),
             .i_wdata(wr_r.data),
