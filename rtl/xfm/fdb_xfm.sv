@@ -13,6 +13,8 @@ module fdb_xfm
     input  job_t        i_job,
     output logic        o_job_take,
     output bank_t [1:0] o_bank,
+    output logic  [1:0] o_bank_loaded,
+    output logic  [1:0] o_bank_forward,
     input  logic  [1:0] i_bank_release,
     output logic        o_pose_event,
     output logic        o_pose_bank,
@@ -53,6 +55,8 @@ module fdb_xfm
   logic    [         NUM_REGS-1:0] pending_r;
   ctl_t                            ctl_r        [CTL_STAGES];
   bank_t   [                  1:0] bank_r;
+  logic    [                  1:0] loaded_r;
+  logic    [                  1:0] forward_r;
   logic                            pose_event_r;
   logic                            pose_bank_r;
 
@@ -65,7 +69,7 @@ module fdb_xfm
   endfunction
 
   function automatic logic writes_reg(input xop_e op);
-    return (op != XOP_END) && (op != XOP_STORE);
+    return (op != XOP_END) && (op != XOP_STORE) && (op != XOP_PUBLISH);
   endfunction
 
   function automatic logic is_reg(input logic [SRC_BITS-1:0] src);
@@ -237,16 +241,18 @@ module fdb_xfm
   logic [1:0] wb_index;
   logic [3:0] wb_entry;
   logic       wb_store;
+  logic       wb_publish;
   logic       wb_end;
 
-  assign wb       = ctl_r[WB];
-  assign wb_wen   = wb.valid && writes_reg(wb.word.op);
-  assign wb_addr  = wb.word.dst[REG_BITS-1:0];
-  assign wb_store = wb.valid && (wb.word.op == XOP_STORE);
-  assign wb_end   = wb.valid && (wb.word.op == XOP_END);
-  assign wb_class = tgt_e'(wb.word.dst[DST_BITS-1-:3]);
-  assign wb_index = wb.word.dst[TGT_ENTRY_BITS+:TGT_INDEX_BITS];
-  assign wb_entry = wb.word.dst[TGT_ENTRY_BITS-1:0];
+  assign wb         = ctl_r[WB];
+  assign wb_wen     = wb.valid && writes_reg(wb.word.op);
+  assign wb_addr    = wb.word.dst[REG_BITS-1:0];
+  assign wb_store   = wb.valid && (wb.word.op == XOP_STORE);
+  assign wb_publish = wb.valid && (wb.word.op == XOP_PUBLISH);
+  assign wb_end     = wb.valid && (wb.word.op == XOP_END);
+  assign wb_class   = tgt_e'(wb.word.dst[DST_BITS-1-:3]);
+  assign wb_index   = wb.word.dst[TGT_ENTRY_BITS+:TGT_INDEX_BITS];
+  assign wb_entry   = wb.word.dst[TGT_ENTRY_BITS-1:0];
 
   always_comb begin
     case (wb.word.op)
@@ -444,6 +450,29 @@ module fdb_xfm
   // ==========================================================================
   // Table banks
   // ==========================================================================
+  // A bank is loaded from the take, holds final forward maps from the
+  // PUBLISH write back, and is valid from the END write back. The three
+  // bits fall together at the release.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r  <= '0;
+      forward_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (i_bank_release[b]) begin
+          loaded_r[b]  <= 1'b0;
+          forward_r[b] <= 1'b0;
+        end
+      end
+      if (take) begin
+        loaded_r[i_job.seq[0]] <= 1'b1;
+      end
+      if (wb_publish) begin
+        forward_r[bank_sel_r] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_r[0].valid <= 1'b0;
@@ -495,10 +524,12 @@ module fdb_xfm
     end
   end
 
-  assign o_bank       = bank_r;
-  assign o_busy       = (state_r != ST_IDLE);
-  assign o_pose_event = pose_event_r;
-  assign o_pose_bank  = pose_bank_r;
+  assign o_bank         = bank_r;
+  assign o_bank_loaded  = loaded_r;
+  assign o_bank_forward = forward_r;
+  assign o_busy         = (state_r != ST_IDLE);
+  assign o_pose_event   = pose_event_r;
+  assign o_pose_bank    = pose_bank_r;
 
   // ==========================================================================
   // Assertions
@@ -575,6 +606,30 @@ module fdb_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pose_event |-> (bank_r[o_pose_bank].valid && bank_r[o_pose_bank].pose_flag))
   else $error("pose event without a valid flagged bank");
+
+  a_take_unloaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_take |-> !loaded_r[i_job.seq[0]])
+  else $error("job taken into a loaded bank");
+
+  a_publish_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_publish |-> (loaded_r[bank_sel_r] && !forward_r[bank_sel_r] && !bank_r[bank_sel_r].valid))
+  else $error("forward maps published twice or into a bank not being filled");
+
+  a_forward_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1})) |-> !forward_r[bank_sel_r])
+  else $error("forward map stored after it was published");
+
+  a_valid_forward0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!bank_r[0].valid || forward_r[0]) && (!forward_r[0] || loaded_r[0]))
+  else $error("bank 0 valid without forward maps, or forward maps without a job");
+
+  a_valid_forward1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!bank_r[1].valid || forward_r[1]) && (!forward_r[1] || loaded_r[1]))
+  else $error("bank 1 valid without forward maps, or forward maps without a job");
 
   a_drain_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,11 +13,11 @@ module fdb_xfm_cvt
     output logic                       o_negative
 );
 
-  localparam int EXP_BITS   = 13;
+  localparam int EXP_BITS = 13;
   localparam int SHIFT_BITS = 6;
-  localparam int INT_BITS   = MAP_BITS + 1;
-  localparam int TOP_EXP    = MAP_BITS - 2;
-  localparam int PAD        = EXEC_LAT - 4;
+  localparam int INT_BITS = MAP_BITS + 1;
+  localparam int TOP_EXP = MAP_BITS - 2;
+  localparam int PAD = EXEC_LAT - 5;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
@@ -109,28 +109,40 @@ module fdb_xfm_cvt
   end
 
   // ==========================================================================
-  // Stage 4: sign and saturation
+  // Stage 4: negate and compare with the limit
   // ==========================================================================
   localparam logic [INT_BITS-1:0] LIMIT = INT_BITS'(1) << (MAP_BITS - 1);
 
-  logic signed [MAP_BITS-1:0] value4_r;
-  logic                       negative4_r;
+  logic [MAP_BITS-1:0] magnitude4_r;
+  logic [MAP_BITS-1:0] negated4_r;
+  logic                saturate4_r;
+  logic                sign4_r;
+  logic                negative4_r;
 
   always_ff @(posedge i_clk) begin
-    if (sign3_r) begin
-      if (huge3_r || (magnitude3_r > LIMIT)) begin
-        value4_r <= {1'b1, {(MAP_BITS - 1) {1'b0}}};
-      end else begin
-        value4_r <= MAP_BITS'(-magnitude3_r);
-      end
-    end else begin
-      if (huge3_r || (magnitude3_r >= LIMIT)) begin
-        value4_r <= {1'b0, {(MAP_BITS - 1) {1'b1}}};
-      end else begin
-        value4_r <= MAP_BITS'(magnitude3_r);
-      end
-    end
-    negative4_r <= negative3_r;
+    magnitude4_r <= MAP_BITS'(magnitude3_r);
+    negated4_r   <= MAP_BITS'(-magnitude3_r);
+    saturate4_r  <= huge3_r || (sign3_r ? (magnitude3_r > LIMIT) : (magnitude3_r >= LIMIT));
+    sign4_r      <= sign3_r;
+    negative4_r  <= negative3_r;
+  end
+
+  // ==========================================================================
+  // Stage 5: sign and saturation
+  // ==========================================================================
+  logic signed [MAP_BITS-1:0] value5_r;
+  logic                       negative5_r;
+
+  always_ff @(posedge i_clk) begin
+    case ({
+      sign4_r, saturate4_r
+    })
+      2'b11:   value5_r <= {1'b1, {(MAP_BITS - 1) {1'b0}}};
+      2'b10:   value5_r <= negated4_r;
+      2'b01:   value5_r <= {1'b0, {(MAP_BITS - 1) {1'b1}}};
+      default: value5_r <= magnitude4_r;
+    endcase
+    negative5_r <= negative4_r;
   end
 
   // ==========================================================================
@@ -140,8 +152,8 @@ module fdb_xfm_cvt
   logic                       negative_pipe_r[PAD];
 
   always_ff @(posedge i_clk) begin
-    value_pipe_r[0]    <= value4_r;
-    negative_pipe_r[0] <= negative4_r;
+    value_pipe_r[0]    <= value5_r;
+    negative_pipe_r[0] <= negative5_r;
     for (int i = 1; i < PAD; i++) begin
       value_pipe_r[i]    <= value_pipe_r[i-1];
       negative_pipe_r[i] <= negative_pipe_r[i-1];

@@ -12,15 +12,16 @@ module fdb_xfm_fadd
     output fp_t  o_s
 );
 
-  localparam int MAG_BITS   = FP_BITS - 1;
-  localparam int EXT_BITS   = FP_MANT_BITS + 3;
-  localparam int SUM_BITS   = EXT_BITS + 1;
-  localparam int LOW_BITS   = 28;
-  localparam int HIGH_BITS  = SUM_BITS - LOW_BITS;
+  localparam int MAG_BITS = FP_BITS - 1;
+  localparam int EXT_BITS = FP_MANT_BITS + 3;
+  localparam int SUM_BITS = EXT_BITS + 1;
+  localparam int LOW_BITS = 28;
+  localparam int HIGH_BITS = SUM_BITS - LOW_BITS;
   localparam int SHIFT_BITS = 6;
-  localparam int LZ_BITS    = 6;
-  localparam int EXP_BITS   = 13;
-  localparam int EXP_MAX    = (1 << FP_EXP_BITS) - 1;
+  localparam int LZ_BITS = 6;
+  localparam int EXP_BITS = 13;
+  localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
+  localparam int PAD = EXEC_LAT - 7;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
@@ -46,16 +47,16 @@ module fdb_xfm_fadd
   logic [FP_MANT_BITS-1:0] small1_r;
   logic [ FP_EXP_BITS-1:0] diff1_r;
 
-  assign exp_a   = i_a[FP_BITS-2-:FP_EXP_BITS];
-  assign exp_b   = i_b[FP_BITS-2-:FP_EXP_BITS];
-  assign mag_a   = (exp_a == '0) ? '0 : i_a[MAG_BITS-1:0];
-  assign mag_b   = (exp_b == '0) ? '0 : i_b[MAG_BITS-1:0];
-  assign sign_a  = i_a[FP_BITS-1];
-  assign sign_b  = i_b[FP_BITS-1] ^ i_sub;
-  assign a_big   = (mag_a >= mag_b);
+  assign exp_a = i_a[FP_BITS-2-:FP_EXP_BITS];
+  assign exp_b = i_b[FP_BITS-2-:FP_EXP_BITS];
+  assign mag_a = (exp_a == '0) ? '0 : i_a[MAG_BITS-1:0];
+  assign mag_b = (exp_b == '0) ? '0 : i_b[MAG_BITS-1:0];
+  assign sign_a = i_a[FP_BITS-1];
+  assign sign_b = i_b[FP_BITS-1] ^ i_sub;
+  assign a_big = (mag_a >= mag_b);
   assign exp_a_big = (exp_a >= exp_b);
-  assign diff_ab   = exp_a - exp_b;
-  assign diff_ba   = exp_b - exp_a;
+  assign diff_ab = exp_a - exp_b;
+  assign diff_ba = exp_b - exp_a;
 
   function automatic logic [FP_MANT_BITS-1:0] mantissa(input logic [MAG_BITS-1:0] mag);
     return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
@@ -95,14 +96,14 @@ module fdb_xfm_fadd
 
   assign shift2   = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
   assign aligned2 = {small1_r, 3'b000, EXT_BITS'(0)} >> shift2;
-  assign small2   = SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
+  assign small2 = SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
 
   always_ff @(posedge i_clk) begin
     small2_r <= small2 ^ {SUM_BITS{sub1_r}};
-    sign2_r <= sign1_r;
-    sub2_r <= sub1_r;
-    exp2_r <= exp1_r;
-    big2_r <= big1_r;
+    sign2_r  <= sign1_r;
+    sub2_r   <= sub1_r;
+    exp2_r   <= exp1_r;
+    big2_r   <= big1_r;
   end
 
   // ==========================================================================
@@ -112,7 +113,7 @@ module fdb_xfm_fadd
   // and stage 4 picks one.
   logic [   SUM_BITS-1:0] big3;
   logic [     LOW_BITS:0] low3_r;
-  logic [  HIGH_BITS-1:0] high3_r[2];
+  logic [  HIGH_BITS-1:0] high3_r [2];
   logic [   SUM_BITS-1:0] sum3;
   logic                   sign3_r;
   logic                   sub3_r;
@@ -125,9 +126,9 @@ module fdb_xfm_fadd
                 + (LOW_BITS + 1)'(sub2_r);
     high3_r[0] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS];
     high3_r[1] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS] + 1'b1;
-    sign3_r    <= sign2_r;
-    sub3_r     <= sub2_r;
-    exp3_r     <= exp2_r;
+    sign3_r <= sign2_r;
+    sub3_r <= sub2_r;
+    exp3_r <= exp2_r;
   end
 
   assign sum3 = {high3_r[low3_r[LOW_BITS]], low3_r[LOW_BITS-1:0]};
@@ -220,6 +221,18 @@ module fdb_xfm_fadd
     end
   end
 
-  assign o_s = result_r;
+  // ==========================================================================
+  // Delay to the common latency
+  // ==========================================================================
+  fp_t result_pipe_r[PAD];
+
+  always_ff @(posedge i_clk) begin
+    result_pipe_r[0] <= result_r;
+    for (int i = 1; i < PAD; i++) begin
+      result_pipe_r[i] <= result_pipe_r[i-1];
+    end
+  end
+
+  assign o_s = result_pipe_r[PAD-1];
 
 endmodule

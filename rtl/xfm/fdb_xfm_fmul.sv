@@ -11,30 +11,41 @@ module fdb_xfm_fmul
     output fp_t  o_p
 );
 
-  localparam int MANT_OP   = FP_MANT_BITS + 1;
+  localparam int MANT_OP = FP_MANT_BITS + 1;
   localparam int PROD_BITS = 2 * FP_MANT_BITS;
-  localparam int MUL_LAT   = 5;
-  localparam int EXP_BITS  = 13;
-  localparam int EXP_MAX   = (1 << FP_EXP_BITS) - 1;
+  localparam int MUL_LAT = 6;
+  localparam int EXP_BITS = 13;
+  localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
+
+  // The product is formed three bits wider than it can be, so that the final
+  // carry-propagate add splits into four chunks of 28 bits. Three chunks of
+  // 36 bits missed the clock by 52 ps.
+  localparam int WIDE_BITS = PROD_BITS + 3;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
   // ==========================================================================
-  // Stages 1 to 5: mantissa product
+  // Stages 1 to 6: mantissa product
   // ==========================================================================
-  logic [PROD_BITS-1:0] prod5;
+  // The bits above PROD_BITS are always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WIDE_BITS-1:0] wide6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PROD_BITS-1:0] prod6;
 
   fdb_mul #(
       .A_BITS(MANT_OP),
       .B_BITS(MANT_OP),
-      .P_BITS(PROD_BITS),
+      .P_BITS(WIDE_BITS),
       .LAT   (MUL_LAT)
   ) u_mant_mul (
       .i_clk(i_clk),
       .i_a  ({2'b01, i_a[FP_FRAC_BITS-1:0]}),
       .i_b  ({2'b01, i_b[FP_FRAC_BITS-1:0]}),
-      .o_p  (prod5)
+      .o_p  (wide6)
   );
+
+  assign prod6 = wide6[PROD_BITS-1:0];
 
   // ==========================================================================
   // Sign, zero and exponent alongside
@@ -42,9 +53,9 @@ module fdb_xfm_fmul
   logic sign_r[MUL_LAT];
   logic zero_r[MUL_LAT];
   exp_t exp_r [MUL_LAT];
-  logic sign5;
-  logic zero5;
-  exp_t exp5;
+  logic sign6;
+  logic zero6;
+  exp_t exp6;
 
   always_ff @(posedge i_clk) begin
     sign_r[0] <= i_a[FP_BITS-1] ^ i_b[FP_BITS-1];
@@ -58,60 +69,75 @@ module fdb_xfm_fmul
     end
   end
 
-  assign sign5 = sign_r[MUL_LAT-1];
-  assign zero5 = zero_r[MUL_LAT-1];
-  assign exp5  = exp_r[MUL_LAT-1];
+  assign sign6 = sign_r[MUL_LAT-1];
+  assign zero6 = zero_r[MUL_LAT-1];
+  assign exp6  = exp_r[MUL_LAT-1];
 
   // ==========================================================================
-  // Stage 6: normalize and round to nearest even
+  // Stage 7: normalize and decide the rounding
   // ==========================================================================
-  logic [FP_MANT_BITS-1:0] mant6;
-  logic                    guard6;
-  logic                    sticky6;
-  logic [  FP_MANT_BITS:0] round6_r;
-  logic                    sign6_r;
-  logic                    zero6_r;
-  exp_t                    exp6_r;
+  // The increment waits for stage 8. Its carry out is known here from an
+  // all-ones mantissa, so the exponent never waits for the increment.
+  logic [FP_MANT_BITS-1:0] mant7;
+  logic                    guard7;
+  logic                    sticky7;
+  logic [FP_FRAC_BITS-1:0] frac7_r;
+  logic                    up7_r;
+  logic                    ones7_r;
+  logic                    sign7_r;
+  logic                    zero7_r;
+  exp_t                    exp7_r;
 
   always_comb begin
-    if (prod5[PROD_BITS-1]) begin
-      mant6   = prod5[PROD_BITS-1-:FP_MANT_BITS];
-      guard6  = prod5[PROD_BITS-1-FP_MANT_BITS];
-      sticky6 = |prod5[PROD_BITS-2-FP_MANT_BITS:0];
+    if (prod6[PROD_BITS-1]) begin
+      mant7   = prod6[PROD_BITS-1-:FP_MANT_BITS];
+      guard7  = prod6[PROD_BITS-1-FP_MANT_BITS];
+      sticky7 = |prod6[PROD_BITS-2-FP_MANT_BITS:0];
     end else begin
-      mant6   = prod5[PROD_BITS-2-:FP_MANT_BITS];
-      guard6  = prod5[PROD_BITS-2-FP_MANT_BITS];
-      sticky6 = |prod5[PROD_BITS-3-FP_MANT_BITS:0];
+      mant7   = prod6[PROD_BITS-2-:FP_MANT_BITS];
+      guard7  = prod6[PROD_BITS-2-FP_MANT_BITS];
+      sticky7 = |prod6[PROD_BITS-3-FP_MANT_BITS:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    round6_r <= (FP_MANT_BITS + 1)'(mant6) + (FP_MANT_BITS + 1)'(guard6 && (sticky6 || mant6[0]));
-    sign6_r  <= sign5;
-    zero6_r  <= zero5;
-    exp6_r   <= exp5 + exp_t'(prod5[PROD_BITS-1]);
+    frac7_r <= mant7[FP_FRAC_BITS-1:0];
+    up7_r   <= guard7 && (sticky7 || mant7[0]);
+    ones7_r <= &mant7;
+    sign7_r <= sign6;
+    zero7_r <= zero6;
+    exp7_r  <= exp6 + exp_t'(prod6[PROD_BITS-1]);
   end
 
   // ==========================================================================
-  // Stage 7: exponent range and packing
+  // Stage 8: round, exponent range and packing
   // ==========================================================================
   // Results below the normal range flush to zero and results above it
   // become infinity.
-  exp_t exp7;
-  fp_t  result_r;
+  logic [FP_FRAC_BITS-1:0] round8;
+  exp_t                    exp8;
+  fp_t                     result_r;
 
-  assign exp7 = exp6_r + exp_t'(round6_r[FP_MANT_BITS]);
+  assign round8 = frac7_r + FP_FRAC_BITS'(up7_r);
+  assign exp8   = exp7_r + exp_t'(up7_r && ones7_r);
 
   always_ff @(posedge i_clk) begin
-    if (zero6_r || (exp7 <= 0)) begin
-      result_r <= {sign6_r, 63'h0};
-    end else if (exp7 >= exp_t'(EXP_MAX)) begin
-      result_r <= {sign6_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    if (zero7_r || (exp8 <= 0)) begin
+      result_r <= {sign7_r, 63'h0};
+    end else if (exp8 >= exp_t'(EXP_MAX)) begin
+      result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign6_r, exp7[FP_EXP_BITS-1:0], round6_r[FP_FRAC_BITS-1:0]};
+      result_r <= {sign7_r, exp8[FP_EXP_BITS-1:0], round8};
     end
   end
 
   assign o_p = result_r;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (MUL_LAT + 2 == EXEC_LAT)
+    else $error("multiplier latency differs from EXEC_LAT");
+  end
+`endif
 
 endmodule

@@ -9,39 +9,40 @@ package fdb_xfm_pkg;
   // ==========================================================================
   // Datapath
   // ==========================================================================
-  localparam int FP_BITS      = 64;
-  localparam int FP_EXP_BITS  = 11;
+  localparam int FP_BITS = 64;
+  localparam int FP_EXP_BITS = 11;
   localparam int FP_FRAC_BITS = 52;
   localparam int FP_MANT_BITS = FP_FRAC_BITS + 1;
-  localparam int FP_BIAS      = 1023;
+  localparam int FP_BIAS = 1023;
 
   typedef logic [FP_BITS-1:0] fp_t;
 
   // Every unit delivers its result EXEC_LAT cycles after its operands
   // are registered, so results retire in issue order. A dependent
   // instruction can issue ISSUE_LAT cycles after its producer.
-  localparam int EXEC_LAT  = 7;
+  localparam int EXEC_LAT = 8;
   localparam int ISSUE_LAT = EXEC_LAT + 3;
 
   localparam int NUM_REGS = 256;
   localparam int REG_BITS = $clog2(NUM_REGS);
   localparam int SRC_BITS = REG_BITS + 1;
   localparam int DST_BITS = REG_BITS + 1;
-  localparam int PC_BITS  = 12;
+  localparam int PC_BITS = 12;
 
   // ==========================================================================
   // Microcode word
   // ==========================================================================
   typedef enum logic [3:0] {
-    XOP_END   = 4'd0,
-    XOP_FMUL  = 4'd1,
-    XOP_FADD  = 4'd2,
-    XOP_FSUB  = 4'd3,
-    XOP_FMAX  = 4'd4,
-    XOP_RCPS  = 4'd5,
-    XOP_RSQS  = 4'd6,
-    XOP_SEL   = 4'd7,
-    XOP_STORE = 4'd8
+    XOP_END     = 4'd0,
+    XOP_FMUL    = 4'd1,
+    XOP_FADD    = 4'd2,
+    XOP_FSUB    = 4'd3,
+    XOP_FMAX    = 4'd4,
+    XOP_RCPS    = 4'd5,
+    XOP_RSQS    = 4'd6,
+    XOP_SEL     = 4'd7,
+    XOP_STORE   = 4'd8,
+    XOP_PUBLISH = 4'd9
   } xop_e;
 
   typedef enum logic [1:0] {
@@ -75,27 +76,27 @@ package fdb_xfm_pkg;
   // ==========================================================================
   // Codes below NUM_REGS name a register. Above it, bit 7 selects a job
   // field, else a constant.
-  localparam int SRC_JOB_BIT  = 7;
+  localparam int SRC_JOB_BIT = 7;
   localparam int SRC_IDX_BITS = 7;
 
-  localparam int CONST_ZERO   = 0;
-  localparam int CONST_ONE    = 1;
-  localparam int CONST_HALF   = 2;
-  localparam int CONST_1P5    = 3;
-  localparam int CONST_MQ16   = 4;
-  localparam int CONST_MROT   = 5;
+  localparam int CONST_ZERO = 0;
+  localparam int CONST_ONE = 1;
+  localparam int CONST_HALF = 2;
+  localparam int CONST_1P5 = 3;
+  localparam int CONST_MQ16 = 4;
+  localparam int CONST_MROT = 5;
   localparam int CONST_MTRANS = 6;
-  localparam int CONST_MINT   = 7;
-  localparam int CONST_DMAX   = 8;
-  localparam int CONST_LEVEL  = 9;
-  localparam int CONST_BIG    = 10;
+  localparam int CONST_MINT = 7;
+  localparam int CONST_DMAX = 8;
+  localparam int CONST_LEVEL = 9;
+  localparam int CONST_BIG = 10;
 
   // Job fields: camera c at c*16 (fx fy cx cy, rot 0..8, trans 0..2)
-  localparam int JOB_ROT    = 4;
-  localparam int JOB_TRANS  = 13;
-  localparam int JOB_NEAR   = 64;
-  localparam int JOB_FAR    = 65;
-  localparam int JOB_WIDTH  = 66;
+  localparam int JOB_ROT = 4;
+  localparam int JOB_TRANS = 13;
+  localparam int JOB_NEAR = 64;
+  localparam int JOB_FAR = 65;
+  localparam int JOB_WIDTH = 66;
   localparam int JOB_HEIGHT = 67;
 
   // ==========================================================================
@@ -116,11 +117,11 @@ package fdb_xfm_pkg;
     TGT_MISC   = 3'd7
   } tgt_e;
 
-  localparam int MISC_DIR   = 0;
+  localparam int MISC_DIR = 0;
   localparam int MISC_BOUND = 1;
 
   localparam int BOUND_MAX = 65535;
-  localparam int G_MAX     = (1 << G_BITS) - 1;
+  localparam int G_MAX = (1 << G_BITS) - 1;
 
   // ==========================================================================
   // Constant table

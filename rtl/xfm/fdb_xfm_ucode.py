@@ -8,7 +8,7 @@ fdb_xfm. Run from any folder: python3 fdb_xfm_ucode.py [OUTPUT]."""
 import os
 import sys
 
-ISSUE_LAT = 10
+ISSUE_LAT = 11
 NUM_REGS = 256
 PC_BITS = 12
 SRC_CONST = 256
@@ -49,7 +49,7 @@ class Op:
         self.preds = []
         self.succs = []
         self.issue = None
-        self.height = 0
+        self.phase = 1
 
 
 class Program:
@@ -122,6 +122,23 @@ class Program:
     def store(self, value, tclass, index, entry, fmt):
         self.emit("STORE", [value], writes=False, fmt=fmt,
                   target=(TGT[tclass], index, entry))
+
+    def publish(self, classes):
+        """Moves every store of the given classes, and all that feeds them,
+        into the first phase, and marks the end of that phase with PUBLISH."""
+        stores = [op for op in self.ops
+                  if op.kind == "STORE" and op.target[0] in [TGT[c] for c in classes]]
+        stack = list(stores)
+        while stack:
+            op = stack.pop()
+            if op.phase == 0:
+                continue
+            op.phase = 0
+            stack.extend(s.op for s in op.srcs if isinstance(s, Value))
+        self.emit("PUBLISH", [self.const("ZERO")], writes=False)
+        marker = self.ops[-1]
+        marker.phase = 0
+        marker.after = stores
 
 
 # ============================================================================
@@ -248,6 +265,8 @@ def build():
         w = p.fmax(p.sel(sq[0], "NZ", w), p.sel(sq[0], "ZERO", p.const("ONE")))
         w = p.fmax(p.sel(both, "NZ", w), p.sel(both, "ZERO", p.const("HALF")))
         p.store(w, "WEIGHT", e, 0, "RHA10")
+
+    p.publish(["FWD_H0", "FWD_H1"])
     return p
 
 
@@ -299,11 +318,11 @@ def schedule(p):
         for s in op.srcs:
             if isinstance(s, Value):
                 op.preds.append((s.op, ISSUE_LAT))
+        for s in getattr(op, "after", []):
+            op.preds.append((s, 1))
     for op in p.ops:
         for pred, lat in op.preds:
             pred.succs.append((op, lat))
-    for op in reversed(p.ops):
-        op.height = max([lat + s.height for s, lat in op.succs], default=0)
 
     order = []
     pending = {id(op): len(op.preds) for op in p.ops}
@@ -313,7 +332,7 @@ def schedule(p):
     while len(order) < len(p.ops):
         cands = [op for op in ready if earliest[id(op)] <= cycle]
         if cands:
-            best = min(cands, key=lambda o: o.index)
+            best = min(cands, key=lambda o: (o.phase, o.index))
             ready.remove(best)
             best.issue = cycle
             order.append(best)
@@ -399,8 +418,10 @@ def write(path, order, cycles, peak):
     lines.append("")
     lines.append("  import fdb_xfm_pkg::*;")
     lines.append("")
+    publish = next(op.issue for op in order if op.kind == "PUBLISH")
     lines.append("  // %d operations issue in %d cycles when no instruction waits" % (len(order), cycles))
-    lines.append("  // longer than the schedule assumes.")
+    lines.append("  // longer than the schedule assumes. The forward maps are published")
+    lines.append("  // at issue cycle %d." % publish)
     lines.append("  localparam int UCODE_LEN       = %d;" % (len(order) + 1))
     lines.append("  localparam int UCODE_ISSUE_LAT = %d;" % ISSUE_LAT)
     lines.append("  localparam int UCODE_REGS      = %d;" % peak)
@@ -460,7 +481,9 @@ def main():
     if peak > NUM_REGS or len(order) + 1 > (1 << PC_BITS):
         raise SystemExit("program does not fit: %d registers, %d words" % (peak, len(order)))
     write(out, order, cycles, peak)
-    print("%d operations, %d issue cycles, %d registers" % (len(order), cycles, peak))
+    publish = next(op.issue for op in order if op.kind == "PUBLISH")
+    print("%d operations, %d issue cycles, forward maps at %d, %d registers"
+          % (len(order), cycles, publish, peak))
 
 
 if __name__ == "__main__":

@@ -45,6 +45,8 @@ module fdb_xfm_tb;
   job_t        job;
   logic        job_take;
   bank_t [1:0] bank;
+  logic  [1:0] bank_loaded;
+  logic  [1:0] bank_forward;
   logic  [1:0] bank_release;
   logic        pose_event;
   logic        pose_bank;
@@ -57,6 +59,8 @@ module fdb_xfm_tb;
       .i_job         (job),
       .o_job_take    (job_take),
       .o_bank        (bank),
+      .o_bank_loaded (bank_loaded),
+      .o_bank_forward(bank_forward),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
@@ -72,6 +76,14 @@ module fdb_xfm_tb;
   a_busy_ends_valid : assert property (@(posedge clk) disable iff (!rst_n)
     $fell(busy) |-> (bank[0].valid || bank[1].valid))
     else $error("generator went idle with no valid bank");
+
+  // Loaded from the take, forward maps before the whole bank
+  a_loaded_after_take : assert property (@(posedge clk) disable iff (!rst_n)
+    job_take |=> bank_loaded[$past(job.seq[0])])
+    else $error("bank not loaded after a take");
+  a_forward_loaded : assert property (@(posedge clk) disable iff (!rst_n)
+    ((bank_forward & ~bank_loaded) == '0) && ((valid_bits() & ~bank_forward) == '0))
+    else $error("forward maps without a loaded bank, or a valid bank without them");
 
   // ==========================================================================
   // Scoreboard state
@@ -92,7 +104,17 @@ module fdb_xfm_tb;
   int         pose_events;
   int         pose_banks;
   logic [1:0] seen;
+  logic [1:0] forward_seen;
+  map_t [3:0] forward_copy  [2];
+  int         forward_min;
+  int         forward_max;
+  int         forward_sum;
+  int         forward_count;
   int         release_wait  [2];
+
+  function automatic logic [1:0] valid_bits();
+    return {bank[1].valid, bank[0].valid};
+  endfunction
 
   function automatic job_t make_job(input int index, input logic [SEQ_BITS-1:0] seq);
     job_t j;
@@ -145,6 +167,13 @@ module fdb_xfm_tb;
     index = job_of_seq[seq];
     if (bank[b].job != sent_of_seq[seq]) begin
       $display("xfm: job %0d shadow copy differs from the job sent", index);
+      errors++;
+    end
+    if (!forward_seen[b]) begin
+      $display("xfm: job %0d valid before its forward maps were published", index);
+      errors++;
+    end else if (bank[b].fwd != forward_copy[b]) begin
+      $display("xfm: job %0d forward maps changed after they were published", index);
       errors++;
     end
     for (int m = 0; m < 4; m++) begin
@@ -200,9 +229,22 @@ module fdb_xfm_tb;
       end
       if (!rst_n) begin
         seen         = '0;
+        forward_seen = '0;
         release_wait = '{0, 0};
       end else begin
         for (int b = 0; b < 2; b++) begin
+          if (bank_forward[b] && !forward_seen[b]) begin
+            forward_seen[b] = 1'b1;
+            forward_copy[b] = bank[b].fwd;
+            if (take_cycle.exists(int'(bank[b].job.seq))) begin
+              forward_min = (cycle - take_cycle[int'(bank[b].job.seq)] < forward_min) ?
+                  cycle - take_cycle[int'(bank[b].job.seq)] : forward_min;
+              forward_max = (cycle - take_cycle[int'(bank[b].job.seq)] > forward_max) ?
+                  cycle - take_cycle[int'(bank[b].job.seq)] : forward_max;
+              forward_sum += cycle - take_cycle[int'(bank[b].job.seq)];
+              forward_count++;
+            end
+          end
           if (bank[b].valid && !seen[b]) begin
             seen[b] = 1'b1;
             check_bank(b);
@@ -213,6 +255,7 @@ module fdb_xfm_tb;
             if (release_wait[b] == 0) begin
               bank_release[b] = 1'b1;
               seen[b]         = 1'b0;
+              forward_seen[b] = 1'b0;
             end else begin
               release_wait[b] = release_wait[b] - 1;
             end
@@ -253,6 +296,10 @@ module fdb_xfm_tb;
     latency_max   = 0;
     latency_sum   = 0;
     latency_count = 0;
+    forward_min   = 1 << 30;
+    forward_max   = 0;
+    forward_sum   = 0;
+    forward_count = 0;
     pose_events   = 0;
     pose_banks    = 0;
     job_valid     = 1'b0;
@@ -290,8 +337,8 @@ module fdb_xfm_tb;
         failed++;
       end
       @(negedge clk);
-      if (bank[0].valid || bank[1].valid) begin
-        $display("xfm: bank still valid during reset");
+      if (bank[0].valid || bank[1].valid || (bank_loaded != '0) || (bank_forward != '0)) begin
+        $display("xfm: bank still valid, loaded or published during reset");
         failed++;
       end
     end
@@ -320,6 +367,8 @@ module fdb_xfm_tb;
     xfm_report();
     $display("xfm: cycles per job from take to valid: min %0d max %0d mean %0d", latency_min,
              latency_max, latency_sum / latency_count);
+    $display("xfm: cycles per job from take to forward maps: min %0d max %0d mean %0d",
+             forward_min, forward_max, forward_sum / forward_count);
     if (xfm_failures() != 0 && failed == 0) begin
       failed++;
     end
