@@ -78,6 +78,10 @@ module fdb_top
   job_t                            job;
   logic                            job_take;
   bank_t [1:0]                     bank;
+  logic  [1:0]                     bank_loaded;
+  logic  [1:0]                     bank_forward;
+  bank_t [1:0]                     rd_bank;
+  bank_t [1:0]                     fwd_bank;
   logic  [1:0]                     bank_release;
   logic                            pose_event;
   logic                            pose_bank;
@@ -165,11 +169,28 @@ module fdb_top
       .i_job         (job),
       .o_job_take    (job_take),
       .o_bank        (bank),
+      .o_bank_loaded (bank_loaded),
+      .o_bank_forward(bank_forward),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
       .o_busy        (xfm_busy)
   );
+
+  // ==========================================================================
+  // Early bank views
+  // ==========================================================================
+  // The read engine starts a frame at the take, and the forward warpers and
+  // post-filters once the forward maps are final. Only the valid bit differs
+  // from the full bank, which the reverse path and the control unit wait for.
+  always_comb begin
+    rd_bank  = bank;
+    fwd_bank = bank;
+    for (int b = 0; b < 2; b++) begin
+      rd_bank[b].valid  = bank_loaded[b];
+      fwd_bank[b].valid = bank_forward[b];
+    end
+  end
 
   // ==========================================================================
   // Read engine
@@ -187,7 +208,7 @@ module fdb_top
   fdb_rd u_rd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_bank       (bank),
+      .i_bank       (rd_bank),
       .i_isp_started(isp_started),
       .i_isp_frame  (isp_frame),
       .i_isp_rows   (isp_rows),
@@ -252,7 +273,7 @@ module fdb_top
     ) u_fwd (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
-        .i_bank           (bank),
+        .i_bank           (fwd_bank),
         .i_dep_valid      (dep_valid[i]),
         .o_dep_ready      (dep_ready[i]),
         .i_dep_data       (dep_data[i]),
@@ -305,7 +326,7 @@ module fdb_top
     ) u_median (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_bank     (bank),
+        .i_bank     (fwd_bank),
         .i_done_rows(done_rows),
         .o_clr_rows (clr_rows),
         .o_pf_req   (pf_req),
