@@ -222,6 +222,9 @@ private:
   int done_checked = 0;   // DONE_INFO entries read
   bool busy_sequence = false;
   std::vector<uint64_t> done_cycles;
+  std::vector<uint64_t> push_cycles;  // per slot, cycle in which the push took effect
+  uint64_t csr_bvalid_rise = 0;
+  bool csr_bvalid_last = false;
 
   uint32_t eye_rows[2] = {0, 0}, eye_seq[2] = {0xFFFF, 0xFFFF};
   bool eye_seen = false;
@@ -295,6 +298,8 @@ void Harness::start_reset(int cycles) {
   pushed = done = done_checked = 0;
   busy_sequence = false;
   done_cycles.clear();
+  push_cycles.clear();
+  csr_bvalid_last = false;
   eye_seen = false;
 }
 
@@ -394,6 +399,9 @@ void Harness::tick() {
     cp.rvalid = top->o_csr_rvalid;
     cp.rdata = top->o_csr_rdata;
     cp.rresp = top->o_csr_rresp;
+    // A write takes effect in the cycle before its BVALID rises.
+    if (cp.bvalid && !csr_bvalid_last) csr_bvalid_rise = cycle;
+    csr_bvalid_last = cp.bvalid;
     if (csr.sample(cp)) last_progress = cycle;
 
     watch_eye_rows();
@@ -453,6 +461,12 @@ void Harness::watch_eye_rows() {
           TB_ERROR("eye %d job %d: row %d complete before reference row %d was ready", e, slot, t, t);
           continue;
         }
+        // A row that was ready before its job was pushed counts from the push.
+        if (slot >= int(push_cycles.size()) || push_cycles[slot] == 0) {
+          TB_ERROR("eye %d job %d: row %d complete before the push of its job completed", e, slot, t);
+          continue;
+        }
+        ready = std::max(ready, push_cycles[slot]);
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
         if (opt.check_latency && latency > 48.0)
@@ -620,7 +634,10 @@ void Harness::push_job() {
     csr.write(REG_ISP_FRAME, (uint32_t(slot) << 16) | uint32_t(slot));
     tracker.add_job(&job);
     pushed++;
-    csr.write(REG_CTRL, CTRL_PUSH);
+    csr.write(REG_CTRL, CTRL_PUSH, [this, slot](uint32_t, uint32_t) {
+      if (int(push_cycles.size()) <= slot) push_cycles.resize(slot + 1, 0);
+      push_cycles[slot] = csr_bvalid_rise - 1;
+    });
     csr.expect(REG_JOB_SEQ, uint32_t(slot + 1), 0xFFFF, "JOB_SEQ after a push");
     csr.read(REG_ERR_FLAGS, [this, slot](uint32_t flags, uint32_t) {
       busy_sequence = false;
