@@ -76,20 +76,39 @@ module fdb_xfm_fmul
   // ==========================================================================
   // Stage 7: normalize and decide the rounding
   // ==========================================================================
-  // The increment waits for stage 8. Its carry out is known here from an
-  // all-ones mantissa, so the exponent never waits for the increment.
+  // Both alignments of the fraction are incremented ahead of the normalizing
+  // select, and the exponent and its range are prepared for both outcomes of
+  // the rounding. Stage 8 then only selects, because a carry out of the
+  // increment is known here from an all-ones mantissa.
+  logic                    high7;
   logic [FP_MANT_BITS-1:0] mant7;
   logic                    guard7;
   logic                    sticky7;
+  logic [FP_FRAC_BITS-1:0] up_high7;
+  logic [FP_FRAC_BITS-1:0] up_low7;
+  exp_t                    exp_keep7;
+  exp_t                    exp_carry7;
+
   logic [FP_FRAC_BITS-1:0] frac7_r;
+  logic [FP_FRAC_BITS-1:0] frac_up7_r;
   logic                    up7_r;
   logic                    ones7_r;
   logic                    sign7_r;
-  logic                    zero7_r;
-  exp_t                    exp7_r;
+  logic [ FP_EXP_BITS-1:0] exp_keep7_r;
+  logic [ FP_EXP_BITS-1:0] exp_carry7_r;
+  logic                    flush_keep7_r;
+  logic                    flush_carry7_r;
+  logic                    inf_keep7_r;
+  logic                    inf_carry7_r;
+
+  assign high7      = prod6[PROD_BITS-1];
+  assign up_high7   = prod6[PROD_BITS-2-:FP_FRAC_BITS] + 1'b1;
+  assign up_low7    = prod6[PROD_BITS-3-:FP_FRAC_BITS] + 1'b1;
+  assign exp_keep7  = exp6 + exp_t'(high7);
+  assign exp_carry7 = exp_keep7 + exp_t'(1);
 
   always_comb begin
-    if (prod6[PROD_BITS-1]) begin
+    if (high7) begin
       mant7   = prod6[PROD_BITS-1-:FP_MANT_BITS];
       guard7  = prod6[PROD_BITS-1-FP_MANT_BITS];
       sticky7 = |prod6[PROD_BITS-2-FP_MANT_BITS:0];
@@ -101,12 +120,17 @@ module fdb_xfm_fmul
   end
 
   always_ff @(posedge i_clk) begin
-    frac7_r <= mant7[FP_FRAC_BITS-1:0];
-    up7_r   <= guard7 && (sticky7 || mant7[0]);
-    ones7_r <= &mant7;
-    sign7_r <= sign6;
-    zero7_r <= zero6;
-    exp7_r  <= exp6 + exp_t'(prod6[PROD_BITS-1]);
+    frac7_r        <= mant7[FP_FRAC_BITS-1:0];
+    frac_up7_r     <= high7 ? up_high7 : up_low7;
+    up7_r          <= guard7 && (sticky7 || mant7[0]);
+    ones7_r        <= &mant7;
+    sign7_r        <= sign6;
+    exp_keep7_r    <= exp_keep7[FP_EXP_BITS-1:0];
+    exp_carry7_r   <= exp_carry7[FP_EXP_BITS-1:0];
+    flush_keep7_r  <= zero6 || (exp_keep7 <= 0);
+    flush_carry7_r <= zero6 || (exp_carry7 <= 0);
+    inf_keep7_r    <= (exp_keep7 >= exp_t'(EXP_MAX));
+    inf_carry7_r   <= (exp_carry7 >= exp_t'(EXP_MAX));
   end
 
   // ==========================================================================
@@ -114,20 +138,18 @@ module fdb_xfm_fmul
   // ==========================================================================
   // Results below the normal range flush to zero and results above it
   // become infinity.
-  logic [FP_FRAC_BITS-1:0] round8;
-  exp_t                    exp8;
-  fp_t                     result_r;
+  logic carry8;
+  fp_t  result_r;
 
-  assign round8 = frac7_r + FP_FRAC_BITS'(up7_r);
-  assign exp8   = exp7_r + exp_t'(up7_r && ones7_r);
+  assign carry8 = up7_r && ones7_r;
 
   always_ff @(posedge i_clk) begin
-    if (zero7_r || (exp8 <= 0)) begin
+    if (carry8 ? flush_carry7_r : flush_keep7_r) begin
       result_r <= {sign7_r, 63'h0};
-    end else if (exp8 >= exp_t'(EXP_MAX)) begin
+    end else if (carry8 ? inf_carry7_r : inf_keep7_r) begin
       result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign7_r, exp8[FP_EXP_BITS-1:0], round8};
+      result_r <= {sign7_r, carry8 ? exp_carry7_r : exp_keep7_r, up7_r ? frac_up7_r : frac7_r};
     end
   end
 
