@@ -76,10 +76,11 @@ module fdb_xfm_fmul
   // ==========================================================================
   // Stage 7: normalize and decide the rounding
   // ==========================================================================
-  // Both alignments of the fraction are incremented ahead of the normalizing
-  // select, and the exponent and its range are prepared for both outcomes of
-  // the rounding. Stage 8 then only selects, because a carry out of the
-  // increment is known here from an all-ones mantissa.
+  // Both alignments of the fraction are incremented and registered apart, so
+  // that synthesis cannot share one incrementer behind the normalizing select.
+  // The exponent and its range are prepared for both outcomes of the rounding.
+  // Stage 8 then only selects, because a carry out of the increment is known
+  // here from an all-ones mantissa.
   logic                    high7;
   logic [FP_MANT_BITS-1:0] mant7;
   logic                    guard7;
@@ -90,7 +91,9 @@ module fdb_xfm_fmul
   exp_t                    exp_carry7;
 
   logic [FP_FRAC_BITS-1:0] frac7_r;
-  logic [FP_FRAC_BITS-1:0] frac_up7_r;
+  logic [FP_FRAC_BITS-1:0] up_high7_r;
+  logic [FP_FRAC_BITS-1:0] up_low7_r;
+  logic                    high7_r;
   logic                    up7_r;
   logic                    ones7_r;
   logic                    sign7_r;
@@ -121,7 +124,9 @@ module fdb_xfm_fmul
 
   always_ff @(posedge i_clk) begin
     frac7_r        <= mant7[FP_FRAC_BITS-1:0];
-    frac_up7_r     <= high7 ? up_high7 : up_low7;
+    up_high7_r     <= up_high7;
+    up_low7_r      <= up_low7;
+    high7_r        <= high7;
     up7_r          <= guard7 && (sticky7 || mant7[0]);
     ones7_r        <= &mant7;
     sign7_r        <= sign6;
@@ -138,10 +143,12 @@ module fdb_xfm_fmul
   // ==========================================================================
   // Results below the normal range flush to zero and results above it
   // become infinity.
-  logic carry8;
-  fp_t  result_r;
+  logic                    carry8;
+  logic [FP_FRAC_BITS-1:0] frac8;
+  fp_t                     result_r;
 
   assign carry8 = up7_r && ones7_r;
+  assign frac8  = !up7_r ? frac7_r : (high7_r ? up_high7_r : up_low7_r);
 
   always_ff @(posedge i_clk) begin
     if (carry8 ? flush_carry7_r : flush_keep7_r) begin
@@ -149,7 +156,7 @@ module fdb_xfm_fmul
     end else if (carry8 ? inf_carry7_r : inf_keep7_r) begin
       result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign7_r, carry8 ? exp_carry7_r : exp_keep7_r, up7_r ? frac_up7_r : frac7_r};
+      result_r <= {sign7_r, carry8 ? exp_carry7_r : exp_keep7_r, frac8};
     end
   end
 
