@@ -158,7 +158,7 @@ endef
 
 # Tests that fail for a reason listed in doc/known_issues.rst; their failure
 # is reported and does not stop the suite.
-TOP_KNOWN_FAIL := general
+TOP_KNOWN_FAIL :=
 
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
 $(eval $(call top_test,generalahead,b32d12,general,--isp paced --isp-delay 3500 --check-latency))
