@@ -33,6 +33,8 @@ module fdb_rd_stream
   localparam int REF = PLANE / 3;
 
   localparam int ROW_BEAT_BITS = WORD_IDX_BITS + 1;
+  localparam int ALIGN_BITS = 8;
+  localparam int LINE_BITS = AXI_ADDR_BITS - ALIGN_BITS;
   localparam int RING_ROWS = (KIND == KIND_CHROMA) ? TEX_CROWS : TEX_ROWS;
   localparam int NEED_STEP = (KIND == KIND_CHROMA) ? 2 : 1;
 
@@ -47,10 +49,10 @@ module fdb_rd_stream
   logic   [     SEQ_BITS-1:0] isp_frame_nxt;
   logic   [AXI_ADDR_BITS-1:0] addr_r;
   logic   [AXI_ADDR_BITS-1:0] addr_nxt;
-  logic   [AXI_ADDR_BITS-1:0] row_addr_r;
-  logic   [AXI_ADDR_BITS-1:0] row_addr_nxt;
-  logic   [             31:0] stride_r;
-  logic   [             31:0] stride_nxt;
+  logic   [    LINE_BITS-1:0] row_line_r;
+  logic   [    LINE_BITS-1:0] row_line_nxt;
+  logic   [  31-ALIGN_BITS:0] stride_r;
+  logic   [  31-ALIGN_BITS:0] stride_nxt;
   logic   [ROW_BEAT_BITS-1:0] row_beats_r;
   logic   [ROW_BEAT_BITS-1:0] row_beats_nxt;
   logic   [ROW_BEAT_BITS-1:0] remain_r;
@@ -67,6 +69,9 @@ module fdb_rd_stream
   logic   [TEX_SLOT_BITS-1:0] ring_nxt;
   logic                       request_r;
   logic                       request_nxt;
+  logic                       grant_r;
+  logic   [     ROW_BITS-1:0] free_r;
+  logic   [    LINE_BITS-1:0] next_row;
 
   // Only the job fields of this plane are read from the selected bank.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,12 +99,18 @@ module fdb_rd_stream
   assign row_end   = (remain_r <= ROW_BEAT_BITS'(BURST_BEATS));
   assign frame_end = row_end && (rows_left_r == DIM_BITS'(1));
 
+  // A grant takes effect one cycle late from grant_r, so that the arbiter
+  // drives only this register and not the whole stream state. Addresses
+  // and strides are multiples of 256 bytes, so they are kept in lines of
+  // 256 bytes.
+  assign next_row  = row_line_r + LINE_BITS'(stride_r);
+
   always_comb begin
     active_nxt    = active_r;
     frame_nxt     = frame_r;
     isp_frame_nxt = isp_frame_r;
     addr_nxt      = addr_r;
-    row_addr_nxt  = row_addr_r;
+    row_line_nxt  = row_line_r;
     stride_nxt    = stride_r;
     row_beats_nxt = row_beats_r;
     remain_nxt    = remain_r;
@@ -113,8 +124,8 @@ module fdb_rd_stream
       active_nxt    = 1'b1;
       isp_frame_nxt = bank_sel.job.isp_frame[REF];
       addr_nxt      = plane_sel.addr;
-      row_addr_nxt  = plane_sel.addr;
-      stride_nxt    = plane_sel.stride;
+      row_line_nxt  = plane_sel.addr[AXI_ADDR_BITS-1:ALIGN_BITS];
+      stride_nxt    = plane_sel.stride[31:ALIGN_BITS];
       row_beats_nxt = bank_sel.job.width[ROW_BEAT_BITS+3:4];
       remain_nxt    = bank_sel.job.width[ROW_BEAT_BITS+3:4];
       block_nxt     = '0;
@@ -126,10 +137,10 @@ module fdb_rd_stream
       end
     end
 
-    if (i_grant) begin
+    if (grant_r) begin
       if (row_end) begin
-        addr_nxt      = row_addr_r + AXI_ADDR_BITS'(stride_r);
-        row_addr_nxt  = row_addr_r + AXI_ADDR_BITS'(stride_r);
+        addr_nxt      = {next_row, ALIGN_BITS'(0)};
+        row_line_nxt  = next_row;
         remain_nxt    = row_beats_r;
         block_nxt     = '0;
         rows_left_nxt = rows_left_r - 1'b1;
@@ -141,7 +152,7 @@ module fdb_rd_stream
           frame_nxt  = frame_r + 1'b1;
         end
       end else begin
-        addr_nxt   = {addr_r[AXI_ADDR_BITS-1:8] + 1'b1, 8'h00};
+        addr_nxt   = {addr_r[AXI_ADDR_BITS-1:ALIGN_BITS] + 1'b1, ALIGN_BITS'(0)};
         remain_nxt = remain_r - ROW_BEAT_BITS'(BURST_BEATS);
         block_nxt  = block_r + 1'b1;
       end
@@ -152,15 +163,17 @@ module fdb_rd_stream
   // Row readiness
   // ==========================================================================
   // A grant changes the row under test, so the stream drops its request for
-  // the cycle after a grant and re-evaluates from the new position.
+  // the two cycles after a grant and re-evaluates from the new position. The
+  // free limit is taken from a register, which is safe because it only
+  // moves forward.
   assign isp_ahead = i_isp_frame - isp_frame_r;
   assign isp_ok     = i_isp_started &&
                       ((!isp_ahead[SEQ_BITS-1] && (isp_ahead != '0)) ||
                        ((isp_ahead == '0) && (i_isp_rows >= need_r)));
-  assign free_ahead = i_free - run_row_r;
+  assign free_ahead = free_r - run_row_r;
   assign free_ok = (KIND == KIND_DEPTH) || (!free_ahead[ROW_BITS-1] && (free_ahead != '0));
 
-  assign request_nxt = active_r && !i_grant && isp_ok && free_ok;
+  assign request_nxt = active_r && !i_grant && !grant_r && isp_ok && free_ok;
 
   // ==========================================================================
   // Registers
@@ -172,19 +185,23 @@ module fdb_rd_stream
       run_row_r <= '0;
       ring_r    <= '0;
       request_r <= 1'b0;
+      grant_r   <= 1'b0;
+      free_r    <= '0;
     end else begin
       active_r  <= active_nxt;
       frame_r   <= frame_nxt;
       run_row_r <= run_row_nxt;
       ring_r    <= ring_nxt;
       request_r <= request_nxt;
+      grant_r   <= i_grant;
+      free_r    <= i_free;
     end
   end
 
   always_ff @(posedge i_clk) begin
     isp_frame_r <= isp_frame_nxt;
     addr_r      <= addr_nxt;
-    row_addr_r  <= row_addr_nxt;
+    row_line_r  <= row_line_nxt;
     stride_r    <= stride_nxt;
     row_beats_r <= row_beats_nxt;
     remain_r    <= remain_nxt;
@@ -212,6 +229,9 @@ module fdb_rd_stream
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (request_r && active_r))
   else $error("grant without a request");
+  a_grant_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |=> !i_grant [* 2])
+  else $error("second grant before the first took effect");
   a_width_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((bank_sel.job.width[5:0] == '0) && (bank_sel.job.width != '0) &&
