@@ -377,10 +377,11 @@ module fdb_rd
   // ==========================================================================
   // Depth FIFOs
   // ==========================================================================
-  logic [ DEP_FIFOS-1:0] dep_push;
-  logic [ DEP_FIFOS-1:0] dep_empty;
-  logic [DWORD_BITS-1:0] dep_beat;
-  logic [           1:0] dep_grant;
+  logic [ DEP_FIFOS-1:0]                    dep_push;
+  logic [ DEP_FIFOS-1:0]                    dep_empty;
+  logic [DWORD_BITS-1:0]                    dep_beat;
+  logic [           1:0]                    dep_grant;
+  logic [           1:0][DEP_USED_BITS-1:0] dep_reserve_r;
 
   always_comb begin
     for (int i = 0; i < WORD_PIX; i++) begin
@@ -390,6 +391,21 @@ module fdb_rd
 
   assign dep_grant[0] = stream_grant[KIND_DEPTH];
   assign dep_grant[1] = stream_grant[3+KIND_DEPTH];
+
+  // A grant's reservation is counted one cycle late, to keep the arbiter off
+  // the counter adders. The stale count can admit no extra burst, because the
+  // depth stream of a reference does not request in the two cycles after its
+  // grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dep_reserve_r <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        dep_reserve_r[r] <= dep_grant[r] ?
+            DEP_USED_BITS'(stream_last_beat[3*r+KIND_DEPTH]) + 1'b1 : '0;
+      end
+    end
+  end
 
   for (genvar d = 0; d < DEP_FIFOS; d++) begin : g_dep
     assign dep_push[d] = out_valid_r && (int'(out_kind) == KIND_DEPTH) && (int'(out_ref) == d / 2);
@@ -413,8 +429,7 @@ module fdb_rd
       if (!i_rst_n) begin
         dep_used_r[d] <= '0;
       end else begin
-        dep_used_r[d] <= dep_used_r[d]
-                       + (dep_grant[d/2] ? DEP_USED_BITS'(stream_last_beat[3*(d/2)+KIND_DEPTH]) + 1'b1 : '0)
+        dep_used_r[d] <= dep_used_r[d] + dep_reserve_r[d/2]
                        - DEP_USED_BITS'(o_dep_valid[d] && i_dep_ready[d]);
       end
     end

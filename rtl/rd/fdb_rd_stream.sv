@@ -65,6 +65,7 @@ module fdb_rd_stream
   logic   [             15:0] need_nxt;
   logic   [     ROW_BITS-1:0] run_row_r;
   logic   [     ROW_BITS-1:0] run_row_nxt;
+  logic   [     ROW_BITS-1:0] run_row_up_r;
   logic   [TEX_SLOT_BITS-1:0] ring_r;
   logic   [TEX_SLOT_BITS-1:0] ring_nxt;
   logic                       request_r;
@@ -102,7 +103,9 @@ module fdb_rd_stream
   // A grant takes effect one cycle late from grant_r, so that the arbiter
   // drives only this register and not the whole stream state. Addresses
   // and strides are multiples of 256 bytes, so they are kept in lines of
-  // 256 bytes.
+  // 256 bytes. The running row count is incremented a cycle ahead in a
+  // register without reset, because synthesis otherwise folds the reset into
+  // its 32-bit carry chain.
   assign next_row  = row_line_r + LINE_BITS'(stride_r);
 
   always_comb begin
@@ -145,7 +148,7 @@ module fdb_rd_stream
         block_nxt     = '0;
         rows_left_nxt = rows_left_r - 1'b1;
         need_nxt      = need_r + 16'(NEED_STEP);
-        run_row_nxt   = run_row_r + 1'b1;
+        run_row_nxt   = run_row_up_r;
         ring_nxt      = (int'(ring_r) == RING_ROWS - 1) ? '0 : ring_r + 1'b1;
         if (frame_end) begin
           active_nxt = 1'b0;
@@ -199,15 +202,16 @@ module fdb_rd_stream
   end
 
   always_ff @(posedge i_clk) begin
-    isp_frame_r <= isp_frame_nxt;
-    addr_r      <= addr_nxt;
-    row_line_r  <= row_line_nxt;
-    stride_r    <= stride_nxt;
-    row_beats_r <= row_beats_nxt;
-    remain_r    <= remain_nxt;
-    block_r     <= block_nxt;
-    rows_left_r <= rows_left_nxt;
-    need_r      <= need_nxt;
+    isp_frame_r  <= isp_frame_nxt;
+    addr_r       <= addr_nxt;
+    row_line_r   <= row_line_nxt;
+    run_row_up_r <= run_row_r + 1'b1;
+    stride_r     <= stride_nxt;
+    row_beats_r  <= row_beats_nxt;
+    remain_r     <= remain_nxt;
+    block_r      <= block_nxt;
+    rows_left_r  <= rows_left_nxt;
+    need_r       <= need_nxt;
   end
 
   // ==========================================================================
