@@ -11,18 +11,35 @@ module fdb_xfm_fmul
     output fp_t  o_p
 );
 
-  localparam int MANT_OP = FP_MANT_BITS + 1;
+  localparam int MANT_OP   = FP_MANT_BITS + 1;
   localparam int PROD_BITS = 2 * FP_MANT_BITS;
-  localparam int MUL_LAT = 6;
-  localparam int EXP_BITS = 13;
-  localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
+  localparam int MUL_LAT   = 6;
+  localparam int EXP_BITS  = 13;
+  localparam int EXP_MAX   = (1 << FP_EXP_BITS) - 1;
 
   // The product is formed three bits wider than it can be, so that the final
   // carry-propagate add splits into four chunks of 28 bits. Three chunks of
   // 36 bits missed the clock by 52 ps.
   localparam int WIDE_BITS = PROD_BITS + 3;
 
+  // Synthesis builds an increment as one ripple chain, which is too slow for
+  // 52 bits. Chunks of 13 bits ripple in parallel and each takes its carry
+  // from an AND of the bits below it.
+  localparam int INC_CHUNK  = 13;
+  localparam int INC_CHUNKS = FP_FRAC_BITS / INC_CHUNK;
+
   typedef logic signed [EXP_BITS-1:0] exp_t;
+
+  function automatic logic [FP_FRAC_BITS-1:0] increment(input logic [FP_FRAC_BITS-1:0] value);
+    logic [FP_FRAC_BITS-1:0] result;
+    logic                    carry;
+    carry = 1'b1;
+    for (int c = 0; c < INC_CHUNKS; c++) begin
+      result[c*INC_CHUNK+:INC_CHUNK] = value[c*INC_CHUNK+:INC_CHUNK] + INC_CHUNK'(carry);
+      carry = carry && (&value[c*INC_CHUNK+:INC_CHUNK]);
+    end
+    return result;
+  endfunction
 
   // ==========================================================================
   // Stages 1 to 6: mantissa product
@@ -105,8 +122,8 @@ module fdb_xfm_fmul
   logic                    inf_carry7_r;
 
   assign high7      = prod6[PROD_BITS-1];
-  assign up_high7   = prod6[PROD_BITS-2-:FP_FRAC_BITS] + 1'b1;
-  assign up_low7    = prod6[PROD_BITS-3-:FP_FRAC_BITS] + 1'b1;
+  assign up_high7   = increment(prod6[PROD_BITS-2-:FP_FRAC_BITS]);
+  assign up_low7    = increment(prod6[PROD_BITS-3-:FP_FRAC_BITS]);
   assign exp_keep7  = exp6 + exp_t'(high7);
   assign exp_carry7 = exp_keep7 + exp_t'(1);
 
@@ -166,6 +183,8 @@ module fdb_xfm_fmul
   initial begin
     assert (MUL_LAT + 2 == EXEC_LAT)
     else $error("multiplier latency differs from EXEC_LAT");
+    assert (INC_CHUNKS * INC_CHUNK == FP_FRAC_BITS)
+    else $error("increment chunks do not cover the fraction");
   end
 `endif
 
