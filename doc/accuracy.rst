@@ -532,8 +532,10 @@ direct projection through the camera parameters.
 
    * - Quantity
      - Result
+   * - Cycles from take to final forward maps
+     - 680
    * - Cycles from take to valid bank
-     - 2872
+     - 2911
    * - Table position error, 687,276 samples at DEPTH_BITS 12 and BAND 32
      - 0.000008 pixel worst
    * - Table position error, 599,005 samples at DEPTH_BITS 8 and BAND 8

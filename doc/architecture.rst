@@ -192,7 +192,10 @@ depth stream of a reference, whose slack is the band's.
 Each stage processes one frame at a time and moves to the next as soon as its
 own work for the current frame is done. Jobs fill the two table banks
 alternately (job n fills bank n mod 2), and a stage starts frame n when bank
-n mod 2 is valid and holds job n. The transform generator fills the idle bank
+n mod 2 is valid and holds job n. Two stages start earlier on their own copy
+of the valid bit. The read engine starts at the take, because it needs only
+the job's addresses and sizes, and the forward warpers and post-filters start
+once the forward maps are final. The transform generator fills the idle bank
 for frame n + 1 while frame n runs. A bank is released when the write engine
 completes its frame, and errors are collected per bank so that each frame's
 completion entry carries only its own flags.
@@ -235,15 +238,35 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
-The microcode program has 2630 instructions and issues one per clock. Every
-job takes 2872 cycles from the take to the bank becoming valid (6.4 µs at
+The microcode program has 2631 instructions and issues at most one per clock,
+in order, with a scoreboard on the 256 registers. Every unit returns its
+result eight cycles after its operands are registered, and a dependent
+instruction can issue eleven cycles after its producer. The multiplier
+spends six of those cycles on the mantissa product, whose final add is split
+into four 28-bit chunks. In the seventh both alignments of the fraction are
+incremented, in 13-bit chunks, while the normalizing shift and the rounding
+decision are made, and the eighth only selects and packs. The table
+conversion takes five.
+
+The program runs in two phases. The first holds the 654 operations that
+feed the forward maps and ends with a PUBLISH instruction, which sets the
+bank's forward bit when it writes back. The reverse maps, constants, weights,
+expansion directions and bounds form the second phase. The microcode
+generator schedules first-phase operations ahead of second-phase ones and
+each phase in program order, so second-phase operations fill the issue slots
+in which no first-phase operation is ready. Every job takes 680 cycles from
+the take to final forward maps and 2911 cycles to a valid bank (6.5 µs at
 450 MHz), because the schedule never waits on data longer than planned. The
-generator works on one job at a time. At the take it copies the job into the
-bank and clears every derived field, and it raises the bank's valid bit only
-when every field is final. The pose event is raised in that same cycle when
-the pose flag is set. A release clears the valid bit at the next clock edge and
-leaves the other fields as they are. Reset clears both valid bits and abandons
-a job in progress, whose bank stays invalid with partly written fields.
+reverse path does not need the bank before reference row BAND + 5 has been
+warped.
+
+The generator works on one job at a time. At the take it copies the job into
+the bank, sets the bank's loaded bit and clears every derived field, and it
+raises the bank's valid bit only when every field is final. The pose event is
+raised in that same cycle when the pose flag is set. A release clears the
+loaded, forward and valid bits at the next clock edge and leaves the other
+fields as they are. Reset clears all six bits and abandons a job in
+progress, whose bank stays invalid with partly written fields.
 
 A bound candidate whose point lies behind the eye (W ≤ 0 at a frame corner)
 saturates the bound at 65535 and so sets the pose flag. Skipping such a point
@@ -264,13 +287,17 @@ the burst's data with zeros, which reads as invalid depth or black texture.
 
 The six streams are numbered 3r + p, with p = 0 for luma, 1 for CbCr and 2
 for depth of reference r. Each stream keeps its own frame counter, starts
-frame n when bank n mod 2 is valid and holds job n, and latches the frame's
-size, plane address, stride and ISP frame number in the next cycle. It moves
-to frame n + 1 in the cycle after it has issued the last burst of frame n, so
-the streams of one reference may be in different frames. The request of each
-stream is registered, so a change of the ISP counters or of a free limit takes
-effect two cycles later, and a stream that was granted does not request in the
-next cycle.
+frame n when bank n mod 2 holds job n (from the take, before the tables are
+complete), and latches the frame's size, plane address, stride and ISP frame
+number in the next cycle. A grant is registered in the stream and moves its
+burst position one cycle later, so the arbiter drives a single register per
+stream. A stream moves to frame n + 1 two cycles after the grant of the last
+burst of frame n, so the streams of one reference may be in different frames.
+The request of each stream is registered, so a change of the ISP counters
+takes effect two cycles later and a change of a free limit three cycles later,
+because the free limit is registered first. A stream that was granted does not
+request in the next two cycles. Addresses and strides are kept in 256-byte
+lines, so the row step adds 32 bits.
 
 The reorder RAM holds 32 slots of eight beats. A slot retires only after its
 RLAST beat has arrived, and its beats then leave at one per clock in slot

@@ -72,10 +72,10 @@ The findings and their resolution are listed below.
      - The texture ring holds max(3 × BAND, 2 × BAND + 16) luma rows.
      - Frame time with back-to-back jobs at the MAX_WIDTH 256, BAND 8 build, 128 × 128 frames and reads of 200 to 600 cycles (``test-top-backtoback``, 1.008 × W × H)
    * - R10
-     - With the chroma windows, the eye-row latency estimate at width 256 rises to about 43 of 48 row times.
+     - With the chroma windows, the eye-row latency estimate at width 256 rises to about 43 of 48 row times. With the job pushed as its ISP frame starts, the 2872 cycles from take to valid bank came on top and gave 50.5 row times.
      - Low
-     - None. The margin is measured.
-     - Latency at MAX_WIDTH 256, BAND 32, reads of 200 to 600 cycles and 30% write backpressure: 43.1 row times with the job pushed ahead (``test-top-generalahead``), 50.5 when pushed as the frame starts (``test-top-general``, a known issue)
+     - The generator computes the forward maps first and publishes them with a valid bit of their own 680 cycles after the take. The read engine starts at the take and the forward warpers at the forward maps, and only the reverse path waits for the whole bank.
+     - Latency at MAX_WIDTH 256, BAND 32, reads of 200 to 600 cycles and 30% write backpressure: 43.1 row times with the job pushed 3500 cycles ahead (``test-top-generalahead``) and with the job pushed as its ISP frame starts (``test-top-general``)
    * - S1
      - Matching jobs to ISP frames by count lets the block read unwritten rows. If software misses ISP frame 10, job 10 names the buffers of ISP frame 11, and when frame 11 starts every row of job 10 counts as ready. A reset between the two references' frame starts offsets one reference by a frame.
      - High

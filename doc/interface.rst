@@ -577,7 +577,7 @@ The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
 sequence number n fills bank n mod 2. A job pushed into an empty queue can be
 taken two cycles after its push takes effect at the earliest. At the take the
-job's parameters are shadowed into the bank, and 2872 cycles later the bank
+job's parameters are shadowed into the bank, and 2911 cycles later the bank
 becomes valid with its tables, bounds and pose flag final. The generator can
 take the next job in the cycle after that if its bank is free. The queue level
 in STATUS counts the job offered to the generator until it is taken.
@@ -733,12 +733,14 @@ rows beyond the short frame are read as they are.
 
 Rows are processed once, in order. Two frames may be in flight, one in each
 table bank, and the forward warpers start frame n + 1 while the later stages
-drain frame n. Every stage starts frame n when bank n mod 2 is valid and holds
-job n. A frame is complete when both eyes have written every row and every
-write response has returned. ``o_frame_done`` pulses for one cycle two cycles
-after the later of the two responses that complete the last row of each eye.
-The frame's table bank is released and the completion entry is queued in the
-same cycle, so the generator can take the job for that bank from the next
+drain frame n. The read engine may fetch rows of frame n from the take of job
+n. The forward warpers start frame n once its forward maps are final, 680
+cycles after the take, and every later stage once bank n mod 2 is valid and
+holds job n. A frame is complete when both eyes have written every row and
+every write response has returned. ``o_frame_done`` pulses for one cycle two
+cycles after the later of the two responses that complete the last row of each
+eye. The frame's table bank is released and the completion entry is queued in
+the same cycle, so the generator can take the job for that bank from the next
 cycle. Frames complete in order.
 
 6.2 Pixels
@@ -767,6 +769,17 @@ until row 0 of the next frame is complete, and then the sequence number and the
 count change in the same cycle to (n + 1, 1). A compositor reads a row of frame
 n once ``o_eye_seq`` is n and ``o_eye_rows`` exceeds it, or once ``o_eye_seq``
 is later than n. After reset the sequence number is 0xFFFF and the count 0.
+
+6.4 Eye row latency
+-------------------
+
+The latency of eye row t of frame n is counted from the later of two events
+to the first cycle in which the eye row counters show row t as written. The
+first event is the row-done pulse that completes row t of frame n on the later
+of the two references. The second is the cycle in which the CTRL write that
+pushed job n takes effect, which matters only for rows that were ready before
+the push. A row time is 1.1 × W cycles. Every eye row must be written within
+48 row times.
 
 7 Errors and limits
 ===================

@@ -87,7 +87,7 @@ The customer's targets and where each is measured are listed below.
    * - A frame in at most 1.1 × W × H cycles
      - Harness, interval between frame-done pulses with back-to-back jobs, reads of 200 to 600 cycles and 30% write backpressure
    * - Each eye row within 48 row times of its reference row becoming ready
-     - Harness, per eye row, from the row-done pulse of the matching reference row to the eye row counter passing it, at MAX_WIDTH 256 and BAND 32
+     - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, at MAX_WIDTH 256 and BAND 32, with the job pushed as its ISP frame starts and 3500 cycles ahead
 
 4 Corner cases
 ==============
