@@ -409,6 +409,7 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
     }
   Filled black_luma;
   std::vector<Filled> prev, cur;
+  std::vector<std::vector<int64_t>> luma_q(height, std::vector<int64_t>(width));
   for (int t = 0; t < height; ++t) {
     std::vector<const std::vector<Filled>*> down;
     std::vector<const std::vector<bool>*> down_valid;
@@ -418,7 +419,10 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
     }
     fill_line(valid[t], rows[t], t > 0 ? &prev : nullptr, down, down_valid, narrow, bg, 1,
               black_luma, cur);
-    for (int x = 0; x < width; ++x) out.luma[size_t(t) * width + x] = uint16_t(cur[x].value[0]);
+    for (int x = 0; x < width; ++x) {
+      out.luma[size_t(t) * width + x] = uint16_t(cur[x].value[0]);
+      luma_q[t][x] = cur[x].q;
+    }
     prev.swap(cur);
   }
 
@@ -444,6 +448,10 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
       down.push_back(&crows[i + 1]);
       down_valid.push_back(&cvalid[i + 1]);
     }
+
+    // The up candidate's depth is the filled luma depth at (2j, 2i - 2), not the chroma row's own.
+    if (i > 0)
+      for (int j = 0; j < cwidth; ++j) prev[j].q = luma_q[size_t(2 * i - 2)][size_t(2 * j)];
     fill_line(cvalid[i], crows[i], i > 0 ? &prev : nullptr, down, down_valid, cnarrow, bg, 2,
               black_chroma, cur);
     for (int j = 0; j < cwidth; ++j) {
