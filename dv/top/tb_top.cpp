@@ -74,6 +74,8 @@ struct Options {
   bool expect_identity = false;
   bool expect_rotation = false;
   uint32_t pos_mask = 0xFF;
+  uint32_t read_latency_min = 0, read_latency_max = 0;
+  int write_stall_percent = -1;
   std::string report;
   std::string coverage;
 };
@@ -119,6 +121,19 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--expect-identity") o.expect_identity = true;
     else if (a == "--expect-rotation") o.expect_rotation = true;
     else if (a == "--pos-mask") o.pos_mask = std::strtoul(next(), nullptr, 0);
+    else if (a == "--read-latency") {
+      if (std::sscanf(next(), "%u:%u", &o.read_latency_min, &o.read_latency_max) != 2 ||
+          o.read_latency_min > o.read_latency_max) {
+        std::fprintf(stderr, "--read-latency needs MIN:MAX cycles\n");
+        std::exit(2);
+      }
+    } else if (a == "--write-stall") {
+      o.write_stall_percent = std::atoi(next());
+      if (o.write_stall_percent < 0 || o.write_stall_percent > 90) {
+        std::fprintf(stderr, "--write-stall needs a percentage from 0 to 90\n");
+        std::exit(2);
+      }
+    }
     else if (a == "--report") o.report = next();
     else if (a == "--coverage") o.coverage = next();
     else if (a[0] == '+') continue;
@@ -186,6 +201,11 @@ public:
     top = std::make_unique<Vfdb_top>(context);
     mem.read_errors.insert(opt.read_errors.begin(), opt.read_errors.end());
     mem.write_errors.insert(opt.write_errors.begin(), opt.write_errors.end());
+    if (opt.read_latency_max) {
+      mem.config.latency_min = opt.read_latency_min;
+      mem.config.latency_max = opt.read_latency_max;
+    }
+    if (opt.write_stall_percent >= 0) mem.config.write_stall = opt.write_stall_percent / 100.0;
     tracker.row_ready = [this](int r, int slot, int row) { return isp.row_ready(r, slot, row); };
     pos_monitor().tracker = &tracker;
     pos_monitor().code_max = (1 << build.depth_bits) - 1;
