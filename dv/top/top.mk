@@ -172,6 +172,8 @@ $(eval $(call top_error_test,readerrornext,b8d8,multiframe,--isp burst --rd-err 
 $(eval $(call top_test,posechange,b32d12,multiframe,--jobs 2 --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
 $(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
 
+include $(TOP_DV)/random.mk
+
 test-top:
 	@echo "test-top: all top-level tests passed"
 

@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+# ============================================================================
+# random_scene.py : seeded random scenes, poses and bus settings
+# ============================================================================
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import raycast  # noqa: E402
+
+ROTATION_LIMIT = 10.0
+TRANSLATION_LIMIT = 40.0
+SHRINK = 0.9
+
+
+# ============================================================================
+# Surfaces
+# ============================================================================
+def panel(rng, centre, size, yaw, pitch, material):
+    rot = raycast.rotation(yaw=yaw, pitch=pitch)
+    a = rot @ np.array([size[0], 0.0, 0.0])
+    b = rot @ np.array([0.0, size[1], 0.0])
+    p0 = np.asarray(centre, dtype=float) - a / 2 - b / 2
+    return raycast.Quad(p0, a, b, material)
+
+
+def random_surfaces(rng):
+    materials = iter(rng.permutation(40) + 1)
+    surfaces = []
+
+    # back wall and floor
+    wall_z = rng.uniform(2500.0, 5000.0)
+    surfaces.append(panel(rng, [0.0, 0.0, wall_z], [14000.0, 14000.0],
+                          rng.uniform(-25.0, 25.0), rng.uniform(-15.0, 15.0), next(materials)))
+    floor_y = rng.uniform(350.0, 800.0)
+    rise = rng.uniform(-300.0, 100.0)
+    surfaces.append(raycast.Quad([-4000.0, floor_y, 400.0], [8000.0, 0.0, 0.0],
+                                 [0.0, rise, wall_z - 400.0], next(materials)))
+
+    # boxes
+    for _ in range(rng.integers(1, 4)):
+        centre = [rng.uniform(-700.0, 700.0), rng.uniform(-450.0, 250.0), rng.uniform(900.0, 2400.0)]
+        size = rng.uniform(150.0, 550.0, 3)
+        surfaces += raycast.box(centre, size, rng.uniform(-45.0, 45.0), next(materials))
+
+    # slanted panels
+    for _ in range(rng.integers(0, 3)):
+        centre = [rng.uniform(-800.0, 800.0), rng.uniform(-500.0, 400.0), rng.uniform(800.0, 2600.0)]
+        size = rng.uniform(300.0, 1100.0, 2)
+        surfaces.append(panel(rng, centre, size, rng.uniform(-60.0, 60.0), rng.uniform(-45.0, 45.0),
+                              next(materials)))
+    return surfaces
+
+
+# ============================================================================
+# Poses
+# ============================================================================
+def draw_unit_poses(rng):
+    """Per camera yaw, pitch, roll and translation, each in [-1, 1] of its limit."""
+    return [rng.uniform(-1.0, 1.0, 6) for _ in range(4)]
+
+
+def make_cameras(unit_poses, scale, width, height, focal, centre_offset):
+    cams = []
+    for pose in unit_poses:
+        angles = pose[:3] * ROTATION_LIMIT * scale
+        trans = pose[3:] * TRANSLATION_LIMIT * scale
+        cx = (width - 1) / 2.0 + centre_offset[0]
+        cy = (height - 1) / 2.0 + centre_offset[1]
+        cams.append(raycast.Camera(focal, focal, cx, cy, raycast.rotation(*angles), trans))
+    return cams
+
+
+def forward_rows(src, dst, xs, ys, inv_depth):
+    """Target row of source pixels (xs, ys) at inverse depths, NaN where behind the eye."""
+    ray = np.stack([(xs - src.cx) / src.fx, (ys - src.cy) / src.fy, np.ones_like(xs)], -1)
+    world = (ray / inv_depth[..., None]) @ src.rot.T + src.trans
+    local = (world - dst.trans) @ dst.rot
+    with np.errstate(divide="ignore", invalid="ignore"):
+        rows = dst.fy * local[..., 1] / local[..., 2] + dst.cy
+    return np.where(local[..., 2] > 0, rows, np.nan)
+
+
+def displacement_bound(cams, width, height, near, far):
+    """Largest vertical displacement over a grid of the frame at the nearest and farthest depth."""
+    xs, ys = np.meshgrid(np.linspace(0, width - 1, 9), np.linspace(0, height - 1, 9))
+    worst = 0.0
+    for r in range(2):
+        for e in range(2):
+            for w in (1.0 / near, 1.0 / far):
+                rows = forward_rows(cams[r], cams[2 + e], xs, ys, np.full(xs.shape, w))
+                if np.isnan(rows).any():
+                    return math.inf
+                worst = max(worst, float(np.max(np.abs(rows - ys))))
+    return worst
+
+
+def scene_drops(cams, surfaces, width, height, near, far, band):
+    """Fraction of valid source pixels whose rounded target row lies beyond the band."""
+    ys, xs = np.mgrid[0:height, 0:width].astype(float)
+    beyond = valid = 0
+    for r in range(2):
+        dirs = cams[r].rays(width, height)
+        best = np.full((height, width), np.inf)
+        for quad in surfaces:
+            lam, _, _ = quad.intersect(cams[r].trans, dirs)
+            best = np.minimum(best, lam)
+        ok = np.isfinite(best) & (best >= near) & (best <= far)
+        for e in range(2):
+            rows = forward_rows(cams[r], cams[2 + e], xs[ok], ys[ok], 1.0 / best[ok])
+            inside = np.isfinite(rows) & (rows >= -0.5) & (rows < height - 0.5)
+            beyond += int(np.sum(inside & (np.abs(np.floor(rows + 0.5) - ys[ok]) > band)))
+            valid += int(np.sum(inside))
+    return beyond / max(valid, 1)
+
+
+# ============================================================================
+# Seeds
+# ============================================================================
+def draw_case(seed, max_width, band, depth_bits, beyond):
+    rng = np.random.default_rng(seed)
+    # The widest frame is drawn more often than the others, as it meets the build's limits.
+    width = max_width if rng.uniform() < 1.0 / 3.0 else 64 * int(rng.integers(1, max_width // 64))
+    height = 2 * int(rng.integers(16, 65))
+    jobs = int(rng.integers(1, 5))
+    focal = max(64.0, width * rng.uniform(0.6, 1.0))
+    centre_offset = rng.uniform(-0.05, 0.05, 2) * np.array([width, height])
+    near = rng.uniform(350.0, 650.0)
+    far = rng.uniform(6000.0, 9000.0)
+    limit = band - 1.5
+
+    frames, scales = [], []
+    for _ in range(jobs):
+        surfaces = random_surfaces(rng)
+        for _ in range(200):
+            unit = draw_unit_poses(rng)
+            if beyond:
+                cams = make_cameras(unit, 1.0, width, height, focal, centre_offset)
+                fraction = scene_drops(cams, surfaces, width, height, near, far, band)
+                if 0.005 < fraction < 0.5:
+                    scale = 1.0
+                    break
+                continue
+            scale = 1.0
+            cams = make_cameras(unit, scale, width, height, focal, centre_offset)
+            while displacement_bound(cams, width, height, near, far) > limit and scale > 0.02:
+                scale *= SHRINK
+                cams = make_cameras(unit, scale, width, height, focal, centre_offset)
+            if scale > 0.02:
+                break
+        else:
+            raise RuntimeError("seed %d: no pose fits after 200 draws" % seed)
+        frame = raycast.Frame(cams, surfaces, width, height, near, far,
+                              expand=int(rng.integers(0, 4)), narrow=int(rng.integers(1, 5)))
+        frames.append(frame)
+        scales.append(scale)
+
+    bus = {
+        "latency_min": int(rng.integers(200, 401)),
+        "write_stall": int(rng.integers(0, 31)),
+        "isp": str(rng.choice(["paced", "burst"])),
+    }
+    bus["latency_max"] = int(rng.integers(bus["latency_min"], 601))
+    return frames, scales, bus
+
+
+def harness_options(bus):
+    return "--read-latency %d:%d --write-stall %d --isp %s" % (
+        bus["latency_min"], bus["latency_max"], bus["write_stall"], bus["isp"])
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Render one seeded random case folder.")
+    parser.add_argument("--out", required=True, help="case folder to write")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--max-width", type=int, default=256)
+    parser.add_argument("--band", type=int, default=32)
+    parser.add_argument("--depth-bits", type=int, default=12)
+    parser.add_argument("--beyond-band", action="store_true", help="draw poses that leave the band")
+    args = parser.parse_args()
+
+    frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.depth_bits,
+                                    args.beyond_band)
+    raycast.write_case(args.out, frames, args.depth_bits)
+    with open(os.path.join(args.out, "options.txt"), "w") as out:
+        out.write(harness_options(bus) + "\n")
+
+    first = frames[0]
+    bound = max(displacement_bound(f.cams, f.width, f.height, f.near, f.far) for f in frames)
+    print("random_scene: seed %d, %d job(s) of %dx%d, focal %.1f, pose scale %s, bound %.1f rows, "
+          "read latency %d to %d, write stall %d%%, isp %s"
+          % (args.seed, len(frames), first.width, first.height, first.cams[0].fx,
+             "/".join("%.2f" % s for s in scales), bound, bus["latency_min"], bus["latency_max"],
+             bus["write_stall"], bus["isp"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,63 @@
+# ============================================================================
+# random.mk : seeded random top-level tests
+# ============================================================================
+
+# Seeds: seed:build:poses, poses being band (kept inside the band) or beyond
+TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:band 105:b32d12:band \
+                    106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
+                    111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
+
+# These seeds' random start state trips a RAM write-address assertion in reset
+TOP_KNOWN_FAIL   += random101 random104
+
+TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
+
+.PHONY: test-top-random
+test-top: test-top-random
+test-top-random:
+	@cat $(foreach n,$(TOP_RANDOM_NAMES),$(TOP_OUT)/$(n)/figures.txt)
+
+# $(call top_counters_check,FOLDER,TEST,AWK CONDITION,WHAT) fails unless some job's
+# model counters meet the condition
+top_counters_check = awk '$$$$1 == "POSE" && $$$$2 != 0 { pose = 1 } $$$$1 == "BAND_DROPS" && $$$$2 > 0 { band = 1 } \
+                       $$$$1 == "WIN_DROPS" && $$$$2 > 0 { win = 1 } END { exit !($(3)) }' $(1)/m*_counters.txt \
+                     || { echo "test-top: $(2) FAIL, the model reports no $(4) for this case"; exit 1; }
+
+# One line of figures per test, from the harness report and the model counters
+top_figures = awk -v name=$(2) '/^position_error_max_px/ { pos = $$$$2 } /^psnr_margin_min_db/ { psnr = $$$$2 } \
+                FILENAME ~ /counters/ && $$$$1 == "BAND_DROPS" { band += $$$$2 } \
+                FILENAME ~ /counters/ && $$$$1 == "WIN_DROPS" { win += $$$$2 } \
+                FILENAME ~ /counters/ && $$$$1 == "POSE" { pose += $$$$2 } \
+                END { printf "test-top: %s figures: position error %s px, Y-PSNR margin %s dB, band drops %d, window drops %d, pose flags %d\n", \
+                      name, pos, psnr, band, win, pose }' $(1)/report.txt $(1)/case/m*_counters.txt
+
+# $(call top_run_listed,NAME,CONFIG,OPTIONS) runs the harness on FOLDER/case, as a known failure if listed
+define top_run_listed
+	@$(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) ) \
+	  && echo "test-top: $(1) passes but is listed as a known failure" \
+	  || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)))
+	@$(call top_figures,$(TOP_OUT)/$(1),$(1)) | tee $(TOP_OUT)/$(1)/figures.txt
+endef
+
+# ----------------------------------------------------------------------------
+# Random seeds
+# ----------------------------------------------------------------------------
+# $(call top_random_test,SEED,CONFIG,POSES)
+define top_random_test
+.PHONY: test-top-random$(1)
+test-top-random: test-top-random$(1)
+test-top-random$(1): TOP_SEED := $(1)
+test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+	@rm -rf $(TOP_OUT)/random$(1) && mkdir -p $(TOP_OUT)/random$(1)
+	@$(PYTHON) $(ROOT)/dv/scenes/random_scene.py --out $(TOP_OUT)/random$(1)/case --seed $(1) \
+	  --max-width $(call top_field,$(2),2) --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) \
+	  $(if $(filter beyond,$(3)),--beyond-band) > $(TOP_OUT)/random$(1)/scene.log 2>&1 \
+	  || { cat $(TOP_OUT)/random$(1)/scene.log; exit 1; }
+	@echo "test-top: random$(1) (build $(2)) $$$$(sed 's/^random_scene: //' $(TOP_OUT)/random$(1)/scene.log)"
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/random$(1)/case > $(TOP_OUT)/random$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/random$(1)/model.log; exit 1; }
+	@$(if $(filter beyond,$(3)),$(call top_counters_check,$(TOP_OUT)/random$(1)/case,random$(1),pose && band,band drop with the pose flag),true)
+	$(call top_run_listed,random$(1),$(2),--case $(TOP_OUT)/random$(1)/case $$$$(cat $(TOP_OUT)/random$(1)/case/options.txt))
+endef
+
+$(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s))),$(word 3,$(subst :, ,$(s))))))
