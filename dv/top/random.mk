@@ -1,5 +1,5 @@
 # ============================================================================
-# random.mk : seeded random top-level tests
+# random.mk : seeded random and window-drop top-level tests
 # ============================================================================
 
 # Seeds: seed:build:poses, poses being band (kept inside the band) or beyond
@@ -61,3 +61,25 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 endef
 
 $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s))),$(word 3,$(subst :, ,$(s))))))
+
+# ----------------------------------------------------------------------------
+# Reverse window drops
+# ----------------------------------------------------------------------------
+# $(call top_window_test,NAME,CONFIG)
+define top_window_test
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
+	@echo "test-top: $(1) (window scene, build $(2))"
+	@$(PYTHON) $(ROOT)/dv/scenes/window_scene.py --out $(TOP_OUT)/$(1)/case \
+	  --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/case > $(TOP_OUT)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(call top_counters_check,$(TOP_OUT)/$(1)/case,$(1),win,window drop)
+	$(call top_run_listed,$(1),$(2),--case $(TOP_OUT)/$(1)/case --isp paced)
+endef
+
+$(eval $(call top_window_test,window,b32d12))
+$(eval $(call top_window_test,window8,b8d8))
