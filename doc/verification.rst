@@ -39,7 +39,9 @@ per-change suite.
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8)
+   * - ``test-top-random``
+     - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``mutants``
      - The mutation campaign of section 8
 
@@ -69,6 +71,165 @@ The harness contains the following models and checks.
      - Each reference byte read once per frame and never before its row is ready, each eye byte written once per frame, nothing written outside the eye planes
    * - Watchdog
      - Fails a run that makes no progress for a set number of cycles
+
+2.1 Random seeds
+----------------
+
+``make test-top-random`` runs the top level on a fixed list of seeds. Each
+seed draws its whole case from one generator (``dv/scenes/random_scene.py``):
+a ray-cast scene of a back wall, a sloping floor, one to three boxes and up to
+two slanted panels, one to four queued jobs with a new scene and pose each, a
+frame size, the expansion width and narrow-hole limit of each job, and the bus
+and ISP settings. Every camera of a job, references and eyes alike, gets its
+own rotation within ±10° about each axis and translation within ±40 mm along
+each. The seed also sets the harness random source and the random start state.
+
+A seed marked band keeps each job inside the band. The drawn rotations and
+translations of the job are scaled down together, in steps of 0.9, until the
+vertical displacement over a 9 × 9 grid of the frame at the nearest and
+farthest depth is at most BAND − 1.5 rows. A seed marked beyond keeps the full
+draw and is redrawn until 0.5% to 50% of the warped source pixels land beyond
+the band, and the test fails unless the model then reports band drops and the
+pose flag for one of its jobs.
+
+Every seed is checked like the other top-level tests: eye planes, counters,
+flags and completion entries against the fixed-point model, every mapped
+position against the double path, the Y-PSNR margin of each eye and the byte
+invariants. The read latency range is drawn inside 200 to 600 cycles, with
+responses reordered as in every test, and the write backpressure from 0% to 30%.
+The ISP model paces rows at one row time or delivers a frame at once (burst).
+The width is MAX_WIDTH with a probability of one third and
+otherwise a multiple of 64 below it, and the height is even, from 32 to 128.
+Build b32d12 is MAX_WIDTH 256, BAND 32 and DEPTH_BITS 12, and b8d8 is
+MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Build
+     - Poses
+     - Frame
+     - Jobs
+     - Read latency (cycles)
+     - Write stall
+     - ISP
+   * - 101
+     - b32d12
+     - band
+     - 192 × 66
+     - 1
+     - 230 to 557
+     - 16%
+     - burst
+   * - 102
+     - b32d12
+     - band
+     - 256 × 84
+     - 3
+     - 236 to 522
+     - 2%
+     - burst
+   * - 103
+     - b32d12
+     - band
+     - 256 × 38
+     - 1
+     - 352 to 517
+     - 16%
+     - burst
+   * - 104
+     - b32d12
+     - band
+     - 128 × 98
+     - 2
+     - 389 to 564
+     - 8%
+     - paced
+   * - 105
+     - b32d12
+     - band
+     - 192 × 128
+     - 3
+     - 336 to 438
+     - 8%
+     - paced
+   * - 106
+     - b32d12
+     - band
+     - 128 × 34
+     - 1
+     - 304 to 441
+     - 26%
+     - paced
+   * - 107
+     - b8d8
+     - band
+     - 192 × 78
+     - 4
+     - 267 to 280
+     - 30%
+     - paced
+   * - 108
+     - b8d8
+     - band
+     - 192 × 92
+     - 1
+     - 363 to 586
+     - 19%
+     - burst
+   * - 109
+     - b8d8
+     - band
+     - 64 × 114
+     - 2
+     - 208 to 504
+     - 6%
+     - burst
+   * - 110
+     - b8d8
+     - band
+     - 128 × 82
+     - 1
+     - 382 to 433
+     - 29%
+     - paced
+   * - 111
+     - b32d12
+     - beyond
+     - 256 × 102
+     - 1
+     - 279 to 482
+     - 6%
+     - burst
+   * - 112
+     - b8d8
+     - beyond
+     - 256 × 106
+     - 4
+     - 280 to 351
+     - 13%
+     - burst
+   * - 113
+     - b32d12
+     - beyond
+     - 256 × 106
+     - 1
+     - 246 to 564
+     - 1%
+     - burst
+
+2.2 Window drops
+----------------
+
+``test-top-window`` (BAND 32) and ``test-top-window8`` (BAND 8) give the eyes
+focal lengths of 0.4 and 0.5 times that of the references, so one eye row spans
+two or more reference rows. Where the displacement reaches BAND the forward
+warp keeps some source pixels of an eye pixel and drops the others, and the
+reverse footprint of the kept code then falls outside the luma window. The
+test fails unless the model counts window drops. CNT_WIN and the WIN_DROP bits
+of ERR_FLAGS and DONE_INFO are compared with the model like every other
+counter and flag.
 
 3 Targets
 =========
