@@ -21,7 +21,7 @@ SHRINK = 0.9
 # ============================================================================
 # Surfaces
 # ============================================================================
-def panel(rng, centre, size, yaw, pitch, material):
+def panel(centre, size, yaw, pitch, material):
     rot = raycast.rotation(yaw=yaw, pitch=pitch)
     a = rot @ np.array([size[0], 0.0, 0.0])
     b = rot @ np.array([0.0, size[1], 0.0])
@@ -35,7 +35,7 @@ def random_surfaces(rng):
 
     # back wall and floor
     wall_z = rng.uniform(2500.0, 5000.0)
-    surfaces.append(panel(rng, [0.0, 0.0, wall_z], [14000.0, 14000.0],
+    surfaces.append(panel([0.0, 0.0, wall_z], [14000.0, 14000.0],
                           rng.uniform(-25.0, 25.0), rng.uniform(-15.0, 15.0), next(materials)))
     floor_y = rng.uniform(350.0, 800.0)
     rise = rng.uniform(-300.0, 100.0)
@@ -52,7 +52,7 @@ def random_surfaces(rng):
     for _ in range(rng.integers(0, 3)):
         centre = [rng.uniform(-800.0, 800.0), rng.uniform(-500.0, 400.0), rng.uniform(800.0, 2600.0)]
         size = rng.uniform(300.0, 1100.0, 2)
-        surfaces.append(panel(rng, centre, size, rng.uniform(-60.0, 60.0), rng.uniform(-45.0, 45.0),
+        surfaces.append(panel(centre, size, rng.uniform(-60.0, 60.0), rng.uniform(-45.0, 45.0),
                               next(materials)))
     return surfaces
 
@@ -122,7 +122,7 @@ def scene_drops(cams, surfaces, width, height, near, far, band):
 # ============================================================================
 # Seeds
 # ============================================================================
-def draw_case(seed, max_width, band, depth_bits, beyond):
+def draw_case(seed, max_width, band, beyond):
     rng = np.random.default_rng(seed)
     # The widest frame is drawn more often than the others, as it meets the build's limits.
     width = max_width if rng.uniform() < 1.0 / 3.0 else 64 * int(rng.integers(1, max_width // 64))
@@ -184,8 +184,7 @@ def main():
     parser.add_argument("--beyond-band", action="store_true", help="draw poses that leave the band")
     args = parser.parse_args()
 
-    frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.depth_bits,
-                                    args.beyond_band)
+    frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.beyond_band)
     raycast.write_case(args.out, frames, args.depth_bits)
     with open(os.path.join(args.out, "options.txt"), "w") as out:
         out.write(harness_options(bus) + "\n")

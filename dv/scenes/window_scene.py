@@ -18,7 +18,7 @@ REF_FOCAL = 200.0
 # two or more reference rows. Near the rows where the displacement reaches BAND
 # the forward warp keeps some source pixels of an eye pixel and drops others,
 # and the reverse footprint of the kept code then falls outside the row window.
-def window_frame(args):
+def window_frame():
     centre = (SIZE - 1) / 2.0
     refs = [raycast.Camera(REF_FOCAL, REF_FOCAL, centre, centre, raycast.rotation(), [x, 0.0, 0.0])
             for x in (-30.0, 30.0)]
@@ -35,10 +35,9 @@ def window_frame(args):
 def main():
     parser = argparse.ArgumentParser(description="Render the reverse window-drop scene.")
     parser.add_argument("--out", required=True, help="case folder to write")
-    parser.add_argument("--band", type=int, default=32)
     parser.add_argument("--depth-bits", type=int, default=12)
     args = parser.parse_args()
-    raycast.write_case(args.out, [window_frame(args)], args.depth_bits)
+    raycast.write_case(args.out, [window_frame()], args.depth_bits)
     print("window_scene: one frame of %dx%d" % (SIZE, SIZE))
     return 0
 

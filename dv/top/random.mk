@@ -74,7 +74,7 @@ test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) (window scene, build $(2))"
 	@$(PYTHON) $(ROOT)/dv/scenes/window_scene.py --out $(TOP_OUT)/$(1)/case \
-	  --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	  --depth-bits $(call top_field,$(2),4) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/case > $(TOP_OUT)/$(1)/model.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
