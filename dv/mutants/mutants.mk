@@ -34,3 +34,32 @@ mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_UNITS))
 $(addprefix mutants-of-,$(MUTANTS_UNITS)): mutants-of-%:
 	cd $(ROOT) && python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/$* \
 	  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS) --unit $*
+
+# ----------------------------------------------------------------------------
+# Equivalent mutants
+# ----------------------------------------------------------------------------
+# Rows whose equivalent column names mutants-equiv-rtl are proved by the
+# equivalence checker. The runner calls that target in the mutant's copy with
+# MUTANT_FILE (mutated, in place) and MUTANT_GOLD (the unmutated file).
+MUTANTS_EQUIV_DEFINES := SYNTHESIS FDB_SRAM_BOXES
+MUTANT_FILE           ?=
+MUTANT_GOLD           ?=
+MUTANT_LISTS           = rtl/common.f $(wildcard $(dir $(MUTANT_FILE))*.f)
+MUTANT_SOURCES         = $(shell cat $(MUTANT_LISTS)) $(SYN_BOX_FILES)
+MUTANT_TOP             = $(shell sed -n 's/^module  *\([A-Za-z0-9_]*\).*/\1/p' $(MUTANT_FILE) | head -n 1)
+
+.PHONY: mutants-equiv mutants-equiv-rtl
+
+mutants-equiv:
+	cd $(ROOT) && python3 dv/mutants/run.py --equiv --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/equiv
+
+mutants-equiv-rtl:
+	@test -f "$(MUTANT_FILE)" && test -f "$(MUTANT_GOLD)" || { echo "mutants-equiv-rtl: set MUTANT_FILE and MUTANT_GOLD"; exit 1; }
+	@out=$(BUILD)/mutant_equiv; \
+	start=$$(date +%s); \
+	if $(call team_equiv_rtl,$(MUTANT_TOP),i_clk,$(MUTANTS_EQUIV_DEFINES),fdb_ram_box,$(patsubst $(MUTANT_FILE),$(MUTANT_GOLD),$(MUTANT_SOURCES)),$(MUTANT_SOURCES),$$out); then \
+	  echo "mutants-equiv-rtl $(MUTANT_TOP): netlist of the mutant equal to the original and to the mutant RTL in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  $(call team_equiv_verdict,$$out); tail -n 3 $$out/*.log; \
+	  echo "mutants-equiv-rtl $(MUTANT_TOP): not proved"; exit 1; \
+	fi

@@ -136,11 +136,51 @@ def run_equivalence(args, folder, row, original):
         handle.write(original)
     log_path = os.path.join(args.out, "logs", f"{row['id']}.equiv.log")
     script = row["equivalent"]
-    if not os.path.isfile(os.path.join(folder, script)):
-        return False
-    command = [args.eqy, "-f", "-d", os.path.join("build", "mutant_equiv"), script]
+    if script.endswith(".eqy"):
+        if not os.path.isfile(os.path.join(folder, script)):
+            return False
+        command = [args.eqy, "-f", "-d", os.path.join("build", "mutant_equiv"), script]
+    else:
+        # Any other entry is a make target of the copy
+        command = make_command(args, script) + [f"MUTANT_FILE={row['file']}",
+                                                f"MUTANT_GOLD={os.path.relpath(gold, folder)}"]
     status, _, timed_out = run_limited(command, folder, log_path, args.build_limit * 4)
     return status == 0 and not timed_out
+
+
+def apply_row(row, path):
+    """Write the row's new text into path; return (line number, original text) or None."""
+    if not os.path.isfile(path):
+        return None
+    with open(path, encoding="utf-8") as handle:
+        original = handle.read()
+    lines = original.split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        # Edits above the line move it; a single exact copy elsewhere is still the line
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    lines[number - 1] = row["new"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return number, original
+
+
+def run_equivalence_only(args, files, row):
+    """Prove one row equivalent without running its test."""
+    folder = os.path.join(args.out, row["id"])
+    make_copy(files, folder)
+    applied = apply_row(row, os.path.join(folder, row["file"]))
+    if applied is None:
+        return "line-gone", 0.0
+    start = time.monotonic()
+    proved = run_equivalence(args, folder, row, applied[1])
+    seconds = time.monotonic() - start
+    if not args.keep:
+        shutil.rmtree(folder, ignore_errors=True)
+    return ("equivalent" if proved else "FAIL"), seconds
 
 
 def run_row(args, files, row, limit):
@@ -151,24 +191,14 @@ def run_row(args, files, row, limit):
     path = os.path.join(folder, row["file"])
 
     result, detail, seconds = "", "", 0.0
-    lines = []
-    if os.path.isfile(path):
-        with open(path, encoding="utf-8") as handle:
-            original = handle.read()
-        lines = original.split("\n")
-    number = int(row["line"])
-    if lines and number <= len(lines) and lines[number - 1] != row["old"]:
-        # Edits above the line move it; a single exact copy elsewhere is still the line
-        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-        if len(matches) == 1:
-            detail = f"line moved from {number} to {matches[0]}"
-            number = matches[0]
-    if not lines or number > len(lines) or lines[number - 1] != row["old"]:
+    original = ""
+    applied = apply_row(row, path)
+    if applied is None:
         result, detail = "line-gone", "old text not found once in the file"
     else:
-        lines[number - 1] = row["new"]
-        with open(path, "w", encoding="utf-8") as handle:
-            handle.write("\n".join(lines))
+        number, original = applied
+        if number != int(row["line"]):
+            detail = f"line moved from {row['line']} to {number}"
         with open(os.path.join(logs, f"{row['id']}.diff"), "w", encoding="utf-8") as handle:
             handle.write(f"--- {row['file']}:{number}\n-{row['old']}\n+{row['new']}\n")
 
@@ -238,6 +268,7 @@ def main():
     parser.add_argument("--worktree", action="store_true", help="copy untracked files too")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--record", action="store_true", help="write results into the table")
+    parser.add_argument("--equiv", action="store_true", help="only prove the rows named equivalent")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
     summary_path = args.summary or os.path.join(args.out, "summary.tsv")
@@ -254,6 +285,21 @@ def main():
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
     files = project_files(args.worktree)
     failures = []
+
+    if args.equiv:
+        proofs = [row for row in selected if row["equivalent"]]
+        if not proofs:
+            print("mutants-equiv: no row names an equivalence proof")
+            return 1
+        for row in proofs:
+            verdict, seconds = run_equivalence_only(args, files, row)
+            print(f"{row['id']} {row['file']}:{row['line']} {verdict} in {seconds:.0f} s "
+                  f"(log {os.path.relpath(os.path.join(args.out, 'logs', row['id'] + '.equiv.log'))})")
+            if verdict != "equivalent":
+                failures.append(f"{row['id']} {verdict}")
+        for text in failures:
+            print(f"mutants-equiv: FAIL {text}")
+        return 1 if failures else 0
 
     waived = [row["id"] for row in rows if row["waiver"]]
     if len(waived) > MAX_WAIVED:
