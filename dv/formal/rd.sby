@@ -1,0 +1,37 @@
+# ============================================================================
+# rd.sby : read engine reorder buffer, proof by k-induction
+# ============================================================================
+
+[tasks]
+prove
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_rd_fv.sv
+prep -top fdb_rd_fv
+flatten
+
+# Free the streams and the depth FIFO space, so that any stream may win any
+# cycle with any burst length and word block
+cutpoint fdb_rd_fv/w:u_dut.eligible fdb_rd_fv/w:u_dut.stream_last_beat fdb_rd_fv/w:u_dut.stream_block
+cutpoint fdb_rd_fv/w:u_dut.stream_addr fdb_rd_fv/w:u_dut.stream_ring fdb_rd_fv/w:u_dut.stream_row_end fdb_rd_fv/w:u_dut.stream_bank
+opt_clean
+
+techmap t:$shiftx
+setundef -anyseq
+opt -fast
+
+[files]
+../../rtl/common/fdb_pkg.sv
+../../rtl/common/fdb_ram_1r1w.sv
+../../rtl/common/fdb_fifo.sv
+../../rtl/rd/fdb_rd_dfifo.sv
+../../rtl/rd/fdb_rd_stream.sv
+../../rtl/rd/fdb_rd.sv
+fdb_rd_fv.sv

@@ -1,0 +1,159 @@
+// ============================================================================
+// tb_fdb_rd_fv.sv : random bursts and reordered responses under the checks
+// ============================================================================
+
+module tb_fdb_rd_fv;
+  import fdb_pkg::*;
+
+  localparam int CYCLES = 200_000;
+  localparam int SLOTS = RD_OUTSTANDING;
+  localparam int BEAT_BITS = $clog2(BURST_BEATS);
+  localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
+
+  logic                                         clk;
+  logic                                         rst_n;
+  bank_t [              1:0]                    bank;
+  logic                                         arready;
+  logic                                         rvalid;
+  logic  [   RD_ID_BITS-1:0]                    rid;
+  logic  [AXI_DATA_BITS-1:0]                    rdata;
+  logic  [              1:0]                    rresp;
+  logic                                         tag;
+
+  // Stream outputs, driven here instead of by the streams
+  logic  [              5:0]                    eligible;
+  logic  [              5:0][    BEAT_BITS-1:0] last_beat;
+  logic  [              5:0][   BLOCK_BITS-1:0] block;
+  logic  [              5:0][AXI_ADDR_BITS-1:0] address;
+
+  fdb_rd_fv u_fv (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_bank      (bank),
+      .i_rd_arready(arready),
+      .i_rd_rvalid (rvalid),
+      .i_rd_rid    (rid),
+      .i_rd_rdata  (rdata),
+      .i_rd_rresp  (rresp),
+      .i_tag       (tag)
+  );
+
+  initial begin
+    force u_fv.u_dut.eligible = eligible;
+    force u_fv.u_dut.stream_last_beat = last_beat;
+    force u_fv.u_dut.stream_block = block;
+    force u_fv.u_dut.stream_addr = address;
+  end
+
+  // The streams no longer see their grants, so their own checks are off.
+  initial begin
+    $assertoff(0, u_fv.u_dut.g_stream[0].u_stream);
+    $assertoff(0, u_fv.u_dut.g_stream[1].u_stream);
+    $assertoff(0, u_fv.u_dut.g_stream[2].u_stream);
+    $assertoff(0, u_fv.u_dut.g_stream[3].u_stream);
+    $assertoff(0, u_fv.u_dut.g_stream[4].u_stream);
+    $assertoff(0, u_fv.u_dut.g_stream[5].u_stream);
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  // Each cycle a beat is sent for a random outstanding ID, so responses come
+  // back in any order and interleave.
+  function automatic logic [RD_ID_BITS-1:0] pick_issued();
+    int start;
+    start = $urandom_range(0, SLOTS - 1);
+    for (int offset = 0; offset < SLOTS; offset++) begin
+      if (u_fv.issued_r[(start+offset)%SLOTS]) begin
+        return RD_ID_BITS'((start + offset) % SLOTS);
+      end
+    end
+    return '0;
+  endfunction
+
+  int resets;
+  int grants;
+  int beats_out;
+  int most_outstanding;
+  int tag_retires;
+  int grant_weight;
+  int beat_weight;
+
+  initial begin
+    resets           = 0;
+    grants           = 0;
+    beats_out        = 0;
+    most_outstanding = 0;
+    tag_retires      = 0;
+    grant_weight     = 50;
+    beat_weight      = 50;
+    rst_n            = 1'b0;
+    bank             = '0;
+    arready          = 1'b0;
+    rvalid           = 1'b0;
+    rid              = '0;
+    rdata            = '0;
+    rresp            = '0;
+    tag              = 1'b0;
+    eligible         = '0;
+    last_beat        = '0;
+    block            = '0;
+    address          = '0;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle < 2 || $urandom_range(0, 19999) == 0) begin
+        rst_n        = 1'b0;
+        resets       = resets + 1;
+        grant_weight = $urandom_range(20, 100);
+        beat_weight  = $urandom_range(20, 100);
+      end else begin
+        rst_n = 1'b1;
+      end
+
+      for (int k = 0; k < 6; k++) begin
+        // Depth bursts still wait for room in both FIFOs of their reference
+        eligible[k] = $urandom_range(0, 99) < grant_weight &&
+            (k % 3 != 2 || u_fv.u_dut.dep_space[k/3]);
+        address[k] = {AXI_ADDR_BITS'($urandom), 8'h00};
+        last_beat[k] = $urandom_range(0, 1) ? BEAT_BITS'(BURST_BEATS - 1) :
+            BEAT_BITS'(BURST_BEATS / 2 - 1);
+        block[k] = BLOCK_BITS'($urandom);
+      end
+      arready = $urandom_range(0, 3) != 0;
+      tag     = $urandom_range(0, 7) == 0;
+      rid     = pick_issued();
+      rvalid  = rst_n && u_fv.rready && u_fv.issued_r[rid] && $urandom_range(0, 99) < beat_weight;
+      rresp   = ($urandom_range(0, 99) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      for (int i = 0; i < AXI_DATA_BITS; i += 32) begin
+        rdata[i+:32] = $urandom;
+      end
+    end
+
+    $display(
+        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, at most %0d outstanding",
+        CYCLES, resets, grants, beats_out, tag_retires, most_outstanding);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_fv.grant) begin
+      grants <= grants + 1;
+    end
+    if (rst_n && u_fv.retire) begin
+      beats_out <= beats_out + 1;
+    end
+    if (rst_n && u_fv.tag_retire) begin
+      tag_retires <= tag_retires + 1;
+    end
+    if (rst_n && int'(u_fv.u_dut.count_r) > most_outstanding) begin
+      most_outstanding <= int'(u_fv.u_dut.count_r);
+    end
+  end
+
+endmodule
