@@ -1,19 +1,45 @@
 # ============================================================================
-# formal.mk : z-test proof and its properties in simulation
+# formal.mk : proofs at small sizes and their properties in simulation
 # ============================================================================
 
 SBY            ?= sby
 FORMAL_DV      := $(ROOT)/dv/formal
 FORMAL_OUT     := $(BUILD)/formal
-FORMAL_TASKS   := row64 row128
-FORMAL_DEPTH   := $(shell sed -n 's/^depth  *//p' $(FORMAL_DV)/ztest.sby)
 
-# Simulation sizes: name:MAX_WIDTH:BAND:DEPTH_BITS, the proof's and the shipped builds
-FORMAL_SIM     := row64:64:1:2 row128:128:2:2 $(BUILDS)
+# Proofs: script:task, each a k-induction that must complete
+FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 \
+                  queue:job queue:done rd:prove
+
+# Induction depth of a task, from its own line or the script's common one
+formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
+
+# Simulations: testbench:size, where a size is name:MAX_WIDTH:BAND:DEPTH_BITS
 FORMAL_SEED    ?= 1
-FORMAL_SIM_SRC := $(addprefix $(ROOT)/,rtl/common/fdb_pkg.sv rtl/common/fdb_fifo.sv \
-                  rtl/common/fdb_mul.sv rtl/fwd/fdb_recip.sv rtl/fwd/fdb_proj.sv rtl/fwd/fdb_fwd.sv) \
-                  $(FORMAL_DV)/fdb_fwd_fv.sv $(FORMAL_DV)/tb_fdb_fwd_fv.sv
+FORMAL_COMMON  := $(addprefix $(ROOT)/,rtl/common/fdb_pkg.sv rtl/common/fdb_ram_1r1w.sv rtl/common/fdb_fifo.sv) \
+                  $(FORMAL_DV)/fdb_fv_pkg.sv
+FORMAL_FWD     := $(addprefix $(ROOT)/,rtl/common/fdb_mul.sv rtl/fwd/fdb_recip.sv rtl/fwd/fdb_proj.sv rtl/fwd/fdb_fwd.sv)
+
+FORMAL_SRC_ztest := $(FORMAL_COMMON) $(FORMAL_FWD) $(FORMAL_DV)/fdb_fwd_fv.sv $(FORMAL_DV)/tb_fdb_fwd_fv.sv
+FORMAL_SRC_dband := $(FORMAL_COMMON) $(FORMAL_FWD) $(ROOT)/rtl/fwd/fdb_dband.sv \
+                    $(FORMAL_DV)/fdb_dband_fv.sv $(FORMAL_DV)/tb_fdb_dband_fv.sv
+FORMAL_SRC_queue := $(FORMAL_COMMON) $(ROOT)/rtl/ctrl/fdb_ctrl_queue.sv \
+                    $(FORMAL_DV)/fdb_ctrl_queue_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_queue_fv.sv
+FORMAL_SRC_done  := $(FORMAL_COMMON) $(ROOT)/rtl/ctrl/fdb_ctrl_done.sv \
+                    $(FORMAL_DV)/fdb_ctrl_done_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_done_fv.sv
+FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv) \
+                    $(FORMAL_DV)/fdb_rd_fv.sv $(FORMAL_DV)/tb_fdb_rd_fv.sv
+
+FORMAL_TOP_ztest := tb_fdb_fwd_fv
+FORMAL_TOP_dband := tb_fdb_dband_fv
+FORMAL_TOP_queue := tb_fdb_ctrl_queue_fv
+FORMAL_TOP_done  := tb_fdb_ctrl_done_fv
+FORMAL_TOP_rd    := tb_fdb_rd_fv
+
+# The proof sizes and the shipped builds
+FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
+                  $(addprefix dband:,row128:128:2:2 row256:256:4:2 $(BUILDS)) \
+                  queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) \
+                  $(addprefix rd:,row256:256:1:2 $(BUILDS))
 
 .PHONY: formal formal-proof formal-sim
 
@@ -21,34 +47,45 @@ formal: formal-proof formal-sim
 	@echo "formal: all proofs and simulations passed"
 
 # A task passes only when both the base case and the inductive step pass.
+# At most two proofs run at a time.
 formal-proof:
 	@mkdir -p $(FORMAL_OUT)
-	@set -e; for task in $(FORMAL_TASKS); do \
-	  start=$$(date +%s); \
-	  status=0; \
-	  ( cd $(FORMAL_DV) && $(SBY) -f -d $(FORMAL_OUT)/ztest_$$task ztest.sby $$task ) \
-	    > $(FORMAL_OUT)/ztest_$$task.log 2>&1 || status=$$?; \
-	  if [ $$status -ne 0 ] || ! grep -q "successful proof by k-induction" $(FORMAL_OUT)/ztest_$$task.log; then \
-	    grep -E "failed assertion|summary|DONE|ERROR" $(FORMAL_OUT)/ztest_$$task.log | tail -n 8; \
-	    echo "formal $$task: not proved (sby exit $$status)"; \
-	    exit 1; \
-	  fi; \
-	  echo "formal $$task: proved, unbounded, by k-induction of depth $(FORMAL_DEPTH) in $$(( $$(date +%s) - start )) s"; \
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P 2 -I{} $(MAKE) --no-print-directory formal-proof-one PROOF={}
+	@for proof in $(FORMAL_PROOFS); do \
+	  log=$(FORMAL_OUT)/$$(echo $$proof | tr : _).log; \
+	  grep -q "successful proof by k-induction" $$log 2>/dev/null || { echo "formal $$proof: not proved"; exit 1; }; \
 	done
+
+.PHONY: formal-proof-one
+formal-proof-one:
+	@script=$(word 1,$(subst :, ,$(PROOF))); task=$(word 2,$(subst :, ,$(PROOF))); \
+	name=$${script}_$${task}; log=$(FORMAL_OUT)/$$name.log; \
+	start=$$(date +%s); status=0; \
+	( cd $(FORMAL_DV) && $(SBY) -f -d $(FORMAL_OUT)/$$name $$script.sby $$task ) > $$log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q "successful proof by k-induction" $$log; then \
+	  grep -E "failed assertion|summary|DONE|ERROR" $$log | tail -n 8; \
+	  echo "formal $$script $$task: not proved (sby exit $$status)"; \
+	  exit 1; \
+	fi; \
+	echo "formal $$script $$task: proved, unbounded, by k-induction of depth $(call formal_depth,$(word 1,$(subst :, ,$(PROOF))),$(word 2,$(subst :, ,$(PROOF)))) in $$(( $$(date +%s) - start )) s"
 
 formal-sim:
 	@mkdir -p $(FORMAL_OUT)/sim
-	@printf '%s\n' $(FORMAL_SIM_SRC) > $(FORMAL_OUT)/sim/files.f
-	@set -e; for size in $(FORMAL_SIM); do \
-	  IFS=: read -r name width band depth <<< "$$size"; \
-	  log=$(FORMAL_OUT)/sim/$$name.log; \
+	@$(foreach bench,ztest dband queue done rd,printf '%s\n' $(FORMAL_SRC_$(bench)) > $(FORMAL_OUT)/sim/$(bench).f;)
+	@set -e; for run in $(FORMAL_SIM); do \
+	  IFS=: read -r bench name width band depth <<< "$$run"; \
+	  log=$(FORMAL_OUT)/sim/$${bench}_$$name.log; \
+	  case $$bench in \
+	    ztest) top=$(FORMAL_TOP_ztest) ;; dband) top=$(FORMAL_TOP_dband) ;; \
+	    queue) top=$(FORMAL_TOP_queue) ;; done) top=$(FORMAL_TOP_done) ;; rd) top=$(FORMAL_TOP_rd) ;; \
+	  esac; \
 	  status=0; \
-	  $(call team_sim_run,$(FORMAL_OUT)/sim/files.f,tb_fdb_fwd_fv,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth) \
+	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth) \
 	    > $$log 2>&1 || status=$$?; \
-	  if [ $$status -ne 0 ] || ! grep -q "^ztest sim:" $$log; then \
+	  if [ $$status -ne 0 ] || ! grep -q "^$$bench sim:" $$log; then \
 	    grep -m 5 -iE "error|fail" $$log || tail -n 5 $$log; \
-	    echo "formal sim $$name: failed (exit $$status)"; \
+	    echo "formal sim $$bench $$name: failed (exit $$status)"; \
 	    exit 1; \
 	  fi; \
-	  echo "formal sim $$name: $$(grep '^ztest sim:' $$log | sed 's/^ztest sim: //')"; \
+	  echo "formal sim $$bench $$name: $$(grep "^$$bench sim:" $$log | sed "s/^$$bench sim: //")"; \
 	done
