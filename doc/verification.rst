@@ -42,6 +42,10 @@ per-change suite.
      - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback)
    * - ``mutants``
      - The mutation campaign of section 8
+   * - ``mutants-equiv``
+     - Equivalence proofs of the survivors named in the mutation table, without their tests
+   * - ``formal``
+     - The proofs of section 9 and their properties in simulation
 
 2 Top-level harness
 ===================
@@ -194,10 +198,27 @@ the SRAM macros and functions that only compute parameters at elaboration.
 The target also requires every cover point of section 6 to be counted by a
 test.
 
-``make formal`` proves the z-test of the forward warper with forwarding, at
-16 and 64 word addresses of 16 lanes with 2-bit codes, by k-induction of
-depth 3. It shows that once a row is flushed every lane holds the largest
-code written to it, that no lane exceeds it, that nothing is lost or written
-twice, that no word outside the addressed one changes, and that a flush is
-counted within three cycles. Each proved property is also a concurrent
-assertion, run with random stimulus in the team simulator.
+``make formal`` proves the properties below at small sizes, each by
+k-induction, so every proof is unbounded. Each proved property is also a
+concurrent assertion, run with random stimulus in the team simulator at the
+proof sizes and the shipped builds. The harnesses, sizes, lemmas and results
+are described in ``dv/formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Proved
+     - Size
+   * - Forward warper z-test with forwarding
+     - Once a row is flushed every lane holds the largest code written to it, no lane exceeds it, nothing is lost or written twice, no word outside the addressed one changes, and a flush is counted within three cycles
+     - 16 and 64 word addresses of 16 lanes, 2-bit codes, depth 3
+   * - Depth band with the forward warper
+     - A refused post-filter read is granted within WAIT_MAX + 1 = 5 cycles, and the warper never reads or writes a slot outside the band window of its source row
+     - MAX_WIDTH 128 and 256, BAND 2 and 4, depth 3
+   * - Job queue, completion FIFO and control unit
+     - Order kept, nothing lost or duplicated, a push to a full job queue refused and counted in CNT_REFUSED, a completion to a full FIFO lost and flagged until the next pop
+     - Four entries each, as shipped, depth 2
+   * - Read engine
+     - Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, and no slot is reused before its last beat has left
+     - 32 slots, bursts of 1 to 8 beats, depth 1
