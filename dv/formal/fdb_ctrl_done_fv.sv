@@ -113,17 +113,10 @@ module fdb_ctrl_done_fv
   // Properties
   // ==========================================================================
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  fdb_fv_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   l_pointers :
   assert property (@(posedge i_clk) !i_rst_n || u_dut.wr_ptr_r == ptr_add(u_dut.rd_ptr_r, held_r));

@@ -121,16 +121,12 @@ module fdb_ctrl_fv
   // Properties
   // ==========================================================================
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
+  fdb_fv_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
     if (i_rst_n) begin
       l_head : assert (!u_dut.u_queue.head_r || held_r != '0);
       l_held : assert (int'(held_r) <= JOB_QUEUE_DEPTH);

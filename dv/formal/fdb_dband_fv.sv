@@ -159,11 +159,10 @@ module fdb_dband_fv
   // Properties
   // ==========================================================================
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
+  fdb_fv_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   // Post-filter requests keep their word until granted, and the warper's
   // pixels only start after the sweep, as the frame start waits for it.
@@ -180,10 +179,7 @@ module fdb_dband_fv
   end
 
   always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
-    if (!first_r && i_rst_n && req_r && !gnt_r) begin
+    if (i_rst_n && req_r && !gnt_r) begin
       assume (i_pf_req && i_pf_slot == slot_r && i_pf_word == word_r);
     end
     if (!init_done) begin

@@ -240,16 +240,12 @@ module fdb_rd_fv
   // Properties
   // ==========================================================================
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
+  fdb_fv_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
     if (i_rd_rvalid) begin
       assume (rready && issued_r[i_rd_rid]);
     end

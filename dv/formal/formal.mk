@@ -16,7 +16,7 @@ formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' 
 # Simulations: testbench:size, where a size is name:MAX_WIDTH:BAND:DEPTH_BITS
 FORMAL_SEED    ?= 1
 FORMAL_COMMON  := $(addprefix $(ROOT)/,rtl/common/fdb_pkg.sv rtl/common/fdb_ram_1r1w.sv rtl/common/fdb_fifo.sv) \
-                  $(FORMAL_DV)/fdb_fv_pkg.sv
+                  $(FORMAL_DV)/fdb_fv_pkg.sv $(FORMAL_DV)/fdb_fv_start.sv
 FORMAL_FWD     := $(addprefix $(ROOT)/,rtl/common/fdb_mul.sv rtl/fwd/fdb_recip.sv rtl/fwd/fdb_proj.sv rtl/fwd/fdb_fwd.sv)
 
 FORMAL_SRC_ztest := $(FORMAL_COMMON) $(FORMAL_FWD) $(FORMAL_DV)/fdb_fwd_fv.sv $(FORMAL_DV)/tb_fdb_fwd_fv.sv
