@@ -7,9 +7,8 @@ TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:b
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
 
-# Known failures: the random start state of 101 and 104 trips a RAM write-address
-# assertion in reset, and 109 misses the Y-PSNR margin while equal to the model
-TOP_KNOWN_FAIL   += random101 random104 random109
+# Known failure: 109 misses the Y-PSNR margin while equal to the model
+TOP_KNOWN_FAIL   += random109
 
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
 
