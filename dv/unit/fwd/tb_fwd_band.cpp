@@ -26,6 +26,7 @@ using namespace fwd_model;
 #endif
 
 static const int WORD_PIX = 16;
+static const int PF_WAIT_MAX = 4;
 
 // ============================================================================
 // Jobs and the reference of the warp and the median
@@ -153,6 +154,12 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
       job.kind = "shift up";
       job.map = affine(1, 0, 0, 0, 1, -BAND, 0, 0);
       break;
+    case 9:
+      // codes alternate between words 0 and 2 of one row, so the warper reads
+      // one of banks 0 and 2 and writes the other in every cycle
+      job.kind = "two banks";
+      job.map = affine(0, 0, 8, 0, 1, 0, 32.0 / codes, 0);
+      break;
     case 6:
     default: {
       job.kind = "camera";
@@ -169,6 +176,7 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
     for (int x = 0; x < width; x++) {
       int d = (rng() % 8 == 0) ? 0 : 1 + (int)(rng() % ((1 << DEPTH_BITS) - 1));
       if (s == dead_row) d = 0;
+      if (kind == 9) d = (x % 2) ? (1 << DEPTH_BITS) - 1 : 1;
       job.depth[s * width + x] = d;
     }
   reference(job);
@@ -254,8 +262,24 @@ int main(int argc, char** argv) {
     sessions.push_back(s);
   }
 
+  {
+    // A slightly slow depth input keeps the post-filter waiting on each row,
+    // so its first words meet the warper's busy banks. The session runs last
+    // on a generator of its own, to leave the earlier sessions unchanged.
+    std::mt19937_64 streak_rng(0x5feaull);
+    Session s{"bank streak", {}, -1};
+    for (int k = 0; k < 2; k++) {
+      Job job = make_job(streak_rng, 64 * (1 + k), 3 * BAND + 4, 9);
+      job.dep_gap = 0.5;
+      job.out_stall = 0;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+
   double fwd_rate = 0, pf_rate = 0;
   long holds = 0, merges = 0, forwards = 0;
+  long pf_streak = 0, pf_longest = 0, pf_won = 0;
 
   // ==========================================================================
   // Run
@@ -276,6 +300,8 @@ int main(int argc, char** argv) {
     uint64_t first_feed = 0, last_feed = 0, first_out = 0, last_out = 0;
     long feeds = 0;
     bool cut = false;
+    long session_won = 0;
+    pf_streak = 0;
 
     dut->i_rst_n = 1;
     dut->i_bank_valid = 0;
@@ -356,6 +382,13 @@ int main(int argc, char** argv) {
       merges += dut->o_merge;
       forwards += dut->o_forward;
       const int drop_bank = dut->o_band_drop_bank;
+      if (dut->o_pf_req && !dut->o_pf_gnt) {
+        pf_streak++;
+      } else {
+        if (dut->o_pf_gnt && pf_streak >= PF_WAIT_MAX) session_won++;
+        pf_streak = 0;
+      }
+      pf_longest = std::max(pf_longest, pf_streak);
       dut->i_clk = 1;
       dut->eval();
       cycle++;
@@ -434,6 +467,11 @@ int main(int argc, char** argv) {
       std::printf("session %s: band drops %ld and %ld\n", ses.name, drops[0], drops[1]);
     }
 
+    pf_won += session_won;
+    std::printf("session %s: %ld post-filter reads won after the wait\n", ses.name, session_won);
+    if (std::string(ses.name) == "bank streak" && !session_won)
+      fail("bank streak: no post-filter read refused for the whole wait");
+
     if (std::string(ses.name) == "throughput") {
       const Job& job = ses.jobs[0];
       const double pixels = (double)job.width * job.height;
@@ -470,6 +508,9 @@ int main(int argc, char** argv) {
   std::printf("z-test: %ld merged hits, %ld forwarded write-backs, %ld post-filter holds\n",
               merges, forwards, holds);
   if (!merges || !forwards || !holds) fail("a z-test or arbitration path was never exercised");
+  std::printf("post-filter: %ld reads won after the wait, longest refusal %ld cycles\n", pf_won,
+              pf_longest);
+  if (pf_longest > PF_WAIT_MAX) fail("post-filter read refused beyond the bounded wait");
   if (fwd_rate < 0.9 || pf_rate < 0.9) fail("throughput below 0.9 pixels per clock");
   dut->final();
   delete dut;

@@ -22,6 +22,8 @@ module tb_fwd_band
     output logic [DEPTH_BITS-1:0]                   o_med_code,
     output logic                                    o_feed,
     output logic                                    o_hold,
+    output logic                                    o_pf_req,
+    output logic                                    o_pf_gnt,
     output logic                                    o_busy,
     output logic                                    o_merge,
     output logic                                    o_forward,
@@ -145,6 +147,8 @@ module tb_fwd_band
   assign o_med_code = med_code;
   assign o_feed = u_fwd.feed;
   assign o_hold = band_hold;
+  assign o_pf_req = pf_req;
+  assign o_pf_gnt = pf_gnt;
   assign o_busy = fwd_busy || med_busy || !init_done;
   assign o_merge = u_fwd.m_r.kind == 2'd1 && u_fwd.m_hit_r;
   assign o_forward   = u_fwd.m_r.kind == 2'd1 && !u_fwd.m_hit_r && u_fwd.ev_valid_r
