@@ -26,6 +26,11 @@ constexpr int WORD_PIX  = 16;
 constexpr int PIX_BITS  = 10;
 constexpr long WATCHDOG = 200000;
 
+// Reference whose readers are under test
+#ifndef REF
+#define REF 0
+#endif
+
 static std::mt19937_64 rng(20261220);
 
 static double uniform(double lo, double hi) {
@@ -355,9 +360,10 @@ class Bench {
     cfg_.push_back({base + 3, uint64_t(f.tex.height)});
     cfg_.push_back({base + 4, f.prm[0].g});
     for (int e = 0; e < 2; ++e) {
-      // Reverse map index 2e of reference 0; g is shared by the frame's maps
-      cfg_.push_back({base + 8 + 4 * e, uint64_t(f.prm[e].c0)});
-      cfg_.push_back({base + 9 + 4 * e, uint64_t(f.prm[e].c1)});
+      // Reverse map index 2e + REF; g is shared by the frame's maps
+      const int map = 2 * e + REF;
+      cfg_.push_back({base + 8 + 2 * map, uint64_t(f.prm[e].c0)});
+      cfg_.push_back({base + 9 + 2 * map, uint64_t(f.prm[e].c1)});
       for (int k = 0; k < 9; ++k) {
         cfg_.push_back({base + 16 + 18 * e + k, uint64_t(f.prm[e].map.h0[k])});
         cfg_.push_back({base + 25 + 18 * e + k, uint64_t(f.prm[e].map.h1[k])});
@@ -553,6 +559,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Bench bench;
   Options opt;
+  std::printf("rev: readers of reference %d\n", REF);
 
   // Seed sanity of the model's reciprocal table
   if (seed(0) != 65504 || seed(1023) != 32776) {

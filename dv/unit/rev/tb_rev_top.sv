@@ -5,7 +5,9 @@
 module tb_rev_top
   import fdb_pkg::*;
   import fdb_rev_pkg::*;
-(
+#(
+    parameter int REF = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,7 +45,8 @@ module tb_rev_top
   // ==========================================================================
   // Per bank of 64 words: 0 valid, 1 seq, 2 width, 3 height, 4 g,
   // 8 + 2k c0 and 9 + 2k c1 of reverse map k, 16 + 18m the map of eye m
-  // (reverse map index 2m), base entries then increments.
+  // (reverse map index 2m + REF), base entries then increments. The other
+  // reference's maps stay zero.
   localparam int CFG_WORDS = 128;
 
   logic  [63:0] cfg_r[CFG_WORDS];
@@ -77,8 +80,8 @@ module tb_rev_top
       end
       for (int m = 0; m < 2; m++) begin
         for (int k = 0; k < 9; k++) begin
-          bank[b].rev[2*m].h0[k] = MAP_BITS'(cfg_r[64*b+16+18*m+k]);
-          bank[b].rev[2*m].h1[k] = MAP_BITS'(cfg_r[64*b+25+18*m+k]);
+          bank[b].rev[2*m+REF].h0[k] = MAP_BITS'(cfg_r[64*b+16+18*m+k]);
+          bank[b].rev[2*m+REF].h1[k] = MAP_BITS'(cfg_r[64*b+25+18*m+k]);
         end
       end
     end
@@ -86,7 +89,7 @@ module tb_rev_top
   /* verilator lint_on WIDTHCONCAT */
 
   // ==========================================================================
-  // Texture band and the readers of reference 0
+  // Texture band and the readers of one reference
   // ==========================================================================
   tex_wr_t                  tex_wr;
   tex_req_t  [         1:0] req;
@@ -122,7 +125,7 @@ module tb_rev_top
 
   for (genvar eye = 0; eye < 2; eye++) begin : g_eye
     fdb_rev #(
-        .INDEX(2 * eye)
+        .INDEX(2 * eye + REF)
     ) u_rev (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),

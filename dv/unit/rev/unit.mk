@@ -14,16 +14,17 @@ REV_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) \
 .PHONY: test-rev
 TEST_TARGETS += test-rev
 
-# $(call rev_rule,BUILD,MAX_WIDTH,BAND,DEPTH_BITS) builds and runs the
-# testbench at one build as the phony target rev-BUILD.
+# $(call rev_rule,BUILD,MAX_WIDTH,BAND,DEPTH_BITS,REF) builds and runs the
+# testbench at one build, with the readers of reference REF, as the phony
+# target rev-BUILD.
 define rev_rule
 .PHONY: rev-$(1)
 rev-$(1):
 	@mkdir -p $(REV_OUT)/$(1)
 	@echo "rev: build $(1)"
-	@$(VERILATOR) $(REV_VFLAGS) -Mdir $(REV_OUT)/$(1) --top-module tb_rev_top -o tb_rev \
+	@$(VERILATOR) $(REV_VFLAGS) -Mdir $(REV_OUT)/$(1) --top-module tb_rev_top -o tb_rev -GREF=$(5) \
 	  +define+FDB_MAX_WIDTH=$(2) +define+FDB_BAND=$(3) +define+FDB_DEPTH_BITS=$(4) \
-	  -CFLAGS "-I$(REV_DV) -DMAX_WIDTH=$(2) -DBAND=$(3) -DDEPTH_BITS=$(4)" \
+	  -CFLAGS "-I$(REV_DV) -DMAX_WIDTH=$(2) -DBAND=$(3) -DDEPTH_BITS=$(4) -DREF=$(5)" \
 	  $(REV_SRC) $(call cov_dump,tb_rev_top) > $(REV_OUT)/$(1)/build.log 2>&1 || { cat $(REV_OUT)/$(1)/build.log; exit 1; }
 	@echo "rev: run $(1)"
 	@$(call cov_env,$(REV_OUT)/$(1)/coverage.dat) $(REV_OUT)/$(1)/tb_rev +verilator+seed+11 +verilator+rand+reset+2 > $(REV_OUT)/$(1)/run.log 2>&1; \
@@ -31,8 +32,9 @@ rev-$(1):
 test-rev: rev-$(1)
 endef
 
-$(eval $(call rev_rule,default,2048,32,12))
-$(eval $(call rev_rule,small,256,8,8))
+$(eval $(call rev_rule,default,2048,32,12,0))
+$(eval $(call rev_rule,small,256,8,8,0))
+$(eval $(call rev_rule,ref1,2048,32,12,1))
 
 test-rev:
 	@echo "rev: all unit tests passed"
