@@ -136,6 +136,8 @@ module tb_wr;
   int                         gen = 0;
   int                         num_frames;
   int                         idle_percent = IDLE_PERCENT;
+  bit                         freeze_mode;
+  int                         all_stalled;
   logic   [AXI_DATA_BITS-1:0] expected                    [logic        [AXI_ADDR_BITS-1:0]];
   owner_t                     owner                       [logic        [AXI_ADDR_BITS-1:0]];
   bit                         written                     [logic        [AXI_ADDR_BITS-1:0]];
@@ -352,6 +354,16 @@ module tb_wr;
     end
   endtask
 
+  // Freeze windows of 512 cycles: responses are withheld in cycles 0 to 319
+  // and AW and W are refused in cycles 192 to 319. The engine writes in
+  // clumps with idle gaps, so the response freeze starts early enough for
+  // responses to be due when the address and data channels stop.
+  logic b_frozen;
+  logic aw_frozen;
+
+  assign b_frozen  = freeze_mode && (cycle % 512 < 320);
+  assign aw_frozen = freeze_mode && (cycle % 512 >= 192) && (cycle % 512 < 320);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       awready <= 1'b0;
@@ -383,7 +395,12 @@ module tb_wr;
       end
       complete_bursts();
 
-      if ((!bvalid || bready) && b_q.size() > 0 && !chance(BP_PERCENT)) begin
+      // AW and W waiting while a due response is withheld
+      if (awvalid && !awready && wvalid && !wready && b_q.size() > 0 && !bvalid) begin
+        all_stalled++;
+      end
+
+      if ((!bvalid || bready) && b_q.size() > 0 && !b_frozen && !chance(BP_PERCENT)) begin
         aw_t    a;
         owner_t o;
         a = b_q.pop_front();
@@ -399,8 +416,8 @@ module tb_wr;
       end else if (bvalid && bready) begin
         bvalid <= 1'b0;
       end
-      awready <= !chance(BP_PERCENT);
-      wready  <= !chance(BP_PERCENT);
+      awready <= !aw_frozen && !chance(BP_PERCENT);
+      wready  <= !aw_frozen && !chance(BP_PERCENT);
     end
   end
 
@@ -569,6 +586,8 @@ module tb_wr;
     rst_n_r     = 1'b1;
     row_updates = 0;
     err_total   = 0;
+    all_stalled = 0;
+    freeze_mode = 1'b0;
     fork
       begin
         repeat (WATCHDOG * 10) @(posedge clk);
@@ -605,6 +624,17 @@ module tb_wr;
                last_accept[e] - first_accept[e] + 1,
                real'(accepted[e]) / real'(last_accept[e] - first_accept[e] + 1));
     end
+
+    // Channels frozen together, so that bursts queue up on every channel
+    freeze_mode = 1'b1;
+    restart(2, TEST_WIDTH, 16, 1'b1);
+    wait_done(2);
+    check_all_written();
+    if (all_stalled == 0) begin
+      fail("AW, W and B never stalled together");
+    end
+    score("frozen channels");
+    $display("tb_wr: %0d cycles with AW, W and B stalled together", all_stalled);
 
     $display("tb_wr: %0d bursts, %0d error responses, %0d row counter updates, %0d checks", bursts,
              err_total, row_updates, checks);
