@@ -222,11 +222,12 @@ def main():
     user = defaultdict(int)
     for fields, count in parse_points(merged):
         name = rtl_name(root, fields.get("f", ""))
-        if name is None:
-            continue
         kind = fields.get("t", "")
         if kind == "user":
-            user[(name, fields.get("h", "").split(".")[-1])] += count
+            # Cover properties may sit in bind modules outside rtl/
+            user[(fields.get("f", ""), fields.get("h", "").split(".")[-1])] += count
+            continue
+        if name is None:
             continue
         if kind not in ("line", "branch"):
             continue

@@ -7,9 +7,13 @@ COV_OUT      := $(BUILD)/coverage
 COV_DV       := $(ROOT)/dv/coverage
 COV_TARGET   := 90
 
+# Cover points of the test plan, bound into the RTL of every build that has
+# the module
+COV_BINDS    := $(addprefix $(COV_DV)/fdb_cov_,$(addsuffix .sv,fwd dband rd rev hfill blend wr))
+
 # Flags the test fragments add to their builds and runs
 ifeq ($(COVERAGE),1)
-COV_VFLAGS   := --coverage-line --coverage-user
+COV_VFLAGS   := --coverage-line --coverage-user $(COV_BINDS)
 cov_file      = +verilator+coverage+file+$(1)
 cov_env       = FDB_COVERAGE_FILE=$(1)
 cov_dump      = +define+FDB_COV_TOP=$(1) $(COV_DV)/fdb_cov_dump.sv $(COV_DV)/fdb_cov_dump.cpp
@@ -23,7 +27,7 @@ COV_TESTS    := test-ctrl test-xfm test-rd-verilator test-fwd test-rev \
 COV_DATA     := ctrl xfm/fp xfm/d12 xfm/d8 rd/default rd/small fwd/recip \
                 $(foreach b,default small layout,fwd/proj_$(b)) \
                 $(foreach b,default small layout macros,fwd/band_$(b)) \
-                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) \
+                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 \
                 $(foreach t,general generalahead backtoback identity rotation bandedge \
                   bandedge8 readerror readerrornext posechange reset,harness/$(t))
 

@@ -17,7 +17,7 @@ TOP_CXXFLAGS := -std=c++17 -O2 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
 # function that the C++ compiler spends tens of minutes on.
 TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wno-fatal --top-module fdb_top -o Vfdb_top \
-                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500)
+                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
 TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8

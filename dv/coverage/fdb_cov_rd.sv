@@ -1,0 +1,37 @@
+// ============================================================================
+// fdb_cov_rd.sv : read engine cover points
+// ============================================================================
+
+module fdb_cov_rd (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_full,
+    input logic i_early_last,
+    input logic i_err_first,
+    input logic i_err_depth
+);
+
+  c_rd_slots_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_full ##1 i_full);
+
+  c_rd_out_of_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_early_last);
+
+  c_rd_err_depth :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_depth);
+
+  c_rd_err_texture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && !i_err_depth);
+
+endmodule
+
+// A burst completes early when its last beat arrives while the oldest burst
+// still waits for data.
+bind fdb_rd fdb_cov_rd u_cov_rd (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_full      (int'(count_r) == RD_OUTSTANDING),
+    .i_early_last(beat_valid_r && beat_last_r && beat_id_r != retire_ptr_r && !done_r[retire_ptr_r]),
+    .i_err_first (out_valid_r && out_first_r && out_err_r),
+    .i_err_depth (int'(out_kind) == KIND_DEPTH)
+);
