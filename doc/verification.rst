@@ -192,7 +192,13 @@ exclusions, each with its reason, are listed in
 ``dv/coverage/exclusions.txt``: the assertion blocks, the simulation models of
 the SRAM macros and functions that only compute parameters at elaboration.
 The target also requires every cover point of section 6 to be counted by a
-test.
+test, either by a counter that the test prints or by an SVA cover property
+bound into the RTL from ``dv/coverage/``, and to be hit. The reverse warper's
+unit test runs the readers of reference 0 at two builds and those of
+reference 1 at the default build. The forward warper's band test includes a
+session in which the warper keeps two band banks busy in every cycle, so the
+post-filter's reads wait the whole five-cycle bound of the depth band
+(Farandole-DIBR architecture, section 4.4).
 
 ``make formal`` proves the z-test of the forward warper with forwarding, at
 16 and 64 word addresses of 16 lanes with 2-bit codes, by k-induction of
