@@ -23,13 +23,16 @@ endif
 COV_TESTS    := test-ctrl test-xfm test-rd-verilator test-fwd test-rev \
                 test-wr test-blend test-hfill test-top
 
+# Top-level tests whose data every full run must leave
+COV_TOP      := general generalahead backtoback identity rotation bandedge \
+                bandedge8 readerror readerrornext posechange reset
+
 # Data every full run must leave, relative to the coverage build
 COV_DATA     := ctrl xfm/fp xfm/d12 xfm/d8 rd/default rd/small fwd/recip \
                 $(foreach b,default small layout,fwd/proj_$(b)) \
                 $(foreach b,default small layout macros,fwd/band_$(b)) \
                 $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 \
-                $(foreach t,general generalahead backtoback identity rotation bandedge \
-                  bandedge8 readerror readerrornext posechange reset,harness/$(t))
+                $(addprefix harness/,$(COV_TOP))
 
 .PHONY: coverage
 coverage:

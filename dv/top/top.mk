@@ -94,7 +94,9 @@ TOP_ST_FAULTS := 1:"samples differ from the model" 2:"read before its row is rea
                  10:"DONE_INFO of job 1" 11:"frame done with no job outstanding" \
                  12:"CNT_RD_ERR" 13:"watchdog"
 
-test-top: test-top-selftest
+# Coverage builds skip the self-test, which runs the harness on a stand-in
+# for the RTL and adds no coverage data.
+test-top: $(if $(filter 1,$(TOP_COVERAGE)),,test-top-selftest)
 test-top-selftest:
 	@rm -rf $(TOP_ST) && mkdir -p $(TOP_ST)/zeroed
 	@echo "test-top: harness self-test"
