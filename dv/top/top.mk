@@ -17,7 +17,7 @@ TOP_CXXFLAGS := -std=c++17 -O2 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
 # function that the C++ compiler spends tens of minutes on.
 TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wno-fatal --top-module fdb_top -o Vfdb_top \
-                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500)
+                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
 TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8
@@ -94,7 +94,9 @@ TOP_ST_FAULTS := 1:"samples differ from the model" 2:"read before its row is rea
                  10:"DONE_INFO of job 1" 11:"frame done with no job outstanding" \
                  12:"CNT_RD_ERR" 13:"watchdog"
 
-test-top: test-top-selftest
+# Coverage builds skip the self-test, which runs the harness on a stand-in
+# for the RTL and adds no coverage data.
+test-top: $(if $(filter 1,$(TOP_COVERAGE)),,test-top-selftest)
 test-top-selftest:
 	@rm -rf $(TOP_ST) && mkdir -p $(TOP_ST)/zeroed
 	@echo "test-top: harness self-test"
