@@ -5,6 +5,7 @@
 # Settings come from the environment (tools/tools.mk sets them):
 #   SYN_TOP SYN_FILELISTS SYN_FILES SYN_DEFINES SYN_LIBS SYN_SDC
 #   SYN_DONT_USE SYN_BLACKBOXES SYN_THREADS SYN_OUT
+# and, where set to 1, SYN_STAGES for the equivalence checker's hints.
 
 source [file join [file dirname [info script]] syn_common.tcl]
 
@@ -40,7 +41,11 @@ read_sdc $env(SYN_SDC)
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize
+set build_options {}
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) eq "1"} {
+  lappend build_options -stages $out/stages
+}
+synthesize {*}$build_options
 
 report_results                  > $out/synth_results.rpt
 report_estimate -path_count 4   > $out/synth_estimate.rpt

@@ -44,3 +44,23 @@ check-tools:
 
 # $(call team_verilate,ARGS) builds a Verilator-style C++ harness in the team simulator
 team_verilate = $(TEAM_SIM) verilate $(1)
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence
+# ----------------------------------------------------------------------------
+TEAM_PNR_EXE  = $(shell command -v $(TEAM_PNR))
+
+# $(call team_flow,WORKDIR,CONFIG,CORES,SETTINGS) runs the stock flow to GDS with
+# the router. The flow is its own make, so none of this make's flags reach it.
+team_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
+	-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
+	OPENROAD_EXE=$(TEAM_PNR_EXE) NUM_CORES=$(3) $(4)
+
+# $(call team_equiv_ref,TOP,DEFINES,FILELISTS,LIBS,OUTDIR) writes the RTL reference
+# OUTDIR/ref.v, with every macro of LIBS kept as a box
+team_equiv_ref = $(TEAM_SYNTH) ref --top $(1) $(addprefix -D,$(2)) $(addprefix --lib ,$(4)) \
+	--ignore-assertions $(addprefix -f ,$(3)) -o $(5)/ref.v --findings $(5)/ref_findings.txt \
+	> $(5)/ref.log 2>&1
+
+# $(call team_equiv,OUTDIR,TOP,NETLIST,STAGES,LIBS) proves NETLIST equal to OUTDIR/ref.v
+team_equiv = TEAM_EQUIV=$(TEAM_EQUIV) tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
