@@ -22,6 +22,7 @@ include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk)
 include $(wildcard dv/top/top.mk)
 include dv/mutants/mutants.mk
 include $(wildcard dv/formal/formal.mk)
+include pnr/pnr.mk
 
 .PHONY: all lint elab test clean
 all: lint test elab

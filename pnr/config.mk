@@ -1,0 +1,48 @@
+# ============================================================================
+# config.mk : stock flow settings for ASAP7 layouts
+# ============================================================================
+
+# PNR_TOP, PNR_NETLIST and PNR_SDC come from pnr/pnr.mk, so one file serves
+# the whole block and each unit.
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(PNR_TOP)
+export DESIGN_NICKNAME      = $(PNR_TOP)
+export SYNTH_NETLIST_FILES  = $(PNR_NETLIST)
+export SDC_FILE             = $(PNR_SDC)
+
+# ----------------------------------------------------------------------------
+# Register file macros
+# ----------------------------------------------------------------------------
+PNR_MACROS                  = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+export MACRO_PLACE_HALO     = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The macros have one Liberty view, which both corners use.
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+# Units have up to tens of thousands of port bits, so the die is sized in
+# pnr/pnr.mk for one pin on every track of the pin layers and given here as
+# DIE_AREA and CORE_AREA, not by utilization.
+export PLACE_DENSITY        ?= 0.55
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
