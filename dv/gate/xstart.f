@@ -1,0 +1,2 @@
+rtl/common/fdb_pkg.sv
+dv/gate/tb_xstart.sv
