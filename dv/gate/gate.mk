@@ -26,7 +26,7 @@ pnr-gate: pnr-gate-general pnr-gate-xstart
 # The position monitor is bound into the projective evaluator, which the flat
 # netlist no longer has, so positions are not checked here (--pos-mask 0). The
 # eye-row latency is left to the RTL tests.
-$(GATE_OUT)/obj/Vfdb_top: $(GATE_SYNTH) $(TOP_CPP) $(GATE_DV)/gate.mk
+$(GATE_OUT)/obj/Vfdb_top: $(GATE_SYNTH) $(TOP_CPP) $(TOP_MODEL) $(wildcard $(TOP_DV)/*.h) $(GATE_DV)/gate.mk
 	@mkdir -p $(GATE_OUT)
 	@echo "pnr-gate: build the harness around the netlist"
 	@cd $(ROOT) && $(call team_verilate,$(TOP_VFLAGS) -Wno-lint -Wno-style -Mdir $(GATE_OUT)/obj \
