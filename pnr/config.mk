@@ -22,7 +22,10 @@ PNR_MACROS                  = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_3
 export ADDITIONAL_LEFS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY      = fake.*
-export MACRO_PLACE_HALO     = 2 2
+
+# Channels of 4 um between macros held more pins than the router could reach
+# in fdb_rd (over 1,000 violations), so the halo is 6 um.
+export MACRO_PLACE_HALO     = 6 6
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -38,8 +41,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Units have up to tens of thousands of port bits, so the die is sized in
 # pnr/pnr.mk for one pin on every track of the pin layers and given here as
-# DIE_AREA and CORE_AREA, not by utilization.
-export PLACE_DENSITY        ?= 0.55
+# DIE_AREA and CORE_AREA, not by utilization. The die is then mostly empty,
+# and a low density keeps the multiplier arrays of fdb_xfm routable (at 0.55
+# they left 6,000 violations in one corner).
+export PLACE_DENSITY        ?= 0.35
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 
 # ----------------------------------------------------------------------------

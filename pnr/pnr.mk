@@ -15,10 +15,14 @@ PNR_MACRO_LIBS  := $(filter %/fakeregfile_128x64.lib %/fakeregfile_64x64.lib %/f
 
 # Die sizing: core utilization, and pin positions per um of die edge with a
 # pin on every track of M4 and M5. The latter is 20.5 on ASAP7, taken lower
-# to leave room around the macros' halos.
+# to leave room around the macros' halos. The core margin keeps macros out of
+# the pin access area at the die edge.
 PNR_UTILIZATION := 0.40
 PNR_PINS_PER_UM := 16
-PNR_CORE_MARGIN := 2
+PNR_CORE_MARGIN ?= 10
+
+# Further flow variables for trials, such as PNR_SETTINGS='PLACE_DENSITY=0.5'
+PNR_SETTINGS    ?=
 
 .PHONY: pnr pnr-table
 
@@ -75,7 +79,7 @@ pnr-layout-%: $(PNR_SYN)/%/summary.txt
 	$(call team_flow,$(PNR_FLOW),$(PNR_CONFIG),$(PNR_CORES),PNR_TOP=$* \
 	  PNR_NETLIST=$(PNR_SYN)/$*/netlist.v PNR_SDC=$(PNR_SDC) \
 	  DIE_AREA="0 0 $$side $$side" \
-	  CORE_AREA="$(PNR_CORE_MARGIN) $(PNR_CORE_MARGIN) $$core $$core") > $$out/flow.log 2>&1 \
+	  CORE_AREA="$(PNR_CORE_MARGIN) $(PNR_CORE_MARGIN) $$core $$core" $(PNR_SETTINGS)) > $$out/flow.log 2>&1 \
 	  || { flow=FAIL; grep -h -i -m 5 'error' $$out/flow.log || tail -n 20 $$out/flow.log; }; \
 	echo $$(( $$(date +%s) - start )) > $$out/flow_seconds.txt; \
 	check=pass; python3 $(ROOT)/pnr/check_signoff.py $* $(PNR_FLOW) --period $(PNR_PERIOD) \
