@@ -21,7 +21,9 @@ module fdb_xfm_fadd
   localparam int LZ_BITS = 6;
   localparam int EXP_BITS = 13;
   localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
-  localparam int PAD = EXEC_LAT - 7;
+  localparam int ROUND_LOW_BITS = 27;
+  localparam int ROUND_HIGH_BITS = FP_MANT_BITS - ROUND_LOW_BITS;
+  localparam int ADD_STAGES = 8;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
@@ -188,51 +190,70 @@ module fdb_xfm_fadd
   end
 
   // ==========================================================================
-  // Stage 6: round to nearest even
+  // Stage 6: round the low part
   // ==========================================================================
-  logic [FP_MANT_BITS:0] round6_r;
-  logic                  zero6_r;
-  logic                  sign6_r;
-  exp_t                  exp6_r;
+  // Rounding to nearest even is split over two stages at ROUND_LOW_BITS, and
+  // the low part passes its carry to the high part.
+  logic                       up6;
+  logic [   ROUND_LOW_BITS:0] low6_r;
+  logic [ROUND_HIGH_BITS-1:0] high6_r;
+  logic                       zero6_r;
+  logic                       sign6_r;
+  exp_t                       exp6_r;
+
+  assign up6 = norm5_r[2] && (norm5_r[1] || norm5_r[0] || norm5_r[3]);
 
   always_ff @(posedge i_clk) begin
-    round6_r <= (FP_MANT_BITS + 1)'(norm5_r[EXT_BITS-1:3])
-              + (FP_MANT_BITS + 1)'(norm5_r[2] && (norm5_r[1] || norm5_r[0] || norm5_r[3]));
+    low6_r  <= (ROUND_LOW_BITS + 1)'(norm5_r[ROUND_LOW_BITS+2:3]) + (ROUND_LOW_BITS + 1)'(up6);
+    high6_r <= norm5_r[EXT_BITS-1-:ROUND_HIGH_BITS];
     zero6_r <= zero5_r;
     sign6_r <= sign5_r;
-    exp6_r <= exp5_r;
+    exp6_r  <= exp5_r;
   end
 
   // ==========================================================================
-  // Stage 7: exponent range and packing
+  // Stage 7: round the high part
   // ==========================================================================
-  exp_t exp7;
+  logic [FP_MANT_BITS:0] round7_r;
+  logic                  zero7_r;
+  logic                  sign7_r;
+  exp_t                  exp7_r;
+
+  always_ff @(posedge i_clk) begin
+    round7_r <= {
+      (ROUND_HIGH_BITS + 1)'(high6_r) + (ROUND_HIGH_BITS + 1)'(low6_r[ROUND_LOW_BITS]),
+      low6_r[ROUND_LOW_BITS-1:0]
+    };
+    zero7_r <= zero6_r;
+    sign7_r <= sign6_r;
+    exp7_r <= exp6_r;
+  end
+
+  // ==========================================================================
+  // Stage 8: exponent range and packing
+  // ==========================================================================
+  exp_t exp8;
   fp_t  result_r;
 
-  assign exp7 = exp6_r + exp_t'(round6_r[FP_MANT_BITS]);
+  assign exp8 = exp7_r + exp_t'(round7_r[FP_MANT_BITS]);
 
   always_ff @(posedge i_clk) begin
-    if (zero6_r || (exp7 <= 0)) begin
-      result_r <= {sign6_r, 63'h0};
-    end else if (exp7 >= exp_t'(EXP_MAX)) begin
-      result_r <= {sign6_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    if (zero7_r || (exp8 <= 0)) begin
+      result_r <= {sign7_r, 63'h0};
+    end else if (exp8 >= exp_t'(EXP_MAX)) begin
+      result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign6_r, exp7[FP_EXP_BITS-1:0], round6_r[FP_FRAC_BITS-1:0]};
+      result_r <= {sign7_r, exp8[FP_EXP_BITS-1:0], round7_r[FP_FRAC_BITS-1:0]};
     end
   end
 
-  // ==========================================================================
-  // Delay to the common latency
-  // ==========================================================================
-  fp_t result_pipe_r[PAD];
+  assign o_s = result_r;
 
-  always_ff @(posedge i_clk) begin
-    result_pipe_r[0] <= result_r;
-    for (int i = 1; i < PAD; i++) begin
-      result_pipe_r[i] <= result_pipe_r[i-1];
-    end
+`ifndef SYNTHESIS
+  initial begin
+    assert (ADD_STAGES == EXEC_LAT)
+    else $error("adder latency differs from EXEC_LAT");
   end
-
-  assign o_s = result_pipe_r[PAD-1];
+`endif
 
 endmodule
