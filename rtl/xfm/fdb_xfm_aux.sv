@@ -18,8 +18,6 @@ module fdb_xfm_aux
   localparam int EXP_BITS = 13;
   localparam int SEED_BITS = RCP_SEED_BITS;
   localparam int SEED_POS = FP_FRAC_BITS - SEED_BITS;
-  localparam int COMPARE_BITS = 16;
-  localparam int COMPARE_CHUNKS = (MAG_BITS + COMPARE_BITS - 1) / COMPARE_BITS;
   localparam int PAD = EXEC_LAT - 2;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
@@ -63,20 +61,17 @@ module fdb_xfm_aux
   // Stage 1: seeds, select and partial compares
   // ==========================================================================
   // SEL passes b when the test of a holds, else +0. The magnitude compare of
-  // MAX is registered as COMPARE_CHUNKS partial results and finished in stage
-  // 2, because a 63-bit compare behind the shared operand registers misses
-  // the clock in the whole-block synthesis.
-  fp_t                       value1;
-  logic                      pass;
-  logic [COMPARE_CHUNKS-1:0] greater1;
-  logic [COMPARE_CHUNKS-1:0] equal1;
+  // MAX is registered in chunks and finished in stage 2, because a 63-bit
+  // compare behind the shared operand registers misses the clock in the
+  // whole-block synthesis.
+  fp_t                     value1;
+  logic                    pass;
 
-  fp_t                       value1_r;
-  logic                      max1_r;
-  logic [      MAG_BITS-1:0] mag_a1_r;
-  logic [      MAG_BITS-1:0] mag_b1_r;
-  logic [COMPARE_CHUNKS-1:0] greater1_r;
-  logic [COMPARE_CHUNKS-1:0] equal1_r;
+  fp_t                     value1_r;
+  logic                    max1_r;
+  logic     [MAG_BITS-1:0] mag_a1_r;
+  logic     [MAG_BITS-1:0] mag_b1_r;
+  mag_cmp_t                compare1_r;
 
   always_comb begin
     case (i_cond)
@@ -92,20 +87,12 @@ module fdb_xfm_aux
     endcase
   end
 
-  for (genvar c = 0; c < COMPARE_CHUNKS; c++) begin : g_chunk
-    localparam int LOW = c * COMPARE_BITS;
-    localparam int WIDTH = (LOW + COMPARE_BITS > MAG_BITS) ? MAG_BITS - LOW : COMPARE_BITS;
-    assign greater1[c] = (mag_a[LOW+:WIDTH] > mag_b[LOW+:WIDTH]);
-    assign equal1[c]   = (mag_a[LOW+:WIDTH] == mag_b[LOW+:WIDTH]);
-  end
-
   always_ff @(posedge i_clk) begin
     value1_r   <= value1;
     max1_r     <= !(i_op inside {XOP_RCPS, XOP_RSQS, XOP_SEL});
     mag_a1_r   <= mag_a;
     mag_b1_r   <= mag_b;
-    greater1_r <= greater1;
-    equal1_r   <= equal1;
+    compare1_r <= mag_compare(mag_a, mag_b);
   end
 
   // ==========================================================================
@@ -114,13 +101,7 @@ module fdb_xfm_aux
   logic a_max2;
   fp_t  value2;
 
-  always_comb begin
-    a_max2 = 1'b1;
-    for (int c = 0; c < COMPARE_CHUNKS; c++) begin
-      a_max2 = greater1_r[c] || (equal1_r[c] && a_max2);
-    end
-  end
-
+  assign a_max2 = mag_at_least(compare1_r);
   assign value2 = max1_r ? {1'b0, a_max2 ? mag_a1_r : mag_b1_r} : value1_r;
 
   // ==========================================================================

@@ -15,7 +15,7 @@ module fdb_xfm_fadd
   localparam int MAG_BITS = FP_BITS - 1;
   localparam int EXT_BITS = FP_MANT_BITS + 3;
   localparam int SUM_BITS = EXT_BITS + 1;
-  localparam int LOW_BITS = 28;
+  localparam int LOW_BITS = 29;
   localparam int HIGH_BITS = SUM_BITS - LOW_BITS;
   localparam int SHIFT_BITS = 6;
   localparam int LZ_BITS = 6;
@@ -28,26 +28,32 @@ module fdb_xfm_fadd
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
   // ==========================================================================
-  // Stage 1: order the operands by magnitude
+  // Stage 1: order the operands by exponent
   // ==========================================================================
-  // Subnormal operands read as zero.
-  logic [ FP_EXP_BITS-1:0] exp_a;
-  logic [ FP_EXP_BITS-1:0] exp_b;
-  logic [    MAG_BITS-1:0] mag_a;
-  logic [    MAG_BITS-1:0] mag_b;
-  logic                    sign_a;
-  logic                    sign_b;
-  logic                    a_big;
-  logic                    exp_a_big;
-  logic [ FP_EXP_BITS-1:0] diff_ab;
-  logic [ FP_EXP_BITS-1:0] diff_ba;
+  // Subnormal operands read as zero. The operands are ordered here by
+  // exponent alone, and the magnitude compare is registered in chunks. Stage
+  // 2 swaps them back where equal exponents hide a larger b, because a 63-bit
+  // compare driving the operand select misses the clock in the whole-block
+  // synthesis.
+  logic     [ FP_EXP_BITS-1:0] exp_a;
+  logic     [ FP_EXP_BITS-1:0] exp_b;
+  logic     [    MAG_BITS-1:0] mag_a;
+  logic     [    MAG_BITS-1:0] mag_b;
+  logic                        sign_a;
+  logic                        sign_b;
+  logic                        exp_a_big;
+  logic     [ FP_EXP_BITS-1:0] diff_ab;
+  logic     [ FP_EXP_BITS-1:0] diff_ba;
 
-  logic                    sign1_r;
-  logic                    sub1_r;
-  logic [ FP_EXP_BITS-1:0] exp1_r;
-  logic [FP_MANT_BITS-1:0] big1_r;
-  logic [FP_MANT_BITS-1:0] small1_r;
-  logic [ FP_EXP_BITS-1:0] diff1_r;
+  logic                        sub1_r;
+  logic                        sign_first1_r;
+  logic                        sign_second1_r;
+  logic                        exp_a_big1_r;
+  logic     [ FP_EXP_BITS-1:0] exp1_r;
+  logic     [FP_MANT_BITS-1:0] first1_r;
+  logic     [FP_MANT_BITS-1:0] second1_r;
+  logic     [ FP_EXP_BITS-1:0] diff1_r;
+  mag_cmp_t                    compare1_r;
 
   assign exp_a = i_a[FP_BITS-2-:FP_EXP_BITS];
   assign exp_b = i_b[FP_BITS-2-:FP_EXP_BITS];
@@ -55,7 +61,6 @@ module fdb_xfm_fadd
   assign mag_b = (exp_b == '0) ? '0 : i_b[MAG_BITS-1:0];
   assign sign_a = i_a[FP_BITS-1];
   assign sign_b = i_b[FP_BITS-1] ^ i_sub;
-  assign a_big = (mag_a >= mag_b);
   assign exp_a_big = (exp_a >= exp_b);
   assign diff_ab = exp_a - exp_b;
   assign diff_ba = exp_b - exp_a;
@@ -64,21 +69,24 @@ module fdb_xfm_fadd
     return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
   endfunction
 
-  // The larger magnitude has the larger exponent, so the shift is the size
-  // of the exponent difference and waits for no magnitude compare.
   always_ff @(posedge i_clk) begin
-    sub1_r  <= sign_a ^ sign_b;
-    diff1_r <= exp_a_big ? diff_ab : diff_ba;
-    if (a_big) begin
-      sign1_r  <= sign_a;
-      exp1_r   <= exp_a;
-      big1_r   <= mantissa(mag_a);
-      small1_r <= mantissa(mag_b);
+    sub1_r       <= sign_a ^ sign_b;
+    exp_a_big1_r <= exp_a_big;
+    compare1_r   <= mag_compare(mag_a, mag_b);
+    if (exp_a_big) begin
+      sign_first1_r  <= sign_a;
+      sign_second1_r <= sign_b;
+      exp1_r         <= exp_a;
+      diff1_r        <= diff_ab;
+      first1_r       <= mantissa(mag_a);
+      second1_r      <= mantissa(mag_b);
     end else begin
-      sign1_r  <= sign_b;
-      exp1_r   <= exp_b;
-      big1_r   <= mantissa(mag_b);
-      small1_r <= mantissa(mag_a);
+      sign_first1_r  <= sign_b;
+      sign_second1_r <= sign_a;
+      exp1_r         <= exp_b;
+      diff1_r        <= diff_ba;
+      first1_r       <= mantissa(mag_b);
+      second1_r      <= mantissa(mag_a);
     end
   end
 
@@ -87,25 +95,32 @@ module fdb_xfm_fadd
   // ==========================================================================
   // Three extra bits below the mantissa: guard, round and a sticky bit. A
   // subtraction registers the aligned operand inverted and adds one later.
+  // A swap only follows equal exponents, so the swapped operand needs no
+  // shift.
+  logic                    a_big2;
+  logic                    swap2;
   logic [  SHIFT_BITS-1:0] shift2;
   logic [  2*EXT_BITS-1:0] aligned2;
+  logic [    SUM_BITS-1:0] small2;
   logic                    sign2_r;
   logic                    sub2_r;
   logic [ FP_EXP_BITS-1:0] exp2_r;
   logic [FP_MANT_BITS-1:0] big2_r;
-  logic [    SUM_BITS-1:0] small2;
   logic [    SUM_BITS-1:0] small2_r;
 
-  assign shift2   = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
-  assign aligned2 = {small1_r, 3'b000, EXT_BITS'(0)} >> shift2;
-  assign small2 = SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
+  assign a_big2 = mag_at_least(compare1_r);
+  assign swap2 = exp_a_big1_r && !a_big2;
+  assign shift2 = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
+  assign aligned2 = {second1_r, 3'b000, EXT_BITS'(0)} >> shift2;
+  assign small2 = swap2 ? SUM_BITS'({first1_r, 3'b000})
+                        : SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
 
   always_ff @(posedge i_clk) begin
     small2_r <= small2 ^ {SUM_BITS{sub1_r}};
-    sign2_r  <= sign1_r;
+    sign2_r  <= swap2 ? sign_second1_r : sign_first1_r;
     sub2_r   <= sub1_r;
     exp2_r   <= exp1_r;
-    big2_r   <= big1_r;
+    big2_r   <= swap2 ? second1_r : first1_r;
   end
 
   // ==========================================================================
@@ -115,7 +130,9 @@ module fdb_xfm_fadd
   // and stage 4 picks one.
   logic [   SUM_BITS-1:0] big3;
   logic [     LOW_BITS:0] low3_r;
-  logic [  HIGH_BITS-1:0] high3_r [2];
+  logic [   LOW_BITS+1:0] low_carry3;
+  logic [    HIGH_BITS:0] high_carry3;
+  logic [  HIGH_BITS-1:0] high3_r     [2];
   logic [   SUM_BITS-1:0] sum3;
   logic                   sign3_r;
   logic                   sub3_r;
@@ -123,14 +140,18 @@ module fdb_xfm_fadd
 
   assign big3 = SUM_BITS'({big2_r, 3'b000});
 
+  // Each carry in enters as an extra low bit of both addends, so that each
+  // part is a single two-operand adder.
+  assign low_carry3 = {1'b0, big3[LOW_BITS-1:0], 1'b1} + {1'b0, small2_r[LOW_BITS-1:0], sub2_r};
+  assign high_carry3 = {big3[SUM_BITS-1:LOW_BITS], 1'b1} + {small2_r[SUM_BITS-1:LOW_BITS], 1'b1};
+
   always_ff @(posedge i_clk) begin
-    low3_r     <= (LOW_BITS + 1)'(big3[LOW_BITS-1:0]) + (LOW_BITS + 1)'(small2_r[LOW_BITS-1:0])
-                + (LOW_BITS + 1)'(sub2_r);
+    low3_r     <= (LOW_BITS + 1)'(low_carry3 >> 1);
     high3_r[0] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS];
-    high3_r[1] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS] + 1'b1;
-    sign3_r <= sign2_r;
-    sub3_r <= sub2_r;
-    exp3_r <= exp2_r;
+    high3_r[1] <= HIGH_BITS'(high_carry3 >> 1);
+    sign3_r    <= sign2_r;
+    sub3_r     <= sub2_r;
+    exp3_r     <= exp2_r;
   end
 
   assign sum3 = {high3_r[low3_r[LOW_BITS]], low3_r[LOW_BITS-1:0]};

@@ -17,6 +17,14 @@ package fdb_xfm_pkg;
 
   typedef logic [FP_BITS-1:0] fp_t;
 
+  localparam int CMP_CHUNK_BITS = 16;
+  localparam int CMP_CHUNKS = 4;
+
+  typedef struct packed {
+    logic [CMP_CHUNKS-1:0] greater;
+    logic [CMP_CHUNKS-1:0] equal;
+  } mag_cmp_t;
+
   // Every unit delivers its result EXEC_LAT cycles after its operands
   // are registered, so results retire in issue order. A dependent
   // instruction can issue ISSUE_LAT cycles after its producer.
@@ -177,6 +185,33 @@ package fdb_xfm_pkg;
       return {12'h41f, 20'h0, ~raw[31], raw[30:0]};
     end
     return {12'h415, 20'h0, ~raw[31], raw[30:0]};
+  endfunction
+
+  // ==========================================================================
+  // Magnitude compare in registered chunks
+  // ==========================================================================
+  function automatic mag_cmp_t mag_compare(input logic [FP_BITS-2:0] mag_a,
+                                           input logic [FP_BITS-2:0] mag_b);
+    logic     [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_a;
+    logic     [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_b;
+    mag_cmp_t                                 cmp;
+    wide_a = (CMP_CHUNKS * CMP_CHUNK_BITS)'(mag_a);
+    wide_b = (CMP_CHUNKS * CMP_CHUNK_BITS)'(mag_b);
+    for (int c = 0; c < CMP_CHUNKS; c++) begin
+      cmp.greater[c] = (wide_a[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS] > wide_b[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS]);
+      cmp.equal[c]   = (wide_a[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS] == wide_b[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS]);
+    end
+    return cmp;
+  endfunction
+
+  // True when a >= b
+  function automatic logic mag_at_least(input mag_cmp_t cmp);
+    logic at_least;
+    at_least = 1'b1;
+    for (int c = 0; c < CMP_CHUNKS; c++) begin
+      at_least = cmp.greater[c] || (cmp.equal[c] && at_least);
+    end
+    return at_least;
   endfunction
 
 endpackage
