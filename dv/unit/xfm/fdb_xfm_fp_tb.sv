@@ -1,5 +1,5 @@
 // ============================================================================
-// fdb_xfm_fp_tb.sv : binary64 multiplier and adder testbench
+// fdb_xfm_fp_tb.sv : binary64 multiplier, adder and maximum testbench
 // ============================================================================
 
 module fdb_xfm_fp_tb;
@@ -30,6 +30,7 @@ module fdb_xfm_fp_tb;
   logic sub;
   fp_t  product;
   fp_t  sum;
+  fp_t  maximum;
 
   fdb_xfm_fmul u_fmul (
       .i_clk(clk),
@@ -44,6 +45,15 @@ module fdb_xfm_fp_tb;
       .i_b  (b),
       .i_sub(sub),
       .o_s  (sum)
+  );
+
+  fdb_xfm_aux u_aux (
+      .i_clk  (clk),
+      .i_op   (XOP_FMAX),
+      .i_cond (COND_POS),
+      .i_a    (a),
+      .i_b    (b),
+      .o_value(maximum)
   );
 
   initial clk = 1'b0;
@@ -93,6 +103,8 @@ module fdb_xfm_fp_tb;
                 fp_t'(fp_expect(
                 sub_hist[EXEC_LAT] ? 2 : 1, longint'(a_hist[EXEC_LAT]), longint'(b_hist[EXEC_LAT])
                 )));
+        compare("max", a_hist[EXEC_LAT], b_hist[EXEC_LAT], maximum, fp_t'(fp_expect(
+                3, longint'(a_hist[EXEC_LAT]), longint'(b_hist[EXEC_LAT]))));
       end
     end
     if (fp_iteration_check() != 0) begin

@@ -105,8 +105,10 @@ extern "C" long long fp_expect(int op, long long a, long long b) {
     r = x * y;
   } else if (op == 1) {
     r = x + y;
-  } else {
+  } else if (op == 2) {
     r = x - y;
+  } else {
+    r = std::fmax(std::fabs(x), std::fabs(y));
   }
   return static_cast<long long>(bits_of(flush_out(r)));
 }
