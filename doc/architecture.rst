@@ -245,8 +245,13 @@ instruction can issue eleven cycles after its producer. The multiplier
 spends six of those cycles on the mantissa product, whose final add is split
 into four 28-bit chunks. In the seventh both alignments of the fraction are
 incremented, in 13-bit chunks, while the normalizing shift and the rounding
-decision are made, and the eighth only selects and packs. The table
-conversion takes five.
+decision are made, and the eighth only selects and packs. The adder orders
+its operands by exponent in its first stage and finishes the magnitude
+compare in its second, where equal exponents with a larger second operand
+swap the pair before alignment. It rounds over two stages (the low 27 bits of
+the mantissa, then the high part with their carry) and packs in the eighth.
+The maximum of the helper unit likewise compares in 16-bit chunks in its
+first cycle and selects in its second. The table conversion takes five.
 
 The program runs in two phases. The first holds the 654 operations that
 feed the forward maps and ends with a PUBLISH instruction, which sets the
