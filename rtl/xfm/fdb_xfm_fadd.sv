@@ -15,8 +15,7 @@ module fdb_xfm_fadd
   localparam int MAG_BITS = FP_BITS - 1;
   localparam int EXT_BITS = FP_MANT_BITS + 3;
   localparam int SUM_BITS = EXT_BITS + 1;
-  localparam int LOW_BITS = 29;
-  localparam int HIGH_BITS = SUM_BITS - LOW_BITS;
+  localparam int PART_BITS = 19;
   localparam int SHIFT_BITS = 6;
   localparam int LZ_BITS = 6;
   localparam int EXP_BITS = 13;
@@ -126,13 +125,20 @@ module fdb_xfm_fadd
   // ==========================================================================
   // Stage 3: add or subtract
   // ==========================================================================
-  // The sum is split at LOW_BITS. The high part is added for both carries,
-  // and stage 4 picks one.
+  // The sum is added in three parts of PART_BITS. The middle and high parts
+  // are added for both carries in, and stage 4 picks them. Each carry in
+  // enters as an extra low bit of both addends, so that every part is a
+  // single two-operand adder.
   logic [   SUM_BITS-1:0] big3;
-  logic [     LOW_BITS:0] low3_r;
-  logic [   LOW_BITS+1:0] low_carry3;
-  logic [    HIGH_BITS:0] high_carry3;
-  logic [  HIGH_BITS-1:0] high3_r     [2];
+  logic [  PART_BITS+1:0] low_carry3;
+  logic [    PART_BITS:0] mid_sum3;
+  logic [  PART_BITS+1:0] mid_carry3;
+  logic [    PART_BITS:0] high_carry3;
+  logic [    PART_BITS:0] low3_r;
+  logic [    PART_BITS:0] mid3_r      [2];
+  logic [  PART_BITS-1:0] high3_r     [2];
+  logic [    PART_BITS:0] mid3;
+  logic [  PART_BITS-1:0] high3;
   logic [   SUM_BITS-1:0] sum3;
   logic                   sign3_r;
   logic                   sub3_r;
@@ -140,21 +146,27 @@ module fdb_xfm_fadd
 
   assign big3 = SUM_BITS'({big2_r, 3'b000});
 
-  // Each carry in enters as an extra low bit of both addends, so that each
-  // part is a single two-operand adder.
-  assign low_carry3 = {1'b0, big3[LOW_BITS-1:0], 1'b1} + {1'b0, small2_r[LOW_BITS-1:0], sub2_r};
-  assign high_carry3 = {big3[SUM_BITS-1:LOW_BITS], 1'b1} + {small2_r[SUM_BITS-1:LOW_BITS], 1'b1};
+  assign low_carry3 = {1'b0, big3[0+:PART_BITS], 1'b1} + {1'b0, small2_r[0+:PART_BITS], sub2_r};
+  assign mid_sum3 = {1'b0, big3[PART_BITS+:PART_BITS]} + {1'b0, small2_r[PART_BITS+:PART_BITS]};
+  assign mid_carry3 = {1'b0, big3[PART_BITS+:PART_BITS], 1'b1}
+                    + {1'b0, small2_r[PART_BITS+:PART_BITS], 1'b1};
+  assign high_carry3 = {big3[2*PART_BITS+:PART_BITS], 1'b1}
+                     + {small2_r[2*PART_BITS+:PART_BITS], 1'b1};
 
   always_ff @(posedge i_clk) begin
-    low3_r     <= (LOW_BITS + 1)'(low_carry3 >> 1);
-    high3_r[0] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS];
-    high3_r[1] <= HIGH_BITS'(high_carry3 >> 1);
-    sign3_r    <= sign2_r;
-    sub3_r     <= sub2_r;
-    exp3_r     <= exp2_r;
+    low3_r <= (PART_BITS + 1)'(low_carry3 >> 1);
+    mid3_r[0] <= mid_sum3;
+    mid3_r[1] <= (PART_BITS + 1)'(mid_carry3 >> 1);
+    high3_r[0] <= big3[2*PART_BITS+:PART_BITS] + small2_r[2*PART_BITS+:PART_BITS];
+    high3_r[1] <= PART_BITS'(high_carry3 >> 1);
+    sign3_r <= sign2_r;
+    sub3_r <= sub2_r;
+    exp3_r <= exp2_r;
   end
 
-  assign sum3 = {high3_r[low3_r[LOW_BITS]], low3_r[LOW_BITS-1:0]};
+  assign mid3  = mid3_r[low3_r[PART_BITS]];
+  assign high3 = high3_r[mid3[PART_BITS]];
+  assign sum3  = {high3, mid3[PART_BITS-1:0], low3_r[PART_BITS-1:0]};
 
   // ==========================================================================
   // Stage 4: leading zero count
@@ -274,6 +286,8 @@ module fdb_xfm_fadd
   initial begin
     assert (ADD_STAGES == EXEC_LAT)
     else $error("adder latency differs from EXEC_LAT");
+    assert (3 * PART_BITS == SUM_BITS)
+    else $error("adder parts do not cover the sum");
   end
 `endif
 

@@ -192,14 +192,18 @@ package fdb_xfm_pkg;
   // ==========================================================================
   function automatic mag_cmp_t mag_compare(input logic [FP_BITS-2:0] mag_a,
                                            input logic [FP_BITS-2:0] mag_b);
-    logic     [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_a;
-    logic     [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_b;
-    mag_cmp_t                                 cmp;
+    logic [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_a;
+    logic [CMP_CHUNKS*CMP_CHUNK_BITS-1:0] wide_b;
+    logic [CMP_CHUNK_BITS-1:0] chunk_a;
+    logic [CMP_CHUNK_BITS-1:0] chunk_b;
+    mag_cmp_t cmp;
     wide_a = (CMP_CHUNKS * CMP_CHUNK_BITS)'(mag_a);
     wide_b = (CMP_CHUNKS * CMP_CHUNK_BITS)'(mag_b);
     for (int c = 0; c < CMP_CHUNKS; c++) begin
-      cmp.greater[c] = (wide_a[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS] > wide_b[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS]);
-      cmp.equal[c]   = (wide_a[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS] == wide_b[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS]);
+      chunk_a        = wide_a[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS];
+      chunk_b        = wide_b[c*CMP_CHUNK_BITS+:CMP_CHUNK_BITS];
+      cmp.greater[c] = (chunk_a > chunk_b);
+      cmp.equal[c]   = (chunk_a == chunk_b);
     end
     return cmp;
   endfunction
