@@ -248,10 +248,12 @@ incremented, in 13-bit chunks, while the normalizing shift and the rounding
 decision are made, and the eighth only selects and packs. The adder orders
 its operands by exponent in its first stage and finishes the magnitude
 compare in its second, where equal exponents with a larger second operand
-swap the pair before alignment. It rounds over two stages (the low 27 bits of
-the mantissa, then the high part with their carry) and packs in the eighth.
-The maximum of the helper unit likewise compares in 16-bit chunks in its
-first cycle and selects in its second. The table conversion takes five.
+swap the pair before alignment. The third stage adds in three 19-bit parts,
+the upper two for both carries in. The sum is rounded over two stages (the
+low 27 bits of the mantissa, then the high part with their carry) and packed
+in the eighth. The maximum of the helper unit likewise compares in 16-bit
+chunks in its first cycle and selects in its second. The table conversion
+takes five.
 
 The program runs in two phases. The first holds the 654 operations that
 feed the forward maps and ends with a PUBLISH instruction, which sets the
