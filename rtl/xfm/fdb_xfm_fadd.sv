@@ -15,37 +15,44 @@ module fdb_xfm_fadd
   localparam int MAG_BITS = FP_BITS - 1;
   localparam int EXT_BITS = FP_MANT_BITS + 3;
   localparam int SUM_BITS = EXT_BITS + 1;
-  localparam int LOW_BITS = 28;
-  localparam int HIGH_BITS = SUM_BITS - LOW_BITS;
+  localparam int PART_BITS = 19;
   localparam int SHIFT_BITS = 6;
   localparam int LZ_BITS = 6;
   localparam int EXP_BITS = 13;
   localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
-  localparam int PAD = EXEC_LAT - 7;
+  localparam int ROUND_LOW_BITS = 27;
+  localparam int ROUND_HIGH_BITS = FP_MANT_BITS - ROUND_LOW_BITS;
+  localparam int ADD_STAGES = 8;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
   // ==========================================================================
-  // Stage 1: order the operands by magnitude
+  // Stage 1: order the operands by exponent
   // ==========================================================================
-  // Subnormal operands read as zero.
-  logic [ FP_EXP_BITS-1:0] exp_a;
-  logic [ FP_EXP_BITS-1:0] exp_b;
-  logic [    MAG_BITS-1:0] mag_a;
-  logic [    MAG_BITS-1:0] mag_b;
-  logic                    sign_a;
-  logic                    sign_b;
-  logic                    a_big;
-  logic                    exp_a_big;
-  logic [ FP_EXP_BITS-1:0] diff_ab;
-  logic [ FP_EXP_BITS-1:0] diff_ba;
+  // Subnormal operands read as zero. The operands are ordered here by
+  // exponent alone, and the magnitude compare is registered in chunks. Stage
+  // 2 swaps them back where equal exponents hide a larger b, because a 63-bit
+  // compare driving the operand select misses the clock in the whole-block
+  // synthesis.
+  logic     [ FP_EXP_BITS-1:0] exp_a;
+  logic     [ FP_EXP_BITS-1:0] exp_b;
+  logic     [    MAG_BITS-1:0] mag_a;
+  logic     [    MAG_BITS-1:0] mag_b;
+  logic                        sign_a;
+  logic                        sign_b;
+  logic                        exp_a_big;
+  logic     [ FP_EXP_BITS-1:0] diff_ab;
+  logic     [ FP_EXP_BITS-1:0] diff_ba;
 
-  logic                    sign1_r;
-  logic                    sub1_r;
-  logic [ FP_EXP_BITS-1:0] exp1_r;
-  logic [FP_MANT_BITS-1:0] big1_r;
-  logic [FP_MANT_BITS-1:0] small1_r;
-  logic [ FP_EXP_BITS-1:0] diff1_r;
+  logic                        sub1_r;
+  logic                        sign_first1_r;
+  logic                        sign_second1_r;
+  logic                        exp_a_big1_r;
+  logic     [ FP_EXP_BITS-1:0] exp1_r;
+  logic     [FP_MANT_BITS-1:0] first1_r;
+  logic     [FP_MANT_BITS-1:0] second1_r;
+  logic     [ FP_EXP_BITS-1:0] diff1_r;
+  mag_cmp_t                    compare1_r;
 
   assign exp_a = i_a[FP_BITS-2-:FP_EXP_BITS];
   assign exp_b = i_b[FP_BITS-2-:FP_EXP_BITS];
@@ -53,7 +60,6 @@ module fdb_xfm_fadd
   assign mag_b = (exp_b == '0) ? '0 : i_b[MAG_BITS-1:0];
   assign sign_a = i_a[FP_BITS-1];
   assign sign_b = i_b[FP_BITS-1] ^ i_sub;
-  assign a_big = (mag_a >= mag_b);
   assign exp_a_big = (exp_a >= exp_b);
   assign diff_ab = exp_a - exp_b;
   assign diff_ba = exp_b - exp_a;
@@ -62,21 +68,24 @@ module fdb_xfm_fadd
     return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
   endfunction
 
-  // The larger magnitude has the larger exponent, so the shift is the size
-  // of the exponent difference and waits for no magnitude compare.
   always_ff @(posedge i_clk) begin
-    sub1_r  <= sign_a ^ sign_b;
-    diff1_r <= exp_a_big ? diff_ab : diff_ba;
-    if (a_big) begin
-      sign1_r  <= sign_a;
-      exp1_r   <= exp_a;
-      big1_r   <= mantissa(mag_a);
-      small1_r <= mantissa(mag_b);
+    sub1_r       <= sign_a ^ sign_b;
+    exp_a_big1_r <= exp_a_big;
+    compare1_r   <= mag_compare(mag_a, mag_b);
+    if (exp_a_big) begin
+      sign_first1_r  <= sign_a;
+      sign_second1_r <= sign_b;
+      exp1_r         <= exp_a;
+      diff1_r        <= diff_ab;
+      first1_r       <= mantissa(mag_a);
+      second1_r      <= mantissa(mag_b);
     end else begin
-      sign1_r  <= sign_b;
-      exp1_r   <= exp_b;
-      big1_r   <= mantissa(mag_b);
-      small1_r <= mantissa(mag_a);
+      sign_first1_r  <= sign_b;
+      sign_second1_r <= sign_a;
+      exp1_r         <= exp_b;
+      diff1_r        <= diff_ba;
+      first1_r       <= mantissa(mag_b);
+      second1_r      <= mantissa(mag_a);
     end
   end
 
@@ -85,35 +94,51 @@ module fdb_xfm_fadd
   // ==========================================================================
   // Three extra bits below the mantissa: guard, round and a sticky bit. A
   // subtraction registers the aligned operand inverted and adds one later.
+  // A swap only follows equal exponents, so the swapped operand needs no
+  // shift.
+  logic                    a_big2;
+  logic                    swap2;
   logic [  SHIFT_BITS-1:0] shift2;
   logic [  2*EXT_BITS-1:0] aligned2;
+  logic [    SUM_BITS-1:0] small2;
   logic                    sign2_r;
   logic                    sub2_r;
   logic [ FP_EXP_BITS-1:0] exp2_r;
   logic [FP_MANT_BITS-1:0] big2_r;
-  logic [    SUM_BITS-1:0] small2;
   logic [    SUM_BITS-1:0] small2_r;
 
-  assign shift2   = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
-  assign aligned2 = {small1_r, 3'b000, EXT_BITS'(0)} >> shift2;
-  assign small2 = SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
+  assign a_big2 = mag_at_least(compare1_r);
+  assign swap2 = exp_a_big1_r && !a_big2;
+  assign shift2 = (diff1_r > FP_EXP_BITS'(EXT_BITS)) ? SHIFT_BITS'(EXT_BITS) : diff1_r[SHIFT_BITS-1:0];
+  assign aligned2 = {second1_r, 3'b000, EXT_BITS'(0)} >> shift2;
+  assign small2 = swap2 ? SUM_BITS'({first1_r, 3'b000})
+                        : SUM_BITS'({aligned2[2*EXT_BITS-1:EXT_BITS+1], |aligned2[EXT_BITS:0]});
 
   always_ff @(posedge i_clk) begin
     small2_r <= small2 ^ {SUM_BITS{sub1_r}};
-    sign2_r  <= sign1_r;
+    sign2_r  <= swap2 ? sign_second1_r : sign_first1_r;
     sub2_r   <= sub1_r;
     exp2_r   <= exp1_r;
-    big2_r   <= big1_r;
+    big2_r   <= swap2 ? second1_r : first1_r;
   end
 
   // ==========================================================================
   // Stage 3: add or subtract
   // ==========================================================================
-  // The sum is split at LOW_BITS. The high part is added for both carries,
-  // and stage 4 picks one.
+  // The sum is added in three parts of PART_BITS. The middle and high parts
+  // are added for both carries in, and stage 4 picks them. Each carry in
+  // enters as an extra low bit of both addends, so that every part is a
+  // single two-operand adder.
   logic [   SUM_BITS-1:0] big3;
-  logic [     LOW_BITS:0] low3_r;
-  logic [  HIGH_BITS-1:0] high3_r [2];
+  logic [  PART_BITS+1:0] low_carry3;
+  logic [    PART_BITS:0] mid_sum3;
+  logic [  PART_BITS+1:0] mid_carry3;
+  logic [    PART_BITS:0] high_carry3;
+  logic [    PART_BITS:0] low3_r;
+  logic [    PART_BITS:0] mid3_r      [2];
+  logic [  PART_BITS-1:0] high3_r     [2];
+  logic [    PART_BITS:0] mid3;
+  logic [  PART_BITS-1:0] high3;
   logic [   SUM_BITS-1:0] sum3;
   logic                   sign3_r;
   logic                   sub3_r;
@@ -121,17 +146,27 @@ module fdb_xfm_fadd
 
   assign big3 = SUM_BITS'({big2_r, 3'b000});
 
+  assign low_carry3 = {1'b0, big3[0+:PART_BITS], 1'b1} + {1'b0, small2_r[0+:PART_BITS], sub2_r};
+  assign mid_sum3 = {1'b0, big3[PART_BITS+:PART_BITS]} + {1'b0, small2_r[PART_BITS+:PART_BITS]};
+  assign mid_carry3 = {1'b0, big3[PART_BITS+:PART_BITS], 1'b1}
+                    + {1'b0, small2_r[PART_BITS+:PART_BITS], 1'b1};
+  assign high_carry3 = {big3[2*PART_BITS+:PART_BITS], 1'b1}
+                     + {small2_r[2*PART_BITS+:PART_BITS], 1'b1};
+
   always_ff @(posedge i_clk) begin
-    low3_r     <= (LOW_BITS + 1)'(big3[LOW_BITS-1:0]) + (LOW_BITS + 1)'(small2_r[LOW_BITS-1:0])
-                + (LOW_BITS + 1)'(sub2_r);
-    high3_r[0] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS];
-    high3_r[1] <= big3[SUM_BITS-1:LOW_BITS] + small2_r[SUM_BITS-1:LOW_BITS] + 1'b1;
+    low3_r <= (PART_BITS + 1)'(low_carry3 >> 1);
+    mid3_r[0] <= mid_sum3;
+    mid3_r[1] <= (PART_BITS + 1)'(mid_carry3 >> 1);
+    high3_r[0] <= big3[2*PART_BITS+:PART_BITS] + small2_r[2*PART_BITS+:PART_BITS];
+    high3_r[1] <= PART_BITS'(high_carry3 >> 1);
     sign3_r <= sign2_r;
     sub3_r <= sub2_r;
     exp3_r <= exp2_r;
   end
 
-  assign sum3 = {high3_r[low3_r[LOW_BITS]], low3_r[LOW_BITS-1:0]};
+  assign mid3  = mid3_r[low3_r[PART_BITS]];
+  assign high3 = high3_r[mid3[PART_BITS]];
+  assign sum3  = {high3, mid3[PART_BITS-1:0], low3_r[PART_BITS-1:0]};
 
   // ==========================================================================
   // Stage 4: leading zero count
@@ -188,51 +223,72 @@ module fdb_xfm_fadd
   end
 
   // ==========================================================================
-  // Stage 6: round to nearest even
+  // Stage 6: round the low part
   // ==========================================================================
-  logic [FP_MANT_BITS:0] round6_r;
-  logic                  zero6_r;
-  logic                  sign6_r;
-  exp_t                  exp6_r;
+  // Rounding to nearest even is split over two stages at ROUND_LOW_BITS, and
+  // the low part passes its carry to the high part.
+  logic                       up6;
+  logic [   ROUND_LOW_BITS:0] low6_r;
+  logic [ROUND_HIGH_BITS-1:0] high6_r;
+  logic                       zero6_r;
+  logic                       sign6_r;
+  exp_t                       exp6_r;
+
+  assign up6 = norm5_r[2] && (norm5_r[1] || norm5_r[0] || norm5_r[3]);
 
   always_ff @(posedge i_clk) begin
-    round6_r <= (FP_MANT_BITS + 1)'(norm5_r[EXT_BITS-1:3])
-              + (FP_MANT_BITS + 1)'(norm5_r[2] && (norm5_r[1] || norm5_r[0] || norm5_r[3]));
+    low6_r  <= (ROUND_LOW_BITS + 1)'(norm5_r[ROUND_LOW_BITS+2:3]) + (ROUND_LOW_BITS + 1)'(up6);
+    high6_r <= norm5_r[EXT_BITS-1-:ROUND_HIGH_BITS];
     zero6_r <= zero5_r;
     sign6_r <= sign5_r;
-    exp6_r <= exp5_r;
+    exp6_r  <= exp5_r;
   end
 
   // ==========================================================================
-  // Stage 7: exponent range and packing
+  // Stage 7: round the high part
   // ==========================================================================
-  exp_t exp7;
+  logic [FP_MANT_BITS:0] round7_r;
+  logic                  zero7_r;
+  logic                  sign7_r;
+  exp_t                  exp7_r;
+
+  always_ff @(posedge i_clk) begin
+    round7_r <= {
+      (ROUND_HIGH_BITS + 1)'(high6_r) + (ROUND_HIGH_BITS + 1)'(low6_r[ROUND_LOW_BITS]),
+      low6_r[ROUND_LOW_BITS-1:0]
+    };
+    zero7_r <= zero6_r;
+    sign7_r <= sign6_r;
+    exp7_r <= exp6_r;
+  end
+
+  // ==========================================================================
+  // Stage 8: exponent range and packing
+  // ==========================================================================
+  exp_t exp8;
   fp_t  result_r;
 
-  assign exp7 = exp6_r + exp_t'(round6_r[FP_MANT_BITS]);
+  assign exp8 = exp7_r + exp_t'(round7_r[FP_MANT_BITS]);
 
   always_ff @(posedge i_clk) begin
-    if (zero6_r || (exp7 <= 0)) begin
-      result_r <= {sign6_r, 63'h0};
-    end else if (exp7 >= exp_t'(EXP_MAX)) begin
-      result_r <= {sign6_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    if (zero7_r || (exp8 <= 0)) begin
+      result_r <= {sign7_r, 63'h0};
+    end else if (exp8 >= exp_t'(EXP_MAX)) begin
+      result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign6_r, exp7[FP_EXP_BITS-1:0], round6_r[FP_FRAC_BITS-1:0]};
+      result_r <= {sign7_r, exp8[FP_EXP_BITS-1:0], round7_r[FP_FRAC_BITS-1:0]};
     end
   end
 
-  // ==========================================================================
-  // Delay to the common latency
-  // ==========================================================================
-  fp_t result_pipe_r[PAD];
+  assign o_s = result_r;
 
-  always_ff @(posedge i_clk) begin
-    result_pipe_r[0] <= result_r;
-    for (int i = 1; i < PAD; i++) begin
-      result_pipe_r[i] <= result_pipe_r[i-1];
-    end
+`ifndef SYNTHESIS
+  initial begin
+    assert (ADD_STAGES == EXEC_LAT)
+    else $error("adder latency differs from EXEC_LAT");
+    assert (3 * PART_BITS == SUM_BITS)
+    else $error("adder parts do not cover the sum");
   end
-
-  assign o_s = result_pipe_r[PAD-1];
+`endif
 
 endmodule
