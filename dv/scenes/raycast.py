@@ -253,7 +253,7 @@ def write_case(folder, frames, depth_bits):
 
 
 # ============================================================================
-# Named scenes
+# Room and default rig
 # ============================================================================
 def room(depth_offset=0.0, box_shift=(0.0, 0.0), box_yaw=30.0):
     """Back wall, a slanted plane and a box, in rig millimetres."""
@@ -276,7 +276,57 @@ def default_rig(size, eye_yaw=0.0, eye_pitch=0.0, eye_roll=0.0, head=(0.0, 0.0, 
     return refs + eyes
 
 
+# ============================================================================
+# Rigs sized to a build
+# ============================================================================
+def row_shift_max(src, dst, width, height, near, far):
+    """Largest row displacement from src to dst over a grid of the frame at near and far."""
+    xs = np.linspace(0.0, width - 1.0, 33)
+    ys = np.linspace(0.0, height - 1.0, 33)
+    gx, gy = np.meshgrid(xs, ys)
+    ray = np.stack([(gx - src.cx) / src.fx, (gy - src.cy) / src.fy, np.ones_like(gx)], -1) @ src.rot.T
+    worst = 0.0
+    for z in (near, far):
+        cam = (src.trans + z * ray - dst.trans) @ dst.rot
+        if (cam[..., 2] <= 0).any():
+            return math.inf
+        row = dst.fy * cam[..., 1] / cam[..., 2] + dst.cy
+        worst = max(worst, float(np.abs(row - gy).max()))
+    return worst
+
+
+def sized_rig(width, height, band, pose, near, far):
+    """Rig of the nominal pose, shrunk until every forward map stays within 0.7 of the band.
+
+    Vertical shifts grow with focal length and frame height, so a pose that suits a
+    256-pixel frame would exceed the band at full width and only exercise the drop path.
+    """
+    yaw, pitch, roll, head = pose
+    focal = 0.5 * width
+    centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
+    scale = 1.0
+    while True:
+        refs = [Camera(focal, focal, centre_x, centre_y, rotation(),
+                       [x, 22.0 * scale, 12.0 * scale]) for x in (-34.0, 34.0)]
+        head_rot = rotation(yaw * scale, pitch * scale, roll * scale)
+        eyes = []
+        for x in (-32.0, 32.0):
+            pos = head_rot @ np.array([x, 0.0, 0.0]) + scale * np.asarray(head)
+            eyes.append(Camera(focal, focal, centre_x, centre_y, head_rot, pos))
+        shift = max(row_shift_max(r, e, width, height, near, far) for r in refs for e in eyes)
+        if shift <= 0.7 * band:
+            return refs + eyes
+        scale *= 0.9
+
+
+# ============================================================================
+# Named scenes
+# ============================================================================
 def scene_general(args):
+    if args.width:
+        pose = (7.0, -2.5, 1.5, (12.0, -6.0, -18.0))
+        cams = sized_rig(args.width, args.height, args.band, pose, 700.0, 6000.0)
+        return [Frame(cams, room(), args.width, args.height, 700.0, 6000.0)]
     cams = default_rig(256, eye_yaw=7.0, eye_pitch=-2.5, eye_roll=1.5, head=(12.0, -6.0, -18.0))
     return [Frame(cams, room(), 256, 256, 700.0, 6000.0)]
 
@@ -285,6 +335,13 @@ def scene_multiframe(args):
     poses = [(5.0, 2.0, -1.0, (-10.0, 4.0, 8.0)), (-6.0, -2.0, 2.0, (15.0, -5.0, -10.0)),
              (9.0, 1.0, 0.5, (30.0, 2.0, 20.0))]
     frames = []
+    if args.width:
+        for k in range(args.frames):
+            cams = sized_rig(args.width, args.height, args.band, poses[k % 3], 700.0, 6000.0)
+            frames.append(Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
+                                           box_yaw=30.0 + 10 * k), args.width, args.height,
+                                700.0, 6000.0))
+        return frames
     for k, (yaw, pitch, roll, head) in enumerate(poses):
         cams = default_rig(128, yaw, pitch, roll, head)
         frames.append(Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
@@ -314,15 +371,15 @@ def scene_rotation(args):
 
 def scene_band_edge(args):
     """Fronto-parallel walls displaced by exactly BAND and BAND + 1 rows."""
-    width, height = 128, 128
-    focal, centre = 200.0, (width - 1) / 2.0
+    width, height = args.width or 128, args.height or 128
+    focal, centre_x, centre_y = 200.0, (width - 1) / 2.0, (height - 1) / 2.0
     shift = 40.0
     z_band = focal * shift / args.band
     z_over = focal * shift / (args.band + 1)
-    ref0 = Camera(focal, focal, centre, centre, rotation(), [0.0, 0.0, 0.0])
-    ref1 = Camera(focal, focal, centre, centre, rotation(), [40.0, 0.0, 0.0])
-    eye0 = Camera(focal, focal, centre, centre, rotation(), [0.0, shift, 0.0])
-    eye1 = Camera(focal, focal, centre, centre, rotation(), [40.0, -shift, 0.0])
+    ref0 = Camera(focal, focal, centre_x, centre_y, rotation(), [0.0, 0.0, 0.0])
+    ref1 = Camera(focal, focal, centre_x, centre_y, rotation(), [40.0, 0.0, 0.0])
+    eye0 = Camera(focal, focal, centre_x, centre_y, rotation(), [0.0, shift, 0.0])
+    eye1 = Camera(focal, focal, centre_x, centre_y, rotation(), [40.0, -shift, 0.0])
     surfaces = [Quad([-5000, -5000, 3 * z_band], [10000, 0, 0], [0, 10000, 0], 1),
                 Quad([-2000, -2000, z_band], [2000, 0, 0], [0, 4000, 0], 3),
                 Quad([0, -2000, z_over], [2000, 0, 0], [0, 4000, 0], 7)]
@@ -353,7 +410,13 @@ def main():
     parser.add_argument("--scene", action="append", choices=sorted(SCENES), help="default: all")
     parser.add_argument("--depth-bits", type=int, default=12)
     parser.add_argument("--band", type=int, default=32)
+    parser.add_argument("--width", type=int, help="frame width of the sized general, multiframe "
+                        "and band_edge scenes")
+    parser.add_argument("--height", type=int, help="frame height, with --width")
+    parser.add_argument("--frames", type=int, default=3, help="multiframe jobs, with --width")
     args = parser.parse_args()
+    if args.width and not args.height:
+        parser.error("--width needs --height")
     for name in args.scene or sorted(SCENES):
         frames = SCENES[name](args)
         write_case(os.path.join(args.out, name), frames, args.depth_bits)
