@@ -39,7 +39,9 @@ per-change suite.
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, and the tests of section 10)
+   * - ``measure-full``
+     - Frame time and eye-row latency on full 2048 × 2048 frames at the default build, outside the per-change suite
    * - ``mutants``
      - The mutation campaign of section 8
 
@@ -85,9 +87,9 @@ The customer's targets and where each is measured are listed below.
    * - Y-PSNR no more than 0.1 dB below the double-precision model's
      - Harness, per eye, against the ray caster's true view; model self-test on the general scene
    * - A frame in at most 1.1 × W × H cycles
-     - Harness, interval between frame-done pulses with back-to-back jobs, reads of 200 to 600 cycles and 30% write backpressure
+     - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048
    * - Each eye row within 48 row times of its reference row becoming ready
-     - Harness, per eye row, from the row-done pulse of the matching reference row to the eye row counter passing it, at MAX_WIDTH 256 and BAND 32
+     - Harness, per eye row, from the row-done pulse of the matching reference row to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048
 
 4 Corner cases
 ==============
@@ -104,7 +106,7 @@ Every corner case of the requirements has a directed test.
    * - Pure rotation makes the mapping depth-independent
      - Generator unit test (zero increments exactly), rotation scene in the model and ``test-top-rotation``
    * - Displacements of exactly 32 and 33 rows
-     - Band-edge scene at BAND 32 and BAND 8 (``test-top-bandedge``, ``test-top-bandedge8``) and the generator unit test with shifts of BAND and BAND + 1 rows
+     - Band-edge scene with shifts of BAND and BAND + 1 rows in every build under test (``test-top-bandedge``, ``test-top-bandedge8`` and the band-edge tests of section 10) and the generator unit test
    * - A row of entirely invalid depth
      - Invalid-row scene at the top level (``test-top-readerror``), hole filler unit test with whole invalid rows including the first
    * - A pose change queued while the previous frame drains, with reference rows late
@@ -201,3 +203,63 @@ code written to it, that no lane exceeds it, that nothing is lost or written
 twice, that no word outside the addressed one changes, and that a flush is
 counted within three cycles. Each proved property is also a concurrent
 assertion, run with random stimulus in the team simulator.
+
+10 Parameter range
+==================
+
+The top-level tests run on the five builds below, which span MAX_WIDTH 256 to
+2048, BAND 8 to 32 and DEPTH_BITS 8 to 12. Every frame uses the full width of
+its build. In the per-change suite the default build runs 2048 × 128 frames,
+the layout build 512 × 256 and the middle build 1024 × 256, and band-edge
+frames are 128 rows high. ``make measure-full`` runs two full 2048 × 2048
+frames at the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - MAX_WIDTH
+     - BAND
+     - DEPTH_BITS
+     - Tests (``test-top-...``)
+   * - b32d12
+     - 256
+     - 32
+     - 12
+     - general, generalahead, identity, bandedge, readerror, posechange
+   * - b8d8
+     - 256
+     - 8
+     - 8
+     - backtoback, rotation, bandedge8, readerrornext, reset
+   * - middle
+     - 1024
+     - 16
+     - 10
+     - middle-general, middle-bandedge
+   * - layout
+     - 512
+     - 8
+     - 12
+     - layout-latency, layout-throughput, layout-bandedge
+   * - default
+     - 2048
+     - 32
+     - 12
+     - default-latency, default-throughput, default-bandedge, full-latency and full-throughput (``make measure-full``)
+
+The general and multiframe scenes are drawn for these builds with a focal
+length of half the width. Because a row shift grows with the focal length and
+the frame height, the ray caster scales each nominal pose (rotation, head
+translation and the cameras' offset from the eyes' baseline) down until the
+largest row shift of every forward map, sampled over the frame at the near and
+far planes, is at most 0.7 × BAND. These frames therefore carry no pose flag
+and no band drops, and the band-edge scene covers both. At the default and
+layout builds the multiframe scene, three poses of the general scene, serves
+as the general test.
+
+Each latency test paces the ISP at one row every 1.1 × W cycles and checks
+every eye row. Each throughput test makes every reference row ready at once,
+pushes its jobs back to back and checks the interval between consecutive
+frame-done pulses, which leaves out the first frame's fill.
+

@@ -20,7 +20,8 @@ TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x
                 $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500)
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
-TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8
+TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8 default:2048:32:12 layout:512:8:12 \
+                middle:1024:16:10
 
 top_field     = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_CONFIGS))))
 top_defines   = -DFDB_MAX_WIDTH=$(call top_field,$(1),2) -DFDB_BAND=$(call top_field,$(1),3) \
@@ -119,14 +120,15 @@ test-top-selftest:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# $(call top_test,NAME,CONFIG,SCENE,OPTIONS) renders SCENE, runs the model on it and the harness
+# $(call top_test,NAME,CONFIG,SCENE,OPTIONS[,SCENE_OPTIONS]) renders SCENE, runs the model on it
+# and the harness. Tests named in TOP_OUTSIDE_CI are left out of test-top.
 define top_test
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
+$(if $(filter $(1),$(TOP_OUTSIDE_CI)),,test-top: test-top-$(1))
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) \
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) $(5) \
 	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/$(3) > $(TOP_OUT)/$(1)/model.log 2>&1 \
@@ -171,6 +173,39 @@ $(eval $(call top_error_test,readerror,b32d12,invalid_row,$(TOP_RD_ERRORS)))
 $(eval $(call top_error_test,readerrornext,b8d8,multiframe,--isp burst --rd-err 1:2:1:0 --rd-err 1:0:2:0))
 $(eval $(call top_test,posechange,b32d12,multiframe,--jobs 2 --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
 $(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
+
+# ----------------------------------------------------------------------------
+# Builds across the parameter range
+# ----------------------------------------------------------------------------
+# Frames keep the full width of each build, with reduced heights to hold CI
+# time. The general scene of the default and layout builds is the multiframe
+# scene, whose three poses also give the steady-state frame time.
+TOP_W2048    := --width 2048 --height 128 --frames 3
+TOP_W1024    := --width 1024 --height 256
+TOP_W512     := --width 512 --height 256 --frames 3
+TOP_EDGE     := --height 128
+
+$(eval $(call top_test,default-latency,default,multiframe,--isp paced --check-latency,$(TOP_W2048)))
+$(eval $(call top_test,default-throughput,default,multiframe,--isp burst --check-frame-time,$(TOP_W2048)))
+$(eval $(call top_test,default-bandedge,default,band_edge,--isp burst,--width 2048 $(TOP_EDGE)))
+$(eval $(call top_test,layout-latency,layout,multiframe,--isp paced --check-latency,$(TOP_W512)))
+$(eval $(call top_test,layout-throughput,layout,multiframe,--isp burst --check-frame-time,$(TOP_W512)))
+$(eval $(call top_test,layout-bandedge,layout,band_edge,--isp burst,--width 512 $(TOP_EDGE)))
+$(eval $(call top_test,middle-general,middle,general,--isp paced --check-latency,$(TOP_W1024)))
+$(eval $(call top_test,middle-bandedge,middle,band_edge,--isp burst,--width 1024 $(TOP_EDGE)))
+
+# Full frames at the default build take tens of minutes, so they run outside CI.
+TOP_OUTSIDE_CI := full-latency full-throughput
+TOP_FULL       := --width 2048 --height 2048 --frames 2
+
+$(eval $(call top_test,full-latency,default,multiframe,--isp paced --check-latency --max-cycles 40000000,$(TOP_FULL)))
+$(eval $(call top_test,full-throughput,default,multiframe,--isp burst --check-frame-time --max-cycles 40000000,$(TOP_FULL)))
+
+.PHONY: measure-full
+measure-full: test-top-full-latency test-top-full-throughput
+	@for t in full-latency full-throughput; do \
+	  echo "measure-full: $$t"; grep -E "^(frame_time_ratio|latency_rows_max|position_error_max_px|psnr_margin_min_db)" \
+	    $(TOP_OUT)/$$t/report.txt | sed 's/^/  /'; done
 
 test-top:
 	@echo "test-top: all top-level tests passed"
