@@ -140,14 +140,16 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
 
 void PosMonitor::position(int index, bool ok, int32_t u, int32_t v, int x, int y, int code) {
   if (!enabled || !tracker || index < 0 || index >= NUM_EVALUATORS) return;
+  // Take the newest announcement of the row. At a height of 2048 the reverse evaluators
+  // announce one row past the last, whose number wraps to 0 and so matches the next frame's row 0.
   auto& queue = rows[index];
-  size_t found = 0;
-  while (found < queue.size() && queue[found].row != y) found++;
-  if (found == queue.size()) {
+  size_t found = queue.size();
+  while (found > 0 && queue[found - 1].row != y) found--;
+  if (found == 0) {
     TB_ERROR("evaluator %d: output at (%d, %d) from a row that was never announced", index, x, y);
     return;
   }
-  queue.erase(queue.begin(), queue.begin() + found);
+  queue.erase(queue.begin(), queue.begin() + (found - 1));
 
   Stats& s = stats[index];
   if (!ok) {
