@@ -211,8 +211,9 @@ The top-level tests run on the five builds below, which span MAX_WIDTH 256 to
 2048, BAND 8 to 32 and DEPTH_BITS 8 to 12. Every frame uses the full width of
 its build. In the per-change suite the default build runs 2048 × 128 frames,
 the layout build 512 × 256 and the middle build 1024 × 256, and band-edge
-frames are 128 rows high. ``make measure-full`` runs two full 2048 × 2048
-frames at the default build.
+frames are 128 rows high. ``test-top-layout-tall`` runs two 128 × 2048
+frames, the largest height, at the layout build. ``make measure-full`` runs
+two full 2048 × 2048 frames at the default build.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +242,7 @@ frames at the default build.
      - 512
      - 8
      - 12
-     - layout-latency, layout-throughput, layout-bandedge
+     - layout-latency, layout-throughput, layout-bandedge, layout-tall
    * - default
      - 2048
      - 32

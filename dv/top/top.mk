@@ -191,6 +191,7 @@ $(eval $(call top_test,default-bandedge,default,band_edge,--isp burst,--width 20
 $(eval $(call top_test,layout-latency,layout,multiframe,--isp paced --check-latency,$(TOP_W512)))
 $(eval $(call top_test,layout-throughput,layout,multiframe,--isp burst --check-frame-time,$(TOP_W512)))
 $(eval $(call top_test,layout-bandedge,layout,band_edge,--isp burst,--width 512 $(TOP_EDGE)))
+$(eval $(call top_test,layout-tall,layout,multiframe,--isp burst --check-frame-time,--width 128 --height 2048 --frames 2))
 $(eval $(call top_test,middle-general,middle,general,--isp paced --check-latency,$(TOP_W1024)))
 $(eval $(call top_test,middle-bandedge,middle,band_edge,--isp burst,--width 1024 $(TOP_EDGE)))
 
