@@ -19,13 +19,16 @@ cov_env       = FDB_COVERAGE_FILE=$(1)
 cov_dump      = +define+FDB_COV_TOP=$(1) $(COV_DV)/fdb_cov_dump.sv $(COV_DV)/fdb_cov_dump.cpp
 endif
 
+# Top-level tests whose data every full run must leave. Only the two builds at
+# MAX_WIDTH 256 run with coverage, because a coverage build of the wider
+# harnesses costs many minutes and compiles the same RTL.
+COV_TOP      := general generalahead backtoback identity rotation bandedge \
+                bandedge8 readerror readerrornext posechange reset window window8
+
 # Verilator runs only, as the team simulator counts no coverage
 COV_TESTS    := test-ctrl test-xfm test-rd-verilator test-fwd test-rev \
-                test-wr test-blend test-hfill test-top
-
-# Top-level tests whose data every full run must leave
-COV_TOP      := general generalahead backtoback identity rotation bandedge \
-                bandedge8 readerror readerrornext posechange reset
+                test-wr test-blend test-hfill test-top-random \
+                $(addprefix test-top-,$(COV_TOP))
 
 # Data every full run must leave, relative to the coverage build
 COV_DATA     := ctrl xfm/fp xfm/d12 xfm/d8 rd/default rd/small fwd/recip \
