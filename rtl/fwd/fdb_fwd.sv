@@ -73,26 +73,42 @@ module fdb_fwd
   // ==========================================================================
   // Row s is announced once the previous row's first pixel is in, and only
   // when the ring slot of target row s + BAND has been cleared.
+  logic [                ROW_BITS-1:0] clr_rows_r;
+  logic                                slot_free_r;
   logic [                DIM_BITS-1:0] ann_row_r;
   logic [                ROW_BITS-1:0] ann_run_r;
   logic                                nxt_valid_r;
   logic [$clog2(PROJ_ROW_SETUP+1)-1:0] nxt_wait_r;
   logic                                cur_valid_r;
   logic [                  X_BITS-1:0] cur_x_r;
-  logic                                slot_free;
   logic                                announce;
   logic                                promote;
   logic                                feed;
   logic                                feed_last;
   logic [                ROW_BITS-1:0] slot_margin;
 
-  assign slot_margin = i_clr_rows + ROW_BITS'(DBAND_ROWS) - ann_run_r - ROW_BITS'(BAND);
-  assign slot_free = !slot_margin[ROW_BITS-1] && slot_margin != '0;
+  assign slot_margin = clr_rows_r + ROW_BITS'(DBAND_ROWS) - ann_run_r - ROW_BITS'(BAND);
   assign announce    = frame_active_r && (ann_row_r < height_r) && !nxt_valid_r
-                    && (!cur_valid_r || cur_x_r != '0) && slot_free;
+                    && (!cur_valid_r || cur_x_r != '0) && slot_free_r;
   assign promote     = nxt_valid_r && (int'(nxt_wait_r) >= PROJ_ROW_SETUP)
                     && (!cur_valid_r || (feed && feed_last));
   assign frame_end = frame_active_r && (ann_row_r == height_r) && !nxt_valid_r && !cur_valid_r;
+
+  // Free-slot check
+  // The cleared-row count and the check are registered to keep the
+  // post-filter count off the announcement path, so a cleared slot is seen
+  // two cycles later. The check already counts a row announced in the cycle
+  // it is formed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clr_rows_r  <= '0;
+      slot_free_r <= 1'b0;
+    end else begin
+      clr_rows_r <= i_clr_rows;
+      slot_free_r <= !slot_margin[ROW_BITS-1] && (announce ? slot_margin > ROW_BITS'(1)
+                                                           : slot_margin != '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -559,6 +575,13 @@ module fdb_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     feed |-> frame_active_r && DIM_BITS'(cur_x_r) < width_r)
   else $error("fwd %0d: pixel fed outside its frame", INDEX);
+  a_run_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> ann_run_r == frame_base_r)
+  else $error("fwd %0d: announced row count off the frame base at frame start", INDEX);
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce |-> !slot_margin[ROW_BITS-1] && slot_margin != '0)
+  else $error("fwd %0d: row announced without a free ring slot", INDEX);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
