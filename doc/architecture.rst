@@ -550,9 +550,12 @@ The register slave takes a write one cycle after the later of its AW and W
 handshakes and samples a read one cycle after its AR handshake.
 ``make test-ctrl`` measured one write and one read every three clocks with
 ready always high, and the two channels overlap. The four queue entries
-(about 11.9 kbit) sit in a RAM behind the wrapper, with the head held in its
-read register, and a job pushed into an empty queue is offered to the
-generator two cycles after the push. The push checks are two register stages
+(about 11.9 kbit) sit in two RAMs behind the wrapper, each holding half of
+every job, with the head held in their read registers. The lower half is
+written and read one cycle after the upper half, so that no macro address or
+enable net spans a whole job. A job pushed into an empty queue is offered to
+the generator three cycles after the push, and the job behind a take three
+cycles after the take. The push checks are two register stages
 behind the staging registers, which is safe because writes are at least three
 cycles apart. The frame flags are kept in two sets, one per bank, the
 completion queue holds four entries, and the ISP counters are registers that

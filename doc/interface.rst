@@ -576,7 +576,7 @@ checked.
 The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
 sequence number n fills bank n mod 2. A job pushed into an empty queue can be
-taken two cycles after its push takes effect at the earliest. At the take the
+taken three cycles after its push takes effect at the earliest. At the take the
 job's parameters are shadowed into the bank, and 2872 cycles later the bank
 becomes valid with its tables, bounds and pose flag final. The generator can
 take the next job in the cycle after that if its bank is free. The queue level

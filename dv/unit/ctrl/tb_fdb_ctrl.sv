@@ -11,6 +11,7 @@ module tb_fdb_ctrl;
   localparam int PERIOD = 10;
   localparam int WATCHDOG = 400000;
   localparam int ROWS_MAX = 'h7FFF;
+  localparam int JOB_LOAD = 2;  // cycles a queued job waits for its offer
 
   logic clk;
   logic rst_n;
@@ -198,7 +199,6 @@ module tb_fdb_ctrl;
   bit   [15:0] m_frame    [2];
   int          m_rows     [2];
   int          m_job_wait;
-  bit          m_job_next;
 
   // Cover counts of the collisions and corner cases
   int cov_push_take_full, cov_push_take_room, cov_w1c_irq, cov_w1c_err;
@@ -217,7 +217,6 @@ module tb_fdb_ctrl;
     m_enable   = '0;
     m_err      = '0;
     m_overflow = 1'b0;
-    m_job_next = 1'b0;
     m_job_wait = 0;
     for (int i = 0; i < 6; i++) m_count[i] = '0;
     for (int i = 0; i < 2; i++) begin
@@ -499,8 +498,7 @@ module tb_fdb_ctrl;
       end
     end
 
-    // Queue, a take with a job behind it offers that job in the next cycle
-    m_job_next = ev.take && (m_queue.size() >= 2);
+    // Queue
     if (ev.take) void'(m_queue.pop_front());
     if (accept) begin
       m_queue.push_back(model_job(m_seq));
@@ -757,16 +755,19 @@ module tb_fdb_ctrl;
           $sformatf("ISP outputs of reference %0d", r));
     end
 
-    // Offered job against the head of the model queue
-    if (m_job_next) check(job_valid, "job behind a take offered without a gap");
+    // Offered job against the head of the model queue. A job is offered
+    // exactly JOB_LOAD cycles after the queue stops being empty or a take
+    // leaves a job behind.
     if (job_valid) begin
       check(m_queue.size() != 0, "job offered from an empty queue");
       if (m_queue.size() != 0)
         check(job == m_queue[0], $sformatf("offered job seq %0d", m_queue[0].seq));
+      check(m_job_wait == 0 || m_job_wait == JOB_LOAD, $sformatf(
+            "job offered after %0d cycles", m_job_wait));
       m_job_wait = 0;
     end else if (m_queue.size() != 0) begin
       m_job_wait++;
-      check(m_job_wait <= 1, "queued job not offered");
+      check(m_job_wait <= JOB_LOAD, "queued job not offered");
     end
 
     if (csr_bvalid && csr_bready) begin
