@@ -319,7 +319,8 @@ RECIP_LAT (8) cycles later.
 
 The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
-DBAND_ROWS. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
+DBAND_ROWS. The count is registered on arrival and the check is registered
+too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
 rows are announced while the previous one is fed. The evaluator input is
 throttled by a credit of PROJ_LAT + 4, the size of the z-test queue. A pixel
 is checked in this order: invalid code or failed evaluation (skipped), target
