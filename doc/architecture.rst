@@ -526,9 +526,12 @@ number on ports and in a register. Frame done is raised when both eyes have
 written every row.
 
 Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
-and a 16-entry burst descriptor queue. An eye accepts pixels while its frame
-is active, both rings have a free beat and the descriptor queue has room, so
-neither eye waits on the other. Up to 32 bursts wait for a response and eight
+and a 16-entry burst descriptor queue. Each eye's input passes through one
+pixel register, which is packed while the frame is active, both rings have a
+free beat and the descriptor queue has room, so neither eye waits on the
+other. The register can take the first pixel of a frame before the frame
+starts. The step from one row address to the next is added a cycle ahead of
+its use. Up to 32 bursts wait for a response and eight
 for their data. Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
 final responses, together with the bank release. ``make test-wr`` measured

@@ -46,12 +46,17 @@ module fdb_wr_pack
   logic  [AXI_ADDR_BITS-1:0] c_row_r;
   logic  [AXI_ADDR_BITS-1:0] y_addr_r;
   logic  [AXI_ADDR_BITS-1:0] c_addr_r;
+  logic  [AXI_ADDR_BITS-1:0] y_next_row_r;
+  logic  [AXI_ADDR_BITS-1:0] c_next_row_r;
   // Only a few fields of the bank are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   bank_t                     bank;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      start;
   logic                      fire;
+  logic                      pack_ready;
+  logic                      in_valid_r;
+  opix_t                     in_pix_r;
   logic                      row_end;
   logic                      frame_end;
 
@@ -83,10 +88,10 @@ module fdb_wr_pack
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      y_acc_r[x_r[3:0]] <= SAMPLE_BITS'(i_pix.y);
+      y_acc_r[x_r[3:0]] <= SAMPLE_BITS'(in_pix_r.y);
       if (chroma_site && (x_r[3:0] != 4'd14)) begin
-        c_acc_r[2*x_r[3:1]]   <= SAMPLE_BITS'(i_pix.cb);
-        c_acc_r[2*x_r[3:1]+1] <= SAMPLE_BITS'(i_pix.cr);
+        c_acc_r[2*x_r[3:1]]   <= SAMPLE_BITS'(in_pix_r.cb);
+        c_acc_r[2*x_r[3:1]+1] <= SAMPLE_BITS'(in_pix_r.cr);
       end
     end
   end
@@ -112,8 +117,8 @@ module fdb_wr_pack
 
   assign ram_wen = y_beat_done || c_beat_done;
   assign ram_waddr = y_beat_done ? {1'b0, y_wptr_r} : {1'b1, c_wptr_r};
-  assign ram_wdata = y_beat_done ? {SAMPLE_BITS'(i_pix.y), y_acc_r}
-                                 : {SAMPLE_BITS'(i_pix.cr), SAMPLE_BITS'(i_pix.cb), c_acc_r};
+  assign ram_wdata = y_beat_done ? {SAMPLE_BITS'(in_pix_r.y), y_acc_r}
+                                 : {SAMPLE_BITS'(in_pix_r.cr), SAMPLE_BITS'(in_pix_r.cb), c_acc_r};
   assign ram_raddr = i_beat_plane ? {1'b1, c_rptr_r} : {1'b0, y_rptr_r};
   assign y_read = i_beat_ren && !i_beat_plane;
   assign c_read = i_beat_ren && i_beat_plane;
@@ -195,9 +200,26 @@ module fdb_wr_pack
   // ==========================================================================
   // Input acceptance
   // ==========================================================================
-  assign o_ready = active_r && desc_ready
-                && (int'(y_used_r) < RING_BEATS) && (int'(c_used_r) < RING_BEATS);
-  assign fire = i_valid && o_ready;
+  // Pixels pass through one register so that the port's valid does not fan
+  // out into the packer in its own cycle.
+  assign pack_ready = active_r && desc_ready
+                   && (int'(y_used_r) < RING_BEATS) && (int'(c_used_r) < RING_BEATS);
+  assign fire = in_valid_r && pack_ready;
+  assign o_ready = i_rst_n && (!in_valid_r || pack_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (o_ready) begin
+      in_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ready && i_valid) begin
+      in_pix_r <= i_pix;
+    end
+  end
 
   // ==========================================================================
   // Position and addresses
@@ -241,16 +263,16 @@ module fdb_wr_pack
     end else begin
       if (y_burst_done) begin
         if (row_end) begin
-          y_row_r  <= y_row_r + AXI_ADDR_BITS'(y_stride_r);
-          y_addr_r <= y_row_r + AXI_ADDR_BITS'(y_stride_r);
+          y_row_r  <= y_next_row_r;
+          y_addr_r <= y_next_row_r;
         end else begin
           y_addr_r <= y_addr_r + AXI_ADDR_BITS'(BURST_BYTES);
         end
       end
       if (c_burst_done) begin
         if (c_row_end) begin
-          c_row_r  <= c_row_r + AXI_ADDR_BITS'(c_stride_r);
-          c_addr_r <= c_row_r + AXI_ADDR_BITS'(c_stride_r);
+          c_row_r  <= c_next_row_r;
+          c_addr_r <= c_next_row_r;
         end else begin
           c_addr_r <= c_addr_r + AXI_ADDR_BITS'(BURST_BYTES);
         end
@@ -258,10 +280,27 @@ module fdb_wr_pack
     end
   end
 
+  // Next row addresses
+  // The stride is added a cycle ahead to keep the 40-bit add off the burst
+  // path. The sum is stale only in the cycle after a frame start or a row
+  // step, and the next row end is at least 64 pixels away.
+  always_ff @(posedge i_clk) begin
+    y_next_row_r <= y_row_r + AXI_ADDR_BITS'(y_stride_r);
+    c_next_row_r <= c_row_r + AXI_ADDR_BITS'(c_stride_r);
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_y_next_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!start && y_burst_done && row_end) |-> y_next_row_r == y_row_r + AXI_ADDR_BITS'(y_stride_r))
+  else $error("luma row address stepped from a stale sum");
+  a_c_next_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!start && c_burst_done && c_row_end) |-> c_next_row_r == c_row_r + AXI_ADDR_BITS'(c_stride_r))
+  else $error("chroma row address stepped from a stale sum");
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && !o_ready) |=> i_valid)
   else $error("pixel valid dropped before the transfer");
@@ -283,9 +322,9 @@ module fdb_wr_pack
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(y_burst_done && c_burst_done))
   else $error("two bursts completed in one cycle");
-  a_no_ready_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_ready)
-  else $error("pixel accepted outside a frame");
+  a_no_fire_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !fire)
+  else $error("pixel packed outside a frame");
 `endif
 
 endmodule
