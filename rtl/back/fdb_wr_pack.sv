@@ -281,12 +281,29 @@ module fdb_wr_pack
   end
 
   // Next row addresses
-  // The stride is added a cycle ahead to keep the 40-bit add off the burst
-  // path. The sum is stale only in the cycle after a frame start or a row
-  // step, and the next row end is at least 64 pixels away.
+  // The stride is added in two halves over two cycles, well ahead of its use,
+  // because a 40-bit add into the row registers misses the clock. The sum is
+  // stale for two cycles after a frame start or a row step, and the next row
+  // end is at least 64 pixels away.
+  localparam int LOW_BITS = AXI_ADDR_BITS / 2;
+  localparam int HIGH_BITS = AXI_ADDR_BITS - LOW_BITS;
+
+  logic [LOW_BITS:0] y_low_r;
+  logic [LOW_BITS:0] c_low_r;
+
   always_ff @(posedge i_clk) begin
-    y_next_row_r <= y_row_r + AXI_ADDR_BITS'(y_stride_r);
-    c_next_row_r <= c_row_r + AXI_ADDR_BITS'(c_stride_r);
+    y_low_r <= {1'b0, y_row_r[LOW_BITS-1:0]} + (LOW_BITS + 1)'(y_stride_r[LOW_BITS-1:0]);
+    c_low_r <= {1'b0, c_row_r[LOW_BITS-1:0]} + (LOW_BITS + 1)'(c_stride_r[LOW_BITS-1:0]);
+    y_next_row_r <= {
+      y_row_r[AXI_ADDR_BITS-1:LOW_BITS] + HIGH_BITS'(y_stride_r[31:LOW_BITS])
+          + HIGH_BITS'(y_low_r[LOW_BITS]),
+      y_low_r[LOW_BITS-1:0]
+    };
+    c_next_row_r <= {
+      c_row_r[AXI_ADDR_BITS-1:LOW_BITS] + HIGH_BITS'(c_stride_r[31:LOW_BITS])
+          + HIGH_BITS'(c_low_r[LOW_BITS]),
+      c_low_r[LOW_BITS-1:0]
+    };
   end
 
   // ==========================================================================
