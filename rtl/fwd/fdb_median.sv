@@ -65,6 +65,7 @@ module fdb_median
   logic   [DIM_BITS-1:0] width_r;
   logic   [DIM_BITS-1:0] height_r;
   logic   [ROW_BITS-1:0] base_r;
+  logic   [ROW_BITS-1:0] base_next_r;
   logic   [DIM_BITS-1:0] row_r;
   word_t                 word_r;
   slot_t                 slot_r;
@@ -151,7 +152,7 @@ module fdb_median
           if (row_r == height_r - 1'b1) begin
             active_r <= 1'b0;
             frame_r  <= frame_r + 1'b1;
-            base_r   <= base_r + ROW_BITS'(height_r);
+            base_r   <= base_next_r;
           end
         end
       end
@@ -167,8 +168,11 @@ module fdb_median
     end
   end
 
+  // The next frame's base is formed ahead, so the add stays off the grant
+  // path. It is stale only in the cycle after a frame start or end.
   always_ff @(posedge i_clk) begin
-    gnt_meta_r <= req_meta;
+    gnt_meta_r  <= req_meta;
+    base_next_r <= base_r + ROW_BITS'(height_r);
   end
 
   assign o_pf_req   = req;
@@ -564,6 +568,12 @@ module fdb_median
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c2_valid_r && c2_first_r) |-> !c2_last_r)
   else $error("median %0d: row of one column", INDEX);
+  a_base_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_pf_gnt && word_last && row_r == height_r - 1'b1) |-> base_next_r == base_r + ROW_BITS'(
+      height_r
+  ))
+  else $error("median %0d: frame base stepped from a stale sum", INDEX);
 `endif
 
 endmodule
