@@ -421,45 +421,52 @@ module fdb_fwd
   // The write-back register holds the newest word. An op that hits the word
   // it will hold next cycle reads nothing from the band.
   op_t                    m_r;
+  logic                   m_pix_r;
+  logic                   m_flush_r;
   logic                   m_hit_r;
   logic                   wb_valid_r;
   slot_t                  wb_slot_r;
   word_t                  wb_word_r;
   logic  [DWORD_BITS-1:0] wb_data_r;
   logic                   wb_valid_nxt;
-  slot_t                  wb_slot_nxt;
   word_t                  wb_word_nxt;
   logic                   issue;
   logic                   hit_nxt;
 
   assign issue = !hold && op_r.kind != OP_NONE;
 
+  // The band access and the post-filter's grant wait on this check, so it
+  // uses its own lightly loaded copies of the op kind and compares before
+  // it selects.
   always_comb begin
     wb_valid_nxt = wb_valid_r;
-    wb_slot_nxt  = wb_slot_r;
     wb_word_nxt  = wb_word_r;
-    if (m_r.kind == OP_PIX) begin
+    if (m_pix_r) begin
       wb_valid_nxt = 1'b1;
-      wb_slot_nxt  = m_r.slot;
       wb_word_nxt  = m_r.word;
-    end else if (m_r.kind == OP_FLUSH) begin
+    end else if (m_flush_r) begin
       wb_valid_nxt = 1'b0;
     end
   end
 
-  assign hit_nxt           = wb_valid_nxt && wb_slot_nxt == op_r.slot && wb_word_nxt == op_r.word;
+  assign hit_nxt = m_pix_r ? (m_r.slot == op_r.slot && m_r.word == op_r.word)
+                 : !m_flush_r && wb_valid_r && wb_slot_r == op_r.slot && wb_word_r == op_r.word;
 
-  assign o_band_ren        = issue && op_r.kind == OP_PIX && !hit_nxt;
-  assign o_band_rslot      = op_r.slot;
-  assign o_band_rword      = op_r.word;
-  assign o_band_wnext      = issue && wb_valid_nxt && (op_r.kind == OP_FLUSH || !hit_nxt);
+  assign o_band_ren = issue && op_r.kind == OP_PIX && !hit_nxt;
+  assign o_band_rslot = op_r.slot;
+  assign o_band_rword = op_r.word;
+  assign o_band_wnext = issue && wb_valid_nxt && (op_r.kind == OP_FLUSH || !hit_nxt);
   assign o_band_wnext_word = wb_word_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      m_r.kind <= OP_NONE;
+      m_r.kind  <= OP_NONE;
+      m_pix_r   <= 1'b0;
+      m_flush_r <= 1'b0;
     end else begin
-      m_r.kind <= issue ? op_r.kind : OP_NONE;
+      m_r.kind  <= issue ? op_r.kind : OP_NONE;
+      m_pix_r   <= issue && op_r.kind == OP_PIX;
+      m_flush_r <= issue && op_r.kind == OP_FLUSH;
     end
   end
 
@@ -575,6 +582,10 @@ module fdb_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     feed |-> frame_active_r && DIM_BITS'(cur_x_r) < width_r)
   else $error("fwd %0d: pixel fed outside its frame", INDEX);
+  a_kind_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_pix_r == (m_r.kind == OP_PIX) && m_flush_r == (m_r.kind == OP_FLUSH))
+  else $error("fwd %0d: op kind copies disagree", INDEX);
   a_run_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> ann_run_r == frame_base_r)
   else $error("fwd %0d: announced row count off the frame base at frame start", INDEX);
