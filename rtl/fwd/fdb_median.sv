@@ -412,6 +412,7 @@ module fdb_median
   code_t   c1_center_r;
   code_t   c1_bottom_r;
   logic    c2_valid_r;
+  logic    c2_right_r;
   logic    c2_first_r;
   logic    c2_last_r;
   sorted_t c2_col_r;
@@ -420,9 +421,11 @@ module fdb_median
     if (!i_rst_n) begin
       c1_valid_r <= 1'b0;
       c2_valid_r <= 1'b0;
+      c2_right_r <= 1'b0;
     end else begin
       c1_valid_r <= col_go;
       c2_valid_r <= c1_valid_r;
+      c2_right_r <= c1_valid_r && !c1_first_r;
     end
   end
 
@@ -475,7 +478,9 @@ module fdb_median
   endfunction
 
   assign emit      = c2_valid_r ? (!c2_first_r || pend_r) : pend_r;
-  assign win_right = (c2_valid_r && !c2_first_r) ? c2_col_r : win_center_r;
+  // The right column's select has its own register, because c2_valid_r
+  // drives the whole window and arrives late through its buffers.
+  assign win_right = c2_right_r ? c2_col_r : win_center_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -568,6 +573,9 @@ module fdb_median
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c2_valid_r && c2_first_r) |-> !c2_last_r)
   else $error("median %0d: row of one column", INDEX);
+  a_right_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_right_r == (c2_valid_r && !c2_first_r))
+  else $error("median %0d: window select copy disagrees", INDEX);
   a_base_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_pf_gnt && word_last && row_r == height_r - 1'b1) |-> base_next_r == base_r + ROW_BITS'(
