@@ -353,7 +353,8 @@ RECIP_LAT (8) cycles later.
 
 The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
-DBAND_ROWS. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
+DBAND_ROWS. The count is registered on arrival and the check is registered
+too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
 rows are announced while the previous one is fed. The evaluator input is
 throttled by a credit of PROJ_LAT + 4, the size of the z-test queue. A pixel
 is checked in this order: invalid code or failed evaluation (skipped), target
@@ -559,9 +560,12 @@ number on ports and in a register. Frame done is raised when both eyes have
 written every row.
 
 Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
-and a 16-entry burst descriptor queue. An eye accepts pixels while its frame
-is active, both rings have a free beat and the descriptor queue has room, so
-neither eye waits on the other. Up to 32 bursts wait for a response and eight
+and a 16-entry burst descriptor queue. Each eye's input passes through one
+pixel register, which is packed while the frame is active, both rings have a
+free beat and the descriptor queue has room, so neither eye waits on the
+other. The register can take the first pixel of a frame before the frame
+starts. The step from one row address to the next is added a cycle ahead of
+its use. Up to 32 bursts wait for a response and eight
 for their data. Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
 final responses, together with the bank release. ``make test-wr`` measured
@@ -584,9 +588,12 @@ The register slave takes a write one cycle after the later of its AW and W
 handshakes and samples a read one cycle after its AR handshake.
 ``make test-ctrl`` measured one write and one read every three clocks with
 ready always high, and the two channels overlap. The four queue entries
-(about 11.9 kbit) sit in a RAM behind the wrapper, with the head held in its
-read register, and a job pushed into an empty queue is offered to the
-generator two cycles after the push. The push checks are two register stages
+(about 11.9 kbit) sit in two RAMs behind the wrapper, each holding half of
+every job, with the head held in their read registers. The lower half is
+written and read one cycle after the upper half, so that no macro address or
+enable net spans a whole job. A job pushed into an empty queue is offered to
+the generator three cycles after the push, and the job behind a take three
+cycles after the take. The push checks are two register stages
 behind the staging registers, which is safe because writes are at least three
 cycles apart. The frame flags are kept in two sets, one per bank, the
 completion queue holds four entries, and the ISP counters are registers that
