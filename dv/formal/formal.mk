@@ -12,7 +12,8 @@ FORMAL_DEPTH   := $(shell sed -n 's/^depth  *//p' $(FORMAL_DV)/ztest.sby)
 FORMAL_SIM     := row64:64:1:2 row128:128:2:2 $(BUILDS)
 FORMAL_SEED    ?= 1
 FORMAL_SIM_SRC := $(addprefix $(ROOT)/,rtl/common/fdb_pkg.sv rtl/common/fdb_fifo.sv \
-                  rtl/common/fdb_mul.sv rtl/fwd/fdb_recip.sv rtl/fwd/fdb_proj.sv rtl/fwd/fdb_fwd.sv) \
+                  rtl/common/fdb_add.sv rtl/common/fdb_mul.sv rtl/fwd/fdb_recip.sv rtl/fwd/fdb_proj.sv \
+                  rtl/fwd/fdb_fwd.sv) \
                   $(FORMAL_DV)/fdb_fwd_fv.sv $(FORMAL_DV)/tb_fdb_fwd_fv.sv
 
 .PHONY: formal formal-proof formal-sim

@@ -14,25 +14,26 @@ module fdb_mul #(
     output logic signed [P_BITS-1:0] o_p
 );
 
-  // From LAT 2 on, the first stage reduces the radix-4 Booth rows of the
-  // narrower operand to a sum and a carry word without propagating any carry.
-  // The next stages add the two in chunks, one chunk a stage, with as many
-  // chunks as LAT allows up to one per 36 bits. A stage left over splits the
-  // tree, and any more are plain registers. All rows are taken modulo
-  // 2^P_BITS, which is exact for the low P_BITS.
+  // From LAT 2 on, the first stage forms the radix-4 Booth rows of the
+  // narrower operand and the first half of the levels of a carry-save tree.
+  // The rest of the tree runs in front of the final add, which is done in
+  // chunks, one chunk a stage, with as many chunks as LAT allows up to one
+  // per 36 bits. A stage left over ends the tree in a stage of its own, and
+  // any more are plain registers. All rows are taken modulo 2^P_BITS, which
+  // is exact for the low P_BITS.
 
-  localparam int M_BITS   = (B_BITS <= A_BITS) ? B_BITS : A_BITS;
-  localparam int X_BITS   = (B_BITS <= A_BITS) ? A_BITS : B_BITS;
-  localparam int M_EVEN   = M_BITS + (M_BITS % 2);
+  localparam int M_BITS = (B_BITS <= A_BITS) ? B_BITS : A_BITS;
+  localparam int X_BITS = (B_BITS <= A_BITS) ? A_BITS : B_BITS;
+  localparam int M_EVEN = M_BITS + (M_BITS % 2);
   localparam int ROW_BITS = X_BITS + 1;
-  localparam int BOOTH    = M_EVEN / 2;
-  localparam int ROWS     = BOOTH + 2;
-  localparam int LEVELS   = tree_levels(ROWS);
-  localparam int POOL     = level_base(LEVELS) + 2;
-  localparam int NEEDED   = (P_BITS + 35) / 36;
-  localparam int SPLIT    = (LAT - 1 > NEEDED && LEVELS >= 2) ? 1 : 0;
-  localparam int MIDDLE   = LEVELS / 2;
-  localparam int MID_ROWS = level_count(MIDDLE);
+  localparam int BOOTH = M_EVEN / 2;
+  localparam int ROWS = BOOTH + 2;
+  localparam int LEVELS = tree_levels(ROWS);
+  localparam int POOL = level_base(LEVELS) + 2;
+  localparam int NEEDED = (P_BITS + 35) / 36;
+  localparam int CUT = (LEVELS >= 2) ? LEVELS / 2 : LEVELS;
+  localparam int CUT_ROWS = level_count(CUT);
+  localparam int SPLIT = (LAT - 1 > NEEDED && CUT < LEVELS) ? 1 : 0;
 
   typedef logic [P_BITS-1:0] word_t;
 
@@ -135,17 +136,19 @@ module fdb_mul #(
   // ==========================================================================
   // Carry-save tree
   // ==========================================================================
-  // Where LAT leaves a stage beyond those of the final add, the words of the
-  // middle level are registered and the tree ends in the next stage.
-  word_t pool[POOL];
+  // From LAT 2 on, the words of level CUT are registered. Where that is the
+  // last level, the register holds the final sum and carry words.
+  word_t pool       [POOL];
+  word_t tree_sum;
+  word_t tree_carry;
 
   generate
-    if (SPLIT == 1) begin : g_mid
-      word_t mid_r[MID_ROWS];
+    if (LAT >= 2) begin : g_cut
+      word_t cut_r[CUT_ROWS];
 
       always_ff @(posedge i_clk) begin
-        for (int k = 0; k < MID_ROWS; k++) begin
-          mid_r[k] <= pool[level_base(MIDDLE)+k];
+        for (int k = 0; k < CUT_ROWS; k++) begin
+          cut_r[k] <= pool[level_base(CUT)+k];
         end
       end
     end
@@ -155,14 +158,14 @@ module fdb_mul #(
     end
 
     for (genvar l = 0; l < LEVELS; l++) begin : g_level
-      localparam int IN    = level_base(l);
-      localparam int OUT   = level_base(l + 1);
+      localparam int IN = level_base(l);
+      localparam int OUT = level_base(l + 1);
       localparam int COUNT = level_count(l);
 
       word_t words[COUNT];
 
-      if (SPLIT == 1 && l == MIDDLE) begin : g_from_mid
-        assign words = g_mid.mid_r;
+      if (LAT >= 2 && l == CUT) begin : g_from_cut
+        assign words = g_cut.cut_r;
       end else begin : g_from_pool
         for (genvar k = 0; k < COUNT; k++) begin : g_word
           assign words[k] = pool[IN+k];
@@ -179,6 +182,14 @@ module fdb_mul #(
       for (genvar k = 0; k < COUNT % 3; k++) begin : g_pass
         assign pool[OUT+2*(COUNT/3)+k] = words[3*(COUNT/3)+k];
       end
+    end
+
+    if (LAT >= 2 && CUT == LEVELS) begin : g_end_cut
+      assign tree_sum   = g_cut.cut_r[0];
+      assign tree_carry = g_cut.cut_r[1];
+    end else begin : g_end_pool
+      assign tree_sum   = pool[POOL-2];
+      assign tree_carry = pool[POOL-1];
     end
   endgenerate
 
@@ -197,33 +208,69 @@ module fdb_mul #(
 
       assign o_p = prod_r;
     end else begin : g_multi
-      localparam int ADDS   = LAT - SPLIT;
-      localparam int CHUNKS = (ADDS - 1 < NEEDED) ? ADDS - 1 : NEEDED;
-      localparam int CHUNK  = (P_BITS + CHUNKS - 1) / CHUNKS;
-      localparam int PAD    = CHUNKS * CHUNK;
+      localparam int ADDS = LAT - 1 - SPLIT;
+      localparam int CHUNKS = (ADDS < NEEDED) ? ADDS : NEEDED;
+      localparam int CHUNK = (P_BITS + CHUNKS - 1) / CHUNKS;
+      localparam int PAD = CHUNKS * CHUNK;
 
-      logic [PAD-1:0] sum_r  [ADDS];
-      logic [PAD-1:0] carry_r[ADDS];
-      logic           cin_r  [ADDS];
+      // Entry 0 feeds the first add stage, entry k is the register of add
+      // stage k.
+      logic [PAD-1:0] sum_w    [  ADDS+1];
+      logic [PAD-1:0] carry_w  [  ADDS+1];
+      logic           cin_w    [  ADDS+1];
+      logic [PAD-1:0] sum_r    [  1:ADDS];
+      logic [PAD-1:0] carry_r  [  1:ADDS];
+      logic           cin_r    [  1:ADDS];
+      logic [CHUNK:0] chunk_sum[1:CHUNKS];
+
+      if (SPLIT == 1) begin : g_end_reg
+        logic [PAD-1:0] end_sum_r;
+        logic [PAD-1:0] end_carry_r;
+
+        always_ff @(posedge i_clk) begin
+          end_sum_r   <= PAD'(tree_sum);
+          end_carry_r <= PAD'(tree_carry);
+        end
+
+        assign sum_w[0]   = end_sum_r;
+        assign carry_w[0] = end_carry_r;
+      end else begin : g_end_wire
+        assign sum_w[0]   = PAD'(tree_sum);
+        assign carry_w[0] = PAD'(tree_carry);
+      end
+
+      assign cin_w[0] = 1'b0;
+
+      for (genvar k = 1; k <= ADDS; k++) begin : g_link
+        assign sum_w[k]   = sum_r[k];
+        assign carry_w[k] = carry_r[k];
+        assign cin_w[k]   = cin_r[k];
+      end
+
+      for (genvar k = 1; k <= CHUNKS; k++) begin : g_chunk
+        fdb_add #(
+            .WIDTH(CHUNK + 1)
+        ) u_add (
+            .i_a  ({1'b0, sum_w[k-1][(k-1)*CHUNK+:CHUNK]}),
+            .i_b  ({1'b0, carry_w[k-1][(k-1)*CHUNK+:CHUNK]}),
+            .i_cin(cin_w[k-1]),
+            .o_sum(chunk_sum[k])
+        );
+      end
 
       always_ff @(posedge i_clk) begin
-        sum_r[0]   <= PAD'(pool[POOL-2]);
-        carry_r[0] <= PAD'(pool[POOL-1]);
-        cin_r[0]   <= 1'b0;
-        for (int k = 1; k < ADDS; k++) begin
-          sum_r[k]   <= sum_r[k-1];
-          carry_r[k] <= carry_r[k-1];
-          cin_r[k]   <= cin_r[k-1];
+        for (int k = 1; k <= ADDS; k++) begin
+          sum_r[k]   <= sum_w[k-1];
+          carry_r[k] <= carry_w[k-1];
+          cin_r[k]   <= cin_w[k-1];
           if (k <= CHUNKS) begin
-            {cin_r[k], sum_r[k][(k-1)*CHUNK+:CHUNK]} <=
-                (CHUNK + 1)'(sum_r[k-1][(k-1)*CHUNK+:CHUNK])
-                + (CHUNK + 1)'(carry_r[k-1][(k-1)*CHUNK+:CHUNK])
-                + (CHUNK + 1)'(cin_r[k-1]);
+            sum_r[k][(k-1)*CHUNK+:CHUNK] <= chunk_sum[k][CHUNK-1:0];
+            cin_r[k]                     <= chunk_sum[k][CHUNK];
           end
         end
       end
 
-      assign o_p = P_BITS'(sum_r[ADDS-1]);
+      assign o_p = P_BITS'(sum_r[ADDS]);
     end
   endgenerate
 

@@ -43,7 +43,8 @@ $(eval $(call fwd_rule,proj,tb_fwd_proj,layout,512,8,12,$(FWD_PROJ_SRC)))
 
 # The reciprocal also has a plain SystemVerilog testbench, run in Verilator
 # and in the team simulator.
-FWD_RECIP_SRC := $(ROOT)/rtl/common/fdb_pkg.sv $(ROOT)/rtl/common/fdb_mul.sv \
+FWD_RECIP_SRC := $(ROOT)/rtl/common/fdb_pkg.sv $(ROOT)/rtl/common/fdb_add.sv \
+                 $(ROOT)/rtl/common/fdb_mul.sv \
                  $(ROOT)/rtl/fwd/fdb_recip.sv $(FWD_DV)/tb_fwd_recip.sv
 
 test-fwd-recip:
