@@ -193,6 +193,17 @@ module fdb_proj
       .o_p  (job_prod)
   );
 
+  acc_t job_sum;
+
+  fdb_add #(
+      .WIDTH(ACC_BITS)
+  ) u_add_job (
+      .i_a  (job_prod),
+      .i_b  (res_add_r[1]),
+      .i_cin(1'b0),
+      .o_sum(job_sum)
+  );
+
   always_ff @(posedge i_clk) begin
     res_reseed_r  <= {res_reseed_r[0], job_reseed_r};
     res_term_r[0] <= job_term_r;
@@ -202,9 +213,9 @@ module fdb_proj
     for (int j = 0; j < TERMS; j++) begin
       if (res_valid_r[1] && int'(res_term_r[1]) == j) begin
         if (res_reseed_r[1]) begin
-          seed_r[j] <= job_prod + res_add_r[1];
+          seed_r[j] <= job_sum;
         end else begin
-          base_next_r[j] <= job_prod + res_add_r[1];
+          base_next_r[j] <= job_sum;
         end
       end
     end
@@ -214,14 +225,26 @@ module fdb_proj
   // Incremental terms
   // ==========================================================================
   acc_t  [TERMS-1:0] acc_r;
+  logic              x_row_start;
+  logic              x_block_start;
   acc_t  [TERMS-1:0] step;
   logic  [ STAGES:1] valid_r;
-  meta_t             meta_r  [1:STAGES];
+  meta_t             meta_r        [1:STAGES];
 
-  always_comb begin
-    for (int j = 0; j < TERMS; j++) begin
-      step[j] = acc_r[j] + acc_t'(col_r[j]);
-    end
+  // The term selects leave out i_valid, which only enables the registers, so
+  // that the port does not drive the select fan-out of every term bit.
+  assign x_row_start   = (i_x == '0);
+  assign x_block_start = (i_x[BLOCK_BITS-1:0] == '0);
+
+  for (genvar j = 0; j < TERMS; j++) begin : g_step
+    fdb_add #(
+        .WIDTH(ACC_BITS)
+    ) u_add_step (
+        .i_a  (acc_r[j]),
+        .i_b  (acc_t'(col_r[j])),
+        .i_cin(1'b0),
+        .o_sum(step[j])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -232,9 +255,9 @@ module fdb_proj
     end
     if (pixel_in) begin
       for (int j = 0; j < TERMS; j++) begin
-        if (row_first) begin
+        if (x_row_start) begin
           acc_r[j] <= base_next_r[j];
-        end else if (block_first) begin
+        end else if (x_block_start) begin
           acc_r[j] <= seed_r[j];
         end else begin
           acc_r[j] <= step[j];
@@ -264,6 +287,16 @@ module fdb_proj
   acc_t [2:0] code_prod;
   acc_t [2:0] acc_d_r[CODE_LAT];
 
+  // Each multiplier reads its own copy of the code, kept apart in synthesis,
+  // so that one Booth encoder does not drive the rows of all three.
+  (* keep *) code_t code_r[3];
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 3; k++) begin
+      code_r[k] <= i_code;
+    end
+  end
+
   for (genvar k = 0; k < 3; k++) begin : g_code_mul
     fdb_mul #(
         .A_BITS(CODE_OP),
@@ -272,7 +305,7 @@ module fdb_proj
         .LAT   (CODE_LAT)
     ) u_mul_code (
         .i_clk(i_clk),
-        .i_a  ({1'b0, meta_r[1].code}),
+        .i_a  ({1'b0, code_r[k]}),
         .i_b  (acc_r[3+k]),
         .o_p  (code_prod[k])
     );
@@ -288,14 +321,38 @@ module fdb_proj
   // ==========================================================================
   // Homogeneous point
   // ==========================================================================
-  eval_t x_r;
-  eval_t y_hom_r;
-  eval_t w_r;
+  eval_t                      x_r;
+  eval_t                      y_hom_r;
+  logic signed [MAP_BITS-1:0] w_r;
+  logic                       w_good_r;
+  eval_t       [         2:0] hom_term;
+  eval_t       [         2:0] hom_sum;
+
+  assign hom_term[0] = eval_t'(code_prod[0] >>> H1_SHIFT);
+  assign hom_term[1] = eval_t'(code_prod[1] >>> H1_SHIFT);
+  assign hom_term[2] = eval_t'(code_prod[2]);
+
+  for (genvar k = 0; k < 3; k++) begin : g_hom
+    fdb_add #(
+        .WIDTH(EVAL_BITS)
+    ) u_add_hom (
+        .i_a  (eval_t'(acc_d_r[CODE_LAT-1][k])),
+        .i_b  (hom_term[k]),
+        .i_cin(1'b0),
+        .o_sum(hom_sum[k])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
-    x_r     <= eval_t'(acc_d_r[CODE_LAT-1][0]) + eval_t'(code_prod[0] >>> H1_SHIFT);
-    y_hom_r <= eval_t'(acc_d_r[CODE_LAT-1][1]) + eval_t'(code_prod[1] >>> H1_SHIFT);
-    w_r     <= eval_t'(acc_d_r[CODE_LAT-1][2]) + eval_t'(code_prod[2]);
+    x_r     <= hom_sum[0];
+    y_hom_r <= hom_sum[1];
+    w_r     <= MAP_BITS'(hom_sum[2]);
+  end
+
+  // The range check of W is registered beside W, because it fans out to
+  // every bit of the reciprocal input.
+  always_ff @(posedge i_clk) begin
+    w_good_r <= (hom_sum[2] > 0) && (hom_sum[2][EVAL_BITS-1:MAP_BITS-1] == '0);
   end
 
   // ==========================================================================
@@ -303,7 +360,6 @@ module fdb_proj
   // ==========================================================================
   // W outside (0, 2^47) fails here. A dummy input of one keeps the reciprocal
   // away from zero on those pixels.
-  logic                            w_good;
   logic        [RECIP_IN_BITS-1:0] recip_in;
   logic                            recip_valid;
   logic        [   RECIP_BITS-1:0] recip;
@@ -313,8 +369,7 @@ module fdb_proj
   logic signed [     MAP_BITS-1:0] w_d_r       [RECIP_AT+1:STAGES];
   logic                            good_r      [RECIP_AT+1:MUL_AT];
 
-  assign w_good   = (w_r > 0) && (w_r[EVAL_BITS-1:MAP_BITS-1] == '0);
-  assign recip_in = w_good ? RECIP_IN_BITS'(w_r) : RECIP_IN_BITS'(1);
+  assign recip_in = w_good_r ? RECIP_IN_BITS'(w_r) : RECIP_IN_BITS'(1);
 
   fdb_recip u_recip (
       .i_clk  (i_clk),
@@ -330,7 +385,7 @@ module fdb_proj
     xt_r[RECIP_AT+1]   <= xt_t'(x_r >>> XT_SHIFT);
     yt_r[RECIP_AT+1]   <= xt_t'(y_hom_r >>> XT_SHIFT);
     w_d_r[RECIP_AT+1]  <= MAP_BITS'(w_r);
-    good_r[RECIP_AT+1] <= w_good;
+    good_r[RECIP_AT+1] <= w_good_r;
     for (int s = RECIP_AT + 2; s <= MUL_AT; s++) begin
       xt_r[s]   <= xt_r[s-1];
       yt_r[s]   <= yt_r[s-1];
