@@ -345,14 +345,35 @@ module fdb_rev
   logic [ROW_BITS-1:0] lbase_next_r;
   logic [ROW_BITS-1:0] cbase_next_r;
 
+  logic [ROW_BITS-1:0] lbase_sum;
+  logic [ROW_BITS-1:0] cbase_sum;
+
   assign ad_height = i_bank[ad_sel].job.height;
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_lbase (
+      .i_a  (lbase_r),
+      .i_b  (ROW_BITS'(ad_height)),
+      .i_cin(1'b0),
+      .o_sum(lbase_sum)
+  );
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_cbase (
+      .i_a  (cbase_r),
+      .i_b  (ROW_BITS'(ad_height >> 1)),
+      .i_cin(1'b0),
+      .o_sum(cbase_sum)
+  );
 
   // The next bases are formed a cycle ahead to keep the table ports off the
   // adders. The cycle before a frame's last pixel always carries the same
   // bank and base.
   always_ff @(posedge i_clk) begin
-    lbase_next_r <= lbase_r + ROW_BITS'(ad_height);
-    cbase_next_r <= cbase_r + ROW_BITS'(ad_height >> 1);
+    lbase_next_r <= lbase_sum;
+    cbase_next_r <= cbase_sum;
   end
 
   always_ff @(posedge i_clk) begin

@@ -103,15 +103,33 @@ module fdb_rev_q
   logic                            den_low;
   logic                            den_high;
   logic                            wq_bad_r   [RECIP_AT-1];
+  logic        [    DEN_LO_BITS:0] den_lo;
 
-  assign den_c0   = DEN_BITS'(c0_r[MUL_LAT-1]);
-  assign den_hi   = den_hi_a_r + den_hi_b_r + DEN_HI_BITS'(den_lo_r[DEN_LO_BITS]);
+  assign den_c0 = DEN_BITS'(c0_r[MUL_LAT-1]);
+
+  fdb_add #(
+      .WIDTH(DEN_LO_BITS + 1)
+  ) u_add_den_lo (
+      .i_a  ((DEN_LO_BITS + 1)'(den_prod[DEN_LO_BITS-1:0])),
+      .i_b  ((DEN_LO_BITS + 1)'(den_c0[DEN_LO_BITS-1:0])),
+      .i_cin(1'b0),
+      .o_sum(den_lo)
+  );
+
+  fdb_add #(
+      .WIDTH(DEN_HI_BITS)
+  ) u_add_den_hi (
+      .i_a  (den_hi_a_r),
+      .i_b  (den_hi_b_r),
+      .i_cin(den_lo_r[DEN_LO_BITS]),
+      .o_sum(den_hi)
+  );
+
   assign den_low  = den_sum_r <= 0;
   assign den_high = den_sum_r > $signed(DEN_BITS'({RECIP_IN_BITS{1'b1}}));
 
   always_ff @(posedge i_clk) begin
-    den_lo_r <= (DEN_LO_BITS + 1)'(den_prod[DEN_LO_BITS-1:0])
-              + (DEN_LO_BITS + 1)'(den_c0[DEN_LO_BITS-1:0]);
+    den_lo_r <= den_lo;
     den_hi_a_r <= den_prod[DEN_BITS-1:DEN_LO_BITS];
     den_hi_b_r <= den_c0[DEN_BITS-1:DEN_LO_BITS];
     den_sum_r <= {den_hi, den_lo_r[DEN_LO_BITS-1:0]};

@@ -96,10 +96,7 @@ module fdb_rev_row
   endfunction
 
   // Rows complete in the band, relative to the frame and saturated
-  function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] rows,
-                                                input logic [ROW_BITS-1:0] base);
-    logic [ROW_BITS-1:0] diff;
-    diff = rows - base;
+  function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] diff);
     if (diff[ROW_BITS-1]) begin
       return '0;
     end else if (|diff[ROW_BITS-2:DIM_BITS]) begin
@@ -107,6 +104,27 @@ module fdb_rev_row
     end
     return diff[DIM_BITS-1:0];
   endfunction
+
+  logic [ROW_BITS-1:0] ldiff;
+  logic [ROW_BITS-1:0] cdiff;
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_ldiff (
+      .i_a  (tex_rows_r),
+      .i_b  (~lbase_r),
+      .i_cin(1'b1),
+      .o_sum(ldiff)
+  );
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_cdiff (
+      .i_a  (tex_crows_r),
+      .i_b  (~cbase_r),
+      .i_cin(1'b1),
+      .o_sum(cdiff)
+  );
 
   // The counts are registered before the subtract to take the port delay off
   // it. Both only grow, so the older view can only hold a row back.
@@ -119,8 +137,8 @@ module fdb_rev_row
     end else begin
       tex_rows_r  <= i_tex_rows;
       tex_crows_r <= i_tex_crows;
-      lavail_r    <= avail(tex_rows_r, lbase_r);
-      cavail_r    <= avail(tex_crows_r, cbase_r);
+      lavail_r    <= avail(ldiff);
+      cavail_r    <= avail(cdiff);
     end
   end
 
