@@ -292,7 +292,12 @@ multiplier shared within the evaluator, and forms (X, Y, W) = A + d · B with
 three multiplies. It takes 1/W from a 1024-entry table on the normalized
 mantissa and one Newton-Raphson step, and forms u = X/W and v = Y/W with two
 more multiplies. Every multiplier wider than 18 bits has at least two pipeline
-stages, and no divide is used.
+stages, and no divide is used. The first stage of a multiplier forms the Booth
+rows and half of the carry-save tree, and the next ends the tree in front of
+the final add. That add and the other adds of 32 bits or more in the
+evaluator and the reverse warper are Brent-Kung prefix adders (fdb_add) whose
+steps are kept through synthesis, because synthesis built a plain ``+`` of
+that width as a ripple chain that missed the clock.
 
 The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
 nearest target pixel and writes the source code there. A target outside the
@@ -309,13 +314,13 @@ the band.
 
 The evaluator never stalls. A pixel leaves PROJ_LAT (16) cycles after it
 enters, and a row is announced at least PROJ_ROW_SETUP (16) cycles before its
-first pixel. One shared 13 × 48-bit multiplier forms the reseed values and the
-six row terms, with the row setup taking priority. Three 13 × 64-bit
-multipliers form d · B and two 40 × 32-bit multipliers form the position
-products, each an fdb_mul of two stages. X, Y and W are reduced to signed 52
-bits, and a pixel with W ≥ 2^47 is not mapped because W must fit the 48-bit
-reciprocal input. The reciprocal accepts one operand per clock and answers
-RECIP_LAT (8) cycles later.
+first pixel. One shared 13 × 48-bit multiplier of two stages forms the reseed
+values and the six row terms, with the row setup taking priority. Three
+13 × 64-bit multipliers of three stages form d · B and two 40 × 32-bit
+multipliers of two stages form the position products. X, Y and W are reduced
+to signed 52 bits, and a pixel with W ≥ 2^47 is not mapped because W must fit
+the 48-bit reciprocal input. The reciprocal accepts one operand per clock
+and answers RECIP_LAT (8) cycles later.
 
 The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
