@@ -87,6 +87,20 @@ module fdb_blend
     end
   end
 
+  // Each colour product reads its own copy of the weights, kept apart in
+  // synthesis, so that one weight's Booth selects do not drive all three.
+  (* keep *)logic [2:0][WEIGHT_BITS-1:0] w0_mul_r;
+  (* keep *)logic [2:0][WEIGHT_BITS-1:0] w1_mul_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      for (int c = 0; c < 3; c++) begin
+        w0_mul_r[c] <= bank.weight[EYE];
+        w1_mul_r[c] <= WEIGHT_BITS'(WEIGHT_ONE) - bank.weight[EYE];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (start) begin
       last_x_r   <= X_BITS'(bank.job.width - 1'b1);
@@ -243,12 +257,12 @@ module fdb_blend
     s2_keep_r <= s1_keep_r;
     s2_d01_r <= $signed({1'b0, s1_pix_r[0].q}) - $signed({1'b0, s1_pix_r[1].q});
     s2_d10_r <= $signed({1'b0, s1_pix_r[1].q}) - $signed({1'b0, s1_pix_r[0].q});
-    s2_prod_r[0][0] <= w0_r * s1_pix_r[0].y;
-    s2_prod_r[0][1] <= w0_r * s1_pix_r[0].cb;
-    s2_prod_r[0][2] <= w0_r * s1_pix_r[0].cr;
-    s2_prod_r[1][0] <= w1_r * s1_pix_r[1].y;
-    s2_prod_r[1][1] <= w1_r * s1_pix_r[1].cb;
-    s2_prod_r[1][2] <= w1_r * s1_pix_r[1].cr;
+    s2_prod_r[0][0] <= w0_mul_r[0] * s1_pix_r[0].y;
+    s2_prod_r[0][1] <= w0_mul_r[1] * s1_pix_r[0].cb;
+    s2_prod_r[0][2] <= w0_mul_r[2] * s1_pix_r[0].cr;
+    s2_prod_r[1][0] <= w1_mul_r[0] * s1_pix_r[1].y;
+    s2_prod_r[1][1] <= w1_mul_r[1] * s1_pix_r[1].cb;
+    s2_prod_r[1][2] <= w1_mul_r[2] * s1_pix_r[1].cr;
   end
 
   fdb_mul #(
