@@ -58,6 +58,15 @@ module fdb_hfill_runq #(
   assign o_valid  = (head_level_r != '0);
   assign o_data   = head_r[0];
 
+  // The push comes late from the blender's output, so it only selects
+  // between the two counts. Both are kept through synthesis, which would
+  // otherwise merge them back into one add behind the push.
+  (* keep *)logic [USED_BITS-1:0] used_kept;
+  (* keep *)logic [USED_BITS-1:0] used_pushed;
+
+  assign used_kept   = used_r - USED_BITS'(ram_read);
+  assign used_pushed = used_r + USED_BITS'(!ram_read);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wptr_r       <= '0;
@@ -73,7 +82,7 @@ module fdb_hfill_runq #(
       if (ram_read) begin
         rptr_r <= (int'(rptr_r) == DEPTH - 1) ? '0 : rptr_r + 1'b1;
       end
-      used_r       <= used_r + USED_BITS'(i_push) - USED_BITS'(ram_read);
+      used_r       <= i_push ? used_pushed : used_kept;
       head_level_r <= head_level_r + HEAD_BITS'(read_r) - HEAD_BITS'(i_pop && o_valid);
     end
   end
