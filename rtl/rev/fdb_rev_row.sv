@@ -150,6 +150,7 @@ module fdb_rev_row
   logic row_last;
   logic frame_last;
   logic announce_next;
+  logic more_rows_r;
   logic [Y_BITS-1:0] t_next;
 
   assign row_ready   = (x_r != '0)
@@ -163,7 +164,7 @@ module fdb_rev_row
 
   // The next row is announced once the current row's first pixel has entered
   assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && (x_r != '0)
-                         && (DIM_BITS'(t_next) < height_r);
+                         && more_rows_r;
 
   function automatic logic [TEX_SLOT_BITS-1:0] next_lslot(input logic [TEX_SLOT_BITS-1:0] slot);
     return (int'(slot) == TEX_ROWS - 1) ? '0 : slot + 1'b1;
@@ -239,6 +240,17 @@ module fdb_rev_row
     end
   end
 
+  // The row check is registered, because the announcement fans out to every
+  // row register of the evaluator. It is a cycle late after t_r or height_r
+  // changes, which is harmless because x_r is zero for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      more_rows_r <= 1'b0;
+    end else begin
+      more_rows_r <= (DIM_BITS'(t_next) < height_r);
+    end
+  end
+
   // ==========================================================================
   // Credits for the output FIFO
   // ==========================================================================
@@ -293,6 +305,10 @@ module fdb_rev_row
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");
+  a_more_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_next) < height_r)))
+  else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((start_width >= DIM_BITS'(WORD_PIX))
