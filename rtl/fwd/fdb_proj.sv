@@ -360,18 +360,20 @@ module fdb_proj
   // ==========================================================================
   // W outside (0, 2^47) fails here. A dummy input of one keeps the reciprocal
   // away from zero on those pixels.
-  logic        [RECIP_IN_BITS-1:0] recip_in;
-  logic                            recip_valid;
-  logic        [   RECIP_BITS-1:0] recip;
-  logic        [              5:0] recip_p;
-  xt_t                             xt_r        [RECIP_AT+1:MUL_AT];
-  xt_t                             yt_r        [RECIP_AT+1:MUL_AT];
-  logic signed [     MAP_BITS-1:0] w_d_r       [RECIP_AT+1:STAGES];
-  logic                            good_r      [RECIP_AT+1:MUL_AT];
+  logic        [RECIP_IN_BITS-1:0]                 recip_in;
+  logic                                            recip_valid;
+  logic        [              1:0][RECIP_BITS-1:0] recip;
+  logic        [              5:0]                 recip_p;
+  xt_t                                             xt_r        [RECIP_AT+1:MUL_AT];
+  xt_t                                             yt_r        [RECIP_AT+1:MUL_AT];
+  logic signed [     MAP_BITS-1:0]                 w_d_r       [RECIP_AT+1:STAGES];
+  logic                                            good_r      [RECIP_AT+1:MUL_AT];
 
   assign recip_in = w_good_r ? RECIP_IN_BITS'(w_r) : RECIP_IN_BITS'(1);
 
-  fdb_recip u_recip (
+  fdb_recip #(
+      .COPIES(2)
+  ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid_r[RECIP_AT]),
@@ -419,7 +421,7 @@ module fdb_proj
   ) u_mul_u (
       .i_clk(i_clk),
       .i_a  (xt_r[MUL_AT]),
-      .i_b  ({1'b0, recip}),
+      .i_b  ({1'b0, recip[0]}),
       .o_p  (u_prod)
   );
 
@@ -431,7 +433,7 @@ module fdb_proj
   ) u_mul_v (
       .i_clk(i_clk),
       .i_a  (yt_r[MUL_AT]),
-      .i_b  ({1'b0, recip}),
+      .i_b  ({1'b0, recip[1]}),
       .o_p  (v_prod)
   );
 

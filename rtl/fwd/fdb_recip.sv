@@ -4,14 +4,16 @@
 
 module fdb_recip
   import fdb_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic [RECIP_IN_BITS-1:0] i_x,
-    output logic                     o_valid,
-    output logic [   RECIP_BITS-1:0] o_r,
-    output logic [              5:0] o_p
+#(
+    parameter int COPIES = 1
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_valid,
+    input  logic [RECIP_IN_BITS-1:0]                 i_x,
+    output logic                                     o_valid,
+    output logic [       COPIES-1:0][RECIP_BITS-1:0] o_r,
+    output logic [              5:0]                 o_p
 );
 
   localparam int MANT_BITS = RECIP_BITS;
@@ -51,7 +53,7 @@ module fdb_recip
   endfunction
 
   localparam int T_LAT = 2;
-  localparam int R_LAT = 3;
+  localparam int R_LAT = 2;
   localparam int E_AT = 2 + T_LAT + 1;
 
   logic        [         STAGES-1:0] valid_r;
@@ -83,7 +85,7 @@ module fdb_recip
   // Normalize and seed
   // ==========================================================================
   // The leading one and the shift share a stage, which leaves a stage for the
-  // final add of the second product.
+  // output registers.
   logic [5:0] lead;
 
   assign lead    = leading_one(i_x);
@@ -133,8 +135,19 @@ module fdb_recip
       .o_p  (r_full)
   );
 
+  // The result leaves from one register per reader, kept apart in synthesis,
+  // because each reader Booth-encodes it and the select fan-out of one
+  // shared register missed the clock.
+  (* keep *) logic [COPIES-1:0][RECIP_BITS-1:0] r_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < COPIES; k++) begin
+      r_r[k] <= r_full[16+:RECIP_BITS];
+    end
+  end
+
   assign o_valid = valid_r[STAGES-1];
-  assign o_r     = r_full[16+:RECIP_BITS];
+  assign o_r     = r_r;
   assign o_p     = p_r[STAGES];
 
   // ==========================================================================
@@ -144,7 +157,7 @@ module fdb_recip
   initial begin
     assert (STAGES == RECIP_LAT)
     else $error("pipeline depth differs from RECIP_LAT");
-    assert (E_AT + R_LAT == STAGES)
+    assert (E_AT + R_LAT + 1 == STAGES)
     else $error("product stages do not fill the pipeline");
     assert (SEED[0] == 16'd65504 && SEED[SEED_COUNT-1] == 16'd32776)
     else $error("seed table end points wrong");
@@ -155,7 +168,7 @@ module fdb_recip
   else $error("reciprocal of zero");
   a_result_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (r_full[R_BITS-1:16+RECIP_BITS] == '0))
+    valid_r[STAGES-2] |-> (r_full[R_BITS-1:16+RECIP_BITS] == '0))
   else $error("reciprocal mantissa overflow");
 `endif
 
