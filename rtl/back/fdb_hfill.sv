@@ -246,6 +246,8 @@ module fdb_hfill
   logic                      e1_valid_r;
   logic [        X_BITS-1:0] e1_x_r;
   logic [FILL_SLOT_BITS-1:0] e1_slot_r;
+  logic [FILL_SLOT_BITS-1:0] e1_slot1_r;
+  logic [FILL_SLOT_BITS-1:0] e1_slot2_r;
   logic                      e1_first_r;
   logic                      e1_up_r;
   logic                      e1_down1_r;
@@ -264,6 +266,8 @@ module fdb_hfill
     if (issue) begin
       e1_x_r     <= x_r;
       e1_slot_r  <= emit_slot_r;
+      e1_slot1_r <= emit_slot_r + FILL_SLOT_BITS'(1);
+      e1_slot2_r <= emit_slot_r + FILL_SLOT_BITS'(2);
       e1_first_r <= (x_r == '0);
       e1_up_r    <= (t_r != '0);
       e1_down1_r <= (t_r != last_t_r);
@@ -282,8 +286,8 @@ module fdb_hfill
   cfill_t cup;
 
   assign centre = epix_t'(line_rdata[e1_slot_r]);
-  assign down1  = epix_t'(line_rdata[e1_slot_r+FILL_SLOT_BITS'(1)]);
-  assign down2  = epix_t'(line_rdata[e1_slot_r+FILL_SLOT_BITS'(2)]);
+  assign down1  = epix_t'(line_rdata[e1_slot1_r]);
+  assign down2  = epix_t'(line_rdata[e1_slot2_r]);
   assign up     = yfill_t'(yfill_rdata);
   assign cup    = cfill_t'(cfill_rdata);
 

@@ -87,14 +87,23 @@ module fdb_hfill_runq #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The pop comes late, so both next heads are formed first, kept through
+  // synthesis, and the pop only selects between them.
+  (* keep *)logic [HEAD-1:0][WIDTH-1:0] head_kept;
+  (* keep *)logic [HEAD-1:0][WIDTH-1:0] head_popped;
+
+  always_comb begin
     for (int k = 0; k < HEAD; k++) begin
-      if (read_r && (int'(head_level_r) - int'(i_pop) == k)) begin
-        head_r[k] <= ram_data;
-      end else if (i_pop && (k < HEAD - 1)) begin
-        head_r[k] <= head_r[k+1];
+      head_kept[k]   = (read_r && (int'(head_level_r) == k)) ? ram_data : head_r[k];
+      head_popped[k] = (k < HEAD - 1) ? head_r[(k+1)%HEAD] : head_r[k];
+      if (read_r && (int'(head_level_r) - 1 == k)) begin
+        head_popped[k] = ram_data;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= i_pop ? head_popped : head_kept;
   end
 
   // ==========================================================================
