@@ -252,11 +252,25 @@ module fdb_blend
     end
   end
 
+  // Entry k is the inverse depth of side k less that of the other side
+  logic [1:0][DIFF_BITS-1:0] diff;
+
+  for (genvar k = 0; k < 2; k++) begin : g_diff
+    fdb_add #(
+        .WIDTH(DIFF_BITS)
+    ) u_add_diff (
+        .i_a  ({1'b0, s1_pix_r[k].q}),
+        .i_b  ({1'b1, ~s1_pix_r[1-k].q}),
+        .i_cin(1'b1),
+        .o_sum(diff[k])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     s2_pix_r <= s1_pix_r;
     s2_keep_r <= s1_keep_r;
-    s2_d01_r <= $signed({1'b0, s1_pix_r[0].q}) - $signed({1'b0, s1_pix_r[1].q});
-    s2_d10_r <= $signed({1'b0, s1_pix_r[1].q}) - $signed({1'b0, s1_pix_r[0].q});
+    s2_d01_r <= diff[0];
+    s2_d10_r <= diff[1];
     s2_prod_r[0][0] <= w0_mul_r[0] * s1_pix_r[0].y;
     s2_prod_r[0][1] <= w0_mul_r[1] * s1_pix_r[0].cb;
     s2_prod_r[0][2] <= w0_mul_r[2] * s1_pix_r[0].cr;
