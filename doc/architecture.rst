@@ -294,10 +294,10 @@ mantissa and one Newton-Raphson step, and forms u = X/W and v = Y/W with two
 more multiplies. Every multiplier wider than 18 bits has at least two pipeline
 stages, and no divide is used. The first stage of a multiplier forms the Booth
 rows and half of the carry-save tree, and the next ends the tree in front of
-the final add. That add and the other adds of 32 bits or more in the
-evaluator and the reverse warper are Brent-Kung prefix adders (fdb_add) whose
-steps are kept through synthesis, because synthesis built a plain ``+`` of
-that width as a ripple chain that missed the clock.
+the final add. That add and the other wide adds on late paths of the
+evaluator, the reverse warper and the blender are Brent-Kung prefix adders
+(fdb_add) whose steps are kept through synthesis, because synthesis built a
+plain ``+`` of that width as a ripple chain that missed the clock.
 
 The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
 nearest target pixel and writes the source code there. A target outside the
