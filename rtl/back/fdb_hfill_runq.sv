@@ -58,6 +58,15 @@ module fdb_hfill_runq #(
   assign o_valid  = (head_level_r != '0);
   assign o_data   = head_r[0];
 
+  // The push comes late from the blender's output, so it only selects
+  // between the two counts. Both are kept through synthesis, which would
+  // otherwise merge them back into one add behind the push.
+  (* keep *)logic [USED_BITS-1:0] used_kept;
+  (* keep *)logic [USED_BITS-1:0] used_pushed;
+
+  assign used_kept   = used_r - USED_BITS'(ram_read);
+  assign used_pushed = used_r + USED_BITS'(!ram_read);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wptr_r       <= '0;
@@ -73,19 +82,28 @@ module fdb_hfill_runq #(
       if (ram_read) begin
         rptr_r <= (int'(rptr_r) == DEPTH - 1) ? '0 : rptr_r + 1'b1;
       end
-      used_r       <= used_r + USED_BITS'(i_push) - USED_BITS'(ram_read);
+      used_r       <= i_push ? used_pushed : used_kept;
       head_level_r <= head_level_r + HEAD_BITS'(read_r) - HEAD_BITS'(i_pop && o_valid);
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The pop comes late, so both next heads are formed first, kept through
+  // synthesis, and the pop only selects between them.
+  (* keep *)logic [HEAD-1:0][WIDTH-1:0] head_kept;
+  (* keep *)logic [HEAD-1:0][WIDTH-1:0] head_popped;
+
+  always_comb begin
     for (int k = 0; k < HEAD; k++) begin
-      if (read_r && (int'(head_level_r) - int'(i_pop) == k)) begin
-        head_r[k] <= ram_data;
-      end else if (i_pop && (k < HEAD - 1)) begin
-        head_r[k] <= head_r[k+1];
+      head_kept[k]   = (read_r && (int'(head_level_r) == k)) ? ram_data : head_r[k];
+      head_popped[k] = (k < HEAD - 1) ? head_r[(k+1)%HEAD] : head_r[k];
+      if (read_r && (int'(head_level_r) - 1 == k)) begin
+        head_popped[k] = ram_data;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= i_pop ? head_popped : head_kept;
   end
 
   // ==========================================================================

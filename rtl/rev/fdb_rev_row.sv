@@ -96,10 +96,7 @@ module fdb_rev_row
   endfunction
 
   // Rows complete in the band, relative to the frame and saturated
-  function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] rows,
-                                                input logic [ROW_BITS-1:0] base);
-    logic [ROW_BITS-1:0] diff;
-    diff = rows - base;
+  function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] diff);
     if (diff[ROW_BITS-1]) begin
       return '0;
     end else if (|diff[ROW_BITS-2:DIM_BITS]) begin
@@ -107,6 +104,27 @@ module fdb_rev_row
     end
     return diff[DIM_BITS-1:0];
   endfunction
+
+  logic [ROW_BITS-1:0] ldiff;
+  logic [ROW_BITS-1:0] cdiff;
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_ldiff (
+      .i_a  (tex_rows_r),
+      .i_b  (~lbase_r),
+      .i_cin(1'b1),
+      .o_sum(ldiff)
+  );
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
+  ) u_add_cdiff (
+      .i_a  (tex_crows_r),
+      .i_b  (~cbase_r),
+      .i_cin(1'b1),
+      .o_sum(cdiff)
+  );
 
   // The counts are registered before the subtract to take the port delay off
   // it. Both only grow, so the older view can only hold a row back.
@@ -119,8 +137,8 @@ module fdb_rev_row
     end else begin
       tex_rows_r  <= i_tex_rows;
       tex_crows_r <= i_tex_crows;
-      lavail_r    <= avail(tex_rows_r, lbase_r);
-      cavail_r    <= avail(tex_crows_r, cbase_r);
+      lavail_r    <= avail(ldiff);
+      cavail_r    <= avail(cdiff);
     end
   end
 
@@ -132,6 +150,7 @@ module fdb_rev_row
   logic row_last;
   logic frame_last;
   logic announce_next;
+  logic more_rows_r;
   logic [Y_BITS-1:0] t_next;
 
   assign row_ready   = (x_r != '0)
@@ -145,7 +164,7 @@ module fdb_rev_row
 
   // The next row is announced once the current row's first pixel has entered
   assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && (x_r != '0)
-                         && (DIM_BITS'(t_next) < height_r);
+                         && more_rows_r;
 
   function automatic logic [TEX_SLOT_BITS-1:0] next_lslot(input logic [TEX_SLOT_BITS-1:0] slot);
     return (int'(slot) == TEX_ROWS - 1) ? '0 : slot + 1'b1;
@@ -221,6 +240,17 @@ module fdb_rev_row
     end
   end
 
+  // The row check is registered, because the announcement fans out to every
+  // row register of the evaluator. It is a cycle late after t_r or height_r
+  // changes, which is harmless because x_r is zero for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      more_rows_r <= 1'b0;
+    end else begin
+      more_rows_r <= (DIM_BITS'(t_next) < height_r);
+    end
+  end
+
   // ==========================================================================
   // Credits for the output FIFO
   // ==========================================================================
@@ -275,6 +305,10 @@ module fdb_rev_row
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");
+  a_more_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_next) < height_r)))
+  else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((start_width >= DIM_BITS'(WORD_PIX))
