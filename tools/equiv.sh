@@ -25,7 +25,7 @@ cp -r "$stages" "$dir/in/stages"
 
 # An x or an incomplete case of the RTL may take any value in the netlist.
 golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$dir/ref_findings.txt"; then
+if [ -f "$dir/ref_findings.txt" ] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$dir/ref_findings.txt"; then
   golden_x=dont_care
 fi
 

@@ -38,40 +38,23 @@ team_box_lib = $(TEAM_SYNTH) ref --top $(1) $(addprefix -D,$(2)) --blackbox $(5)
 # ----------------------------------------------------------------------------
 TEAM_EQUIV_LIBS ?= $(foreach lib,$(SYN_LIBS),$(if $(findstring fakeregfile,$(lib)),,$(lib)))
 
-# $(call team_equiv_job,DIR,REF,TOP,CLOCK) writes DIR/REF.yaml, which checks
-# DIR/in/net.v against the reference DIR/in/REF.v
-team_equiv_job = printf '%s\n' \
-	"input_paths:" \
-	"  - ['in/$(2).v', 'in/$(2).v.boxes']" \
-	"  - ['in/net.v', 'in/$(2).v.boxes']" \
-	"verilog_design1_top: '$(3)'" \
-	"verilog_design2_top: '$(3)'" \
-	"liberty_files: [$$(printf "'%s', " $(TEAM_EQUIV_LIBS) | sed 's/, $$//')]" \
-	"mode: replace" \
-	"golden_x: free" \
-	"coarse_cells: true" \
-	"clock: ['$(4)']" \
-	"hints: ['in/stages']" \
-	"budget_wall_s: 900" > $(1)/$(2).yaml
-
 # $(call team_equiv_rtl,TOP,CLOCK,DEFINES,BOX,GOLD,GATE,DIR) synthesizes the
-# GATE sources and proves the netlist equal to both the GOLD and the GATE RTL,
-# so the two RTL versions are equal. Only exit 0 of the checker is a proof.
-team_equiv_rtl = rm -rf $(7) && mkdir -p $(7)/in && \
+# GATE sources and proves the netlist equal to both the GOLD and the GATE RTL
+# through equiv.sh, so the two RTL versions are equal. The design has one
+# clock, which equiv.sh names. Only exit 0 of the checker is a proof.
+team_equiv_rtl = rm -rf $(7) && mkdir -p $(7)/gold $(7)/gate && \
 	$(TEAM_SYNTH) --top $(1) $(addprefix --lib ,$(TEAM_EQUIV_LIBS)) --threads 2 --same-polarity \
-	  --stages $(7)/in/stages $(addprefix -D ,$(3)) --blackbox $(4) --boxes-by-parameters \
-	  -o $(7)/in/net.v $(6) > $(7)/synth.log 2>&1 && \
+	  --stages $(7)/stages $(addprefix -D ,$(3)) --blackbox $(4) --boxes-by-parameters \
+	  -o $(7)/net.v $(6) > $(7)/synth.log 2>&1 && \
 	$(TEAM_SYNTH) ref --top $(1) $(addprefix -D ,$(3)) --blackbox $(4) --boxes-by-parameters \
-	  -o $(7)/in/gold.v $(5) > $(7)/gold_ref.log 2>&1 && \
+	  -o $(7)/gold/ref.v $(5) > $(7)/gold_ref.log 2>&1 && \
 	$(TEAM_SYNTH) ref --top $(1) $(addprefix -D ,$(3)) --blackbox $(4) --boxes-by-parameters \
-	  -o $(7)/in/gate.v $(6) > $(7)/gate_ref.log 2>&1 && \
-	$(call team_equiv_job,$(7),gold,$(1),$(2)) && \
-	$(call team_equiv_job,$(7),gate,$(1),$(2)) && \
-	( cd $(7) && $(TEAM_EQUIV) --config gold.yaml > gold.log 2>&1 ) && \
-	( cd $(7) && $(TEAM_EQUIV) --config gate.yaml > gate.log 2>&1 )
+	  -o $(7)/gate/ref.v $(6) > $(7)/gate_ref.log 2>&1 && \
+	EQUIV_WALL_S=900 $(call team_equiv,$(7)/gold,$(1),$(7)/net.v,$(7)/stages,$(TEAM_EQUIV_LIBS)) && \
+	EQUIV_WALL_S=900 $(call team_equiv,$(7)/gate,$(1),$(7)/net.v,$(7)/stages,$(TEAM_EQUIV_LIBS))
 
 # $(call team_equiv_verdict,DIR) prints the verdict lines of both checks
-team_equiv_verdict = grep -h 'Verdict:' $(1)/gold.log $(1)/gate.log 2>/dev/null | sed 's/^.*Verdict: //' | cut -c1-60
+team_equiv_verdict = grep -h 'Verdict:' $(1)/gold/equiv.log $(1)/gate/equiv.log 2>/dev/null | sed 's/^.*Verdict: //' | cut -c1-60
 
 # ----------------------------------------------------------------------------
 # Presence of the tools a run needs
