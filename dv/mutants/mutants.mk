@@ -60,6 +60,6 @@ mutants-equiv-rtl:
 	if $(call team_equiv_rtl,$(MUTANT_TOP),i_clk,$(MUTANTS_EQUIV_DEFINES),fdb_ram_box,$(patsubst $(MUTANT_FILE),$(MUTANT_GOLD),$(MUTANT_SOURCES)),$(MUTANT_SOURCES),$$out); then \
 	  echo "mutants-equiv-rtl $(MUTANT_TOP): netlist of the mutant equal to the original and to the mutant RTL in $$(( $$(date +%s) - start )) s"; \
 	else \
-	  $(call team_equiv_verdict,$$out); tail -n 3 $$out/*.log; \
+	  $(call team_equiv_verdict,$$out); tail -n 3 $$out/*.log $$out/*/equiv.log; \
 	  echo "mutants-equiv-rtl $(MUTANT_TOP): not proved"; exit 1; \
 	fi
