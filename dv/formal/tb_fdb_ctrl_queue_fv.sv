@@ -7,11 +7,13 @@ module tb_fdb_ctrl_queue_fv;
 
   localparam int CYCLES = 100_000;
   localparam int JOB_BITS = $bits(job_t);
+  localparam int LOW_BITS = (JOB_BITS + 1) / 2;
 
   logic clk;
   logic rst_n;
   logic push;
   job_t job;
+  job_t held;
   logic take;
   logic tag;
 
@@ -62,6 +64,15 @@ module tb_fdb_ctrl_queue_fv;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
+
+      // The queue writes its lower slice from the job input in the cycle
+      // after a push, so those bits are held for that cycle.
+      held = job;
+      job  = random_job();
+      if (u_fv.push_r) begin
+        job[LOW_BITS-1:0] = held[LOW_BITS-1:0];
+      end
+
       if (cycle < 2 || $urandom_range(0, 4999) == 0) begin
         rst_n       = 1'b0;
         resets      = resets + 1;
@@ -73,7 +84,6 @@ module tb_fdb_ctrl_queue_fv;
       push = $urandom_range(0, 99) < push_weight;
       take = $urandom_range(0, 99) < take_weight;
       tag  = $urandom_range(0, 3) == 0;
-      job  = random_job();
     end
 
     $display("queue sim: %0d cycles, %0d resets, %0d pushes, %0d takes, %0d tagged jobs taken",
