@@ -154,6 +154,14 @@ module fdb_xfm
   fp_t         op_a_r;
   fp_t         op_b_r;
 
+  // The multiplier takes its own copy of the operands, which must not be
+  // merged back into op_a_r and op_b_r. Shared, they load the Booth decode
+  // with the adder and aux fan-out, and its first stage misses the clock.
+  (* keep *)
+  fp_t         mul_a_r;
+  (* keep *)
+  fp_t         mul_b_r;
+
   always_comb begin
     for (int i = 0; i < (1 << SRC_IDX_BITS); i++) begin
       job_raw[i] = '0;
@@ -192,6 +200,15 @@ module fdb_xfm
     op_b_r <= operand(ctl_r[0].word.src_b, rdata_b, job_raw[ctl_r[0].word.src_b[SRC_IDX_BITS-1:0]]);
   end
 
+  always_ff @(posedge i_clk) begin
+    mul_a_r <= operand(
+        ctl_r[0].word.src_a, rdata_a, job_raw[ctl_r[0].word.src_a[SRC_IDX_BITS-1:0]]
+    );
+    mul_b_r <= operand(
+        ctl_r[0].word.src_b, rdata_b, job_raw[ctl_r[0].word.src_b[SRC_IDX_BITS-1:0]]
+    );
+  end
+
   // ==========================================================================
   // Execution units
   // ==========================================================================
@@ -203,8 +220,8 @@ module fdb_xfm
 
   fdb_xfm_fmul u_fmul (
       .i_clk(i_clk),
-      .i_a  (op_a_r),
-      .i_b  (op_b_r),
+      .i_a  (mul_a_r),
+      .i_b  (mul_b_r),
       .o_p  (mul_out)
   );
 
