@@ -360,8 +360,11 @@ The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
 DBAND_ROWS. The count is registered on arrival and the check is registered
 too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
-rows are announced while the previous one is fed. The evaluator input is
-throttled by a credit of PROJ_LAT + 4, the size of the z-test queue. A pixel
+rows are announced while the previous one is fed. The announcement is
+registered once more on its way to the evaluator, because it enables every row
+register there, and it still arrives at least 17 cycles ahead of the row's
+first pixel. The evaluator input is throttled by a credit of PROJ_LAT + 4,
+the size of the z-test queue. A pixel
 is checked in this order: invalid code or failed evaluation (skipped), target
 outside the frame (skipped), target row beyond the band (dropped and
 counted), z-test. The drop pulses come in pixel order, 19 cycles after the

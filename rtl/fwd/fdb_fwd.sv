@@ -161,6 +161,30 @@ module fdb_fwd
     end
   end
 
+  // Evaluator announcement
+  // The announcement reaches the evaluator a cycle late from its own
+  // registers, to keep the row check off the load enables of every evaluator
+  // row register. The row setup window has room for the extra cycle.
+  logic              proj_row_valid_r;
+  logic [Y_BITS-1:0] proj_row_y_r;
+  map_t              proj_map;
+
+  assign proj_map = i_bank[frame_bank_r].fwd[INDEX];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proj_row_valid_r <= 1'b0;
+    end else begin
+      proj_row_valid_r <= announce;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (announce) begin
+      proj_row_y_r <= Y_BITS'(ann_row_r);
+    end
+  end
+
   // ==========================================================================
   // Depth beats and credits
   // ==========================================================================
@@ -220,9 +244,9 @@ module fdb_fwd
   ) u_proj (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_map      (i_bank[frame_bank_r].fwd[INDEX]),
-      .i_row_valid(announce),
-      .i_row_y    (Y_BITS'(ann_row_r)),
+      .i_map      (proj_map),
+      .i_row_valid(proj_row_valid_r),
+      .i_row_y    (proj_row_y_r),
       .i_valid    (feed),
       .i_x        (cur_x_r),
       .i_code     (feed_code),
@@ -593,6 +617,9 @@ module fdb_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     announce |-> !slot_margin[ROW_BITS-1] && slot_margin != '0)
   else $error("fwd %0d: row announced without a free ring slot", INDEX);
+  a_map_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) proj_row_valid_r |-> $stable(proj_map))
+  else $error("fwd %0d: map changed before the evaluator took the row", INDEX);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
