@@ -24,16 +24,25 @@ mutants-unit:
 mutants-draw:
 	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT)
 
-# Every unit's rows at once, each unit in its own folder
-MUTANTS_UNITS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 ~ /^m[0-9]+$$/ {print $$4}' $(MUTANTS_TABLE) 2>/dev/null))
+# Every unit's rows at once, in groups of at most MUTANTS_GROUP rows, so that a
+# unit with many rows and a slow test does not run them all one after another.
+# Each group runs its unit's test once without a mutant first.
+MUTANTS_GROUP  ?= 4
+comma          := ,
+MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) '!/^\#/ && $$1 ~ /^m[0-9]+$$/ { \
+                    count = seen[$$4]++; key = $$4 "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
+                    END { for (key in ids) print key ":" ids[key] }' $(MUTANTS_TABLE) 2>/dev/null)
+MUTANTS_GROUPS := $(sort $(foreach set,$(MUTANTS_SETS),$(firstword $(subst :, ,$(set)))))
+mutants_ids     = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(MUTANTS_SETS)))))
 
-.PHONY: mutants-parallel $(addprefix mutants-of-,$(MUTANTS_UNITS))
-mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_UNITS))
-	@echo "mutants: every unit's rows ran: $(MUTANTS_UNITS)"
+.PHONY: mutants-parallel $(addprefix mutants-of-,$(MUTANTS_GROUPS))
+mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_GROUPS))
+	@echo "mutants: every row ran, in groups $(MUTANTS_GROUPS)"
 
-$(addprefix mutants-of-,$(MUTANTS_UNITS)): mutants-of-%:
+$(addprefix mutants-of-,$(MUTANTS_GROUPS)): mutants-of-%:
 	cd $(ROOT) && python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/$* \
-	  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS) --unit $*
+	  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS) --unit $(basename $*) \
+	  $(addprefix --id ,$(call mutants_ids,$*))
 
 # ----------------------------------------------------------------------------
 # Equivalent mutants
