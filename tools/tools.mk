@@ -61,7 +61,7 @@ team_equiv_verdict = grep -h 'Verdict:' $(1)/gold/equiv.log $(1)/gate/equiv.log 
 # ----------------------------------------------------------------------------
 .PHONY: check-tools
 check-tools:
-	@for tool in $(TEAM_SIM) $(TEAM_SYNTH) verilator slang; do \
+	@for tool in $(TEAM_SIM) $(TEAM_SYNTH) $(TEAM_EQUIV) verilator verilator_coverage slang sby; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
