@@ -8,7 +8,8 @@ Farandole-DIBR design review
 The plan of the block was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. Each fault was
 shown with a concrete case worked through the plan step by step. A second
-reading of the revised plan added three cases on frame bookkeeping. The table
+reading of the revised plan added three cases on frame bookkeeping, and the
+random top-level regression found one on reset. The table
 below records each fault, its severity, the change made and the test or run
 that covers it.
 
@@ -91,3 +92,8 @@ The findings and their resolution are listed below.
      - Medium
      - Each eye has a job sequence number beside its row count, on the ports and in the same register word, and both change in the same cycle.
      - Write engine unit test of the counter and sequence across back-to-back frames (``test-wr``)
+   * - S4
+     - A register that the reset sets keeps its random start state until the first clock edge in reset. The texture band's write valid then wrote a random address in reset, which at BAND 32 lies past the end of the 96-row ring in a quarter of start states.
+     - Low
+     - The texture band's RAM write enables also take the reset, as its read enables do.
+     - Random top-level seeds 101 and 104, whose start states hit it (``test-top-random101``, ``test-top-random104``)
