@@ -72,7 +72,5 @@ verification.
      - The position monitor binds into the evaluators, which the flat netlist no longer has, so ``pnr-gate-general`` runs with positions and latency unchecked.
    * - Three units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev`` and ``fdb_fwd`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
-   * - Mutation rows of the forward warper not all run on the final RTL
-     - Rows m007, m009, m010, m013, m014, m016, m023, m025 and m026 were killed in the campaign's earlier run, before the timing changes of the forward warper, post-filter and evaluator, and their runs on the current RTL had not finished when this list was written. The other 21 rows were run on the final RTL: 20 killed and m027 proved equivalent (``make mutants-parallel``, ``make mutants-equiv``).
    * - CI time near or above the half-hour aim
      - Measured on an 8-core machine: ``make -j8 lint test elab`` 11.9 min, ``make formal`` 1.4 min and ``make -j8 coverage`` 6.8 min. The mutation campaign's forward warper rows take about three minutes each, because each rebuilds the unit test's eight Verilator builds, and run one after another took about 40 minutes. The campaign now runs them in groups of four side by side, which should bring it to about 15 minutes, but the grouped campaign has not been timed as a whole.

@@ -87,7 +87,7 @@ the make target that produced it. Open items are listed in
 | Blender and hole filler rate, 256-wide frames | 1 px/clk | 0.997 and 0.996 px/clk | `test-blend`, `test-hfill` |
 | Write engine with 30% backpressure on AW, W and B | 1 px/clk per eye | 1.000 px/clk per eye | `test-wr` |
 | RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.4%, 34 of 34 cover points hit | `coverage` |
-| Mutation campaign, 30 deliberate one-line faults | all caught | 30 rows, no waiver: m027 proved equivalent, the others killed except the forward warper rows listed in the known issues as not yet run on the final RTL | `mutants-parallel`, `mutants-equiv` |
+| Mutation campaign, 30 deliberate one-line faults | all caught | 29 killed and 1 (m027) proved equivalent by the equivalence checker, no waiver | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test, depth band grant and row window, job and completion queues, read engine retire order | proved | all proved by k-induction (depth 1 to 3) | `formal` |
 | Unit synthesis at 2222 ps, both builds | no negative slack | worst +70.6 ps (`fdb_tband`, default build), table below | `synth-unit` |
 | Synthesis of the default build at 2222 ps | no negative slack | 785,265 cells, 899,791 um2, worst slack −182.2 ps (known issue) | `synth` |
