@@ -211,8 +211,8 @@ module fdb_ctrl_queue_fv
       .i_rst_n(i_rst_n)
   );
 
-  // Later slices are written from the job input, which the control unit
-  // holds after a push.
+  // Later slices are written from the job input in the cycle after a push.
+  // The control unit holds it there, which fdb_ctrl_held_fv proves.
   always_comb begin
     if (i_rst_n && push_r) begin
       assume (i_job[LOW_BITS-1:0] == job_r[LOW_BITS-1:0]);

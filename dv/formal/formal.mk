@@ -8,7 +8,7 @@ FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 \
-                  queue:job queue:done queue:refuse rd:prove
+                  queue:job queue:done queue:refuse queue:held rd:prove
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -28,6 +28,8 @@ FORMAL_SRC_done  := $(FORMAL_COMMON) $(ROOT)/rtl/ctrl/fdb_ctrl_done.sv \
                     $(FORMAL_DV)/fdb_ctrl_done_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_done_fv.sv
 FORMAL_SRC_ctrl  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/ctrl/,$(notdir $(shell cat $(ROOT)/rtl/ctrl/fdb_ctrl.f))) \
                     $(FORMAL_DV)/fdb_ctrl_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_fv.sv
+FORMAL_SRC_held  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/ctrl/,$(notdir $(shell cat $(ROOT)/rtl/ctrl/fdb_ctrl.f))) \
+                    $(FORMAL_DV)/fdb_ctrl_held_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_held_fv.sv
 FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv) \
                     $(FORMAL_DV)/fdb_rd_fv.sv $(FORMAL_DV)/tb_fdb_rd_fv.sv
 
@@ -36,12 +38,15 @@ FORMAL_TOP_dband := tb_fdb_dband_fv
 FORMAL_TOP_queue := tb_fdb_ctrl_queue_fv
 FORMAL_TOP_done  := tb_fdb_ctrl_done_fv
 FORMAL_TOP_ctrl  := tb_fdb_ctrl_fv
+FORMAL_TOP_held  := tb_fdb_ctrl_held_fv
 FORMAL_TOP_rd    := tb_fdb_rd_fv
+
+FORMAL_BENCHES := ztest dband queue done ctrl held rd
 
 # The proof sizes and the shipped builds
 FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   $(addprefix dband:,row128:128:2:2 row256:256:4:2 $(BUILDS)) \
-                  queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) \
+                  queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) held:$(firstword $(BUILDS)) \
                   $(addprefix rd:,row256:256:1:2 $(BUILDS))
 
 .PHONY: formal formal-proof formal-sim
@@ -74,14 +79,15 @@ formal-proof-one:
 
 formal-sim:
 	@mkdir -p $(FORMAL_OUT)/sim
-	@$(foreach bench,ztest dband queue done ctrl rd,printf '%s\n' $(FORMAL_SRC_$(bench)) > $(FORMAL_OUT)/sim/$(bench).f;)
+	@$(foreach bench,$(FORMAL_BENCHES),printf '%s\n' $(FORMAL_SRC_$(bench)) > $(FORMAL_OUT)/sim/$(bench).f;)
 	@set -e; for run in $(FORMAL_SIM); do \
 	  IFS=: read -r bench name width band depth <<< "$$run"; \
 	  log=$(FORMAL_OUT)/sim/$${bench}_$$name.log; \
 	  case $$bench in \
 	    ztest) top=$(FORMAL_TOP_ztest) ;; dband) top=$(FORMAL_TOP_dband) ;; \
 	    queue) top=$(FORMAL_TOP_queue) ;; done) top=$(FORMAL_TOP_done) ;; \
-	    ctrl) top=$(FORMAL_TOP_ctrl) ;; rd) top=$(FORMAL_TOP_rd) ;; \
+	    ctrl) top=$(FORMAL_TOP_ctrl) ;; held) top=$(FORMAL_TOP_held) ;; \
+	    rd) top=$(FORMAL_TOP_rd) ;; \
 	  esac; \
 	  status=0; \
 	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth) \

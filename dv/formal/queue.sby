@@ -6,6 +6,7 @@
 job
 done
 refuse
+held
 
 [options]
 mode prove
@@ -18,9 +19,11 @@ smtbmc yices
 job:  read_slang -D FORMAL -D SYNTHESIS --top fdb_ctrl_queue_fv fdb_pkg.sv fdb_fv_pkg.sv fdb_ram_1r1w.sv fdb_ctrl_queue.sv fdb_fv_start.sv fdb_ctrl_queue_fv.sv
 done: read_slang -D FORMAL -D SYNTHESIS --top fdb_ctrl_done_fv fdb_pkg.sv fdb_fv_pkg.sv fdb_ctrl_done.sv fdb_fv_start.sv fdb_ctrl_done_fv.sv
 refuse: read_slang -D FORMAL -D SYNTHESIS --top fdb_ctrl_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_ctrl_csr.sv fdb_ctrl_stage.sv fdb_ctrl_queue.sv fdb_ctrl_isp.sv fdb_ctrl_done.sv fdb_ctrl.sv fdb_fv_start.sv fdb_ctrl_fv.sv
+held: read_slang -D FORMAL -D SYNTHESIS --top fdb_ctrl_held_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_ctrl_csr.sv fdb_ctrl_stage.sv fdb_ctrl_queue.sv fdb_ctrl_isp.sv fdb_ctrl_done.sv fdb_ctrl.sv fdb_fv_start.sv fdb_ctrl_held_fv.sv
 job:  prep -top fdb_ctrl_queue_fv
 done: prep -top fdb_ctrl_done_fv
 refuse: prep -top fdb_ctrl_fv
+held: prep -top fdb_ctrl_held_fv
 
 # Free the decoded CTRL write and the staging check, so that pushes and
 # counter clears come in any cycle
@@ -42,3 +45,4 @@ fdb_fv_pkg.sv
 fdb_ctrl_queue_fv.sv
 fdb_ctrl_done_fv.sv
 fdb_ctrl_fv.sv
+fdb_ctrl_held_fv.sv
