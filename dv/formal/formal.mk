@@ -8,7 +8,7 @@ FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 \
-                  queue:job queue:done queue:refuse queue:held rd:prove
+                  tband:row64 tband:row128 queue:job queue:done queue:refuse queue:held rd:prove
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -22,6 +22,8 @@ FORMAL_FWD     := $(addprefix $(ROOT)/,rtl/common/fdb_add.sv rtl/common/fdb_mul.
 FORMAL_SRC_ztest := $(FORMAL_COMMON) $(FORMAL_FWD) $(FORMAL_DV)/fdb_fwd_fv.sv $(FORMAL_DV)/tb_fdb_fwd_fv.sv
 FORMAL_SRC_dband := $(FORMAL_COMMON) $(FORMAL_FWD) $(ROOT)/rtl/fwd/fdb_dband.sv \
                     $(FORMAL_DV)/fdb_dband_fv.sv $(FORMAL_DV)/tb_fdb_dband_fv.sv
+FORMAL_SRC_tband := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rev/,fdb_rev_pkg.sv fdb_tband.sv) \
+                    $(FORMAL_DV)/fdb_tband_fv.sv $(FORMAL_DV)/tb_fdb_tband_fv.sv
 FORMAL_SRC_queue := $(FORMAL_COMMON) $(ROOT)/rtl/ctrl/fdb_ctrl_queue.sv \
                     $(FORMAL_DV)/fdb_ctrl_queue_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_queue_fv.sv
 FORMAL_SRC_done  := $(FORMAL_COMMON) $(ROOT)/rtl/ctrl/fdb_ctrl_done.sv \
@@ -35,17 +37,19 @@ FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv
 
 FORMAL_TOP_ztest := tb_fdb_fwd_fv
 FORMAL_TOP_dband := tb_fdb_dband_fv
+FORMAL_TOP_tband := tb_fdb_tband_fv
 FORMAL_TOP_queue := tb_fdb_ctrl_queue_fv
 FORMAL_TOP_done  := tb_fdb_ctrl_done_fv
 FORMAL_TOP_ctrl  := tb_fdb_ctrl_fv
 FORMAL_TOP_held  := tb_fdb_ctrl_held_fv
 FORMAL_TOP_rd    := tb_fdb_rd_fv
 
-FORMAL_BENCHES := ztest dband queue done ctrl held rd
+FORMAL_BENCHES := ztest dband tband queue done ctrl held rd
 
 # The proof sizes and the shipped builds
 FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   $(addprefix dband:,row128:128:2:2 row256:256:4:2 $(BUILDS)) \
+                  $(addprefix tband:,row64:64:2:2 row128:128:8:2 $(BUILDS)) \
                   queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) held:$(firstword $(BUILDS)) \
                   $(addprefix rd:,row256:256:1:2 $(BUILDS))
 
@@ -85,6 +89,7 @@ formal-sim:
 	  log=$(FORMAL_OUT)/sim/$${bench}_$$name.log; \
 	  case $$bench in \
 	    ztest) top=$(FORMAL_TOP_ztest) ;; dband) top=$(FORMAL_TOP_dband) ;; \
+	    tband) top=$(FORMAL_TOP_tband) ;; \
 	    queue) top=$(FORMAL_TOP_queue) ;; done) top=$(FORMAL_TOP_done) ;; \
 	    ctrl) top=$(FORMAL_TOP_ctrl) ;; held) top=$(FORMAL_TOP_held) ;; \
 	    rd) top=$(FORMAL_TOP_rd) ;; \
