@@ -16,8 +16,9 @@ module fdb_rd_fv
     input logic [AXI_DATA_BITS-1:0] i_rd_rdata,
     input logic [              1:0] i_rd_rresp,
 
-    // Tag this burst if none is tagged
-    input logic i_tag
+    // Tag this burst if none is tagged, and watch this beat of it
+    input logic                            i_tag,
+    input logic [$clog2(BURST_BEATS)-1:0] i_beat
 );
 
   localparam int SLOTS = RD_OUTSTANDING;
@@ -26,6 +27,13 @@ module fdb_rd_fv
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
   localparam int STREAM_BITS = 3;
+  localparam int SAMPLE_BITS = (DEPTH_BITS > PIX_BITS) ? DEPTH_BITS : PIX_BITS;
+  localparam int ROB_WIDTH = WORD_PIX * SAMPLE_BITS;
+  localparam int KIND_DEPTH = 2;
+
+  // Each sample of a beat is stored alike, so the data checks follow the
+  // last sample of the watched beat only.
+  localparam int CHECK_LSB = AXI_DATA_BITS - 16;
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [BEAT_BITS-1:0] beat_t;
@@ -52,6 +60,8 @@ module fdb_rd_fv
   logic  [              2:0] arsize;
   logic  [              1:0] arburst;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic    [1:0] tex_wvalid;
+  tex_wr_t [1:0] tex_wr;
 
   /* verilator lint_off PINCONNECTEMPTY */
   fdb_rd u_dut (
@@ -77,8 +87,8 @@ module fdb_rd_fv
       .o_dep_valid  (),
       .i_dep_ready  ('1),
       .o_dep_data   (),
-      .o_tex_wvalid (),
-      .o_tex_wr     (),
+      .o_tex_wvalid (tex_wvalid),
+      .o_tex_wr     (tex_wr),
       .o_tex_rows   (),
       .o_tex_crows  (),
       .i_tex_lfree  ('1),
@@ -148,6 +158,7 @@ module fdb_rd_fv
   logic                    tag_retire;
   logic                    out_tag_r;
   beat_t                   out_beat_r;
+  beat_t                   tag_beat_r;
 
   assign grant       = u_dut.grant_any;
   assign alloc       = u_dut.alloc_ptr_r;
@@ -163,7 +174,7 @@ module fdb_rd_fv
       ahead_r   <= '0;
       out_tag_r <= 1'b0;
     end else begin
-      if (!tagged_r && grant && i_tag) begin
+      if (!tagged_r && grant && i_tag && i_beat <= u_dut.stream_last_beat[u_dut.grant_index]) begin
         tagged_r     <= 1'b1;
         tag_slot_r   <= alloc;
         ahead_r      <= u_dut.count_r - COUNT_BITS'(retire && retire_last);
@@ -171,6 +182,7 @@ module fdb_rd_fv
         tag_last_r   <= u_dut.stream_last_beat[u_dut.grant_index];
         tag_stream_r <= u_dut.grant_index;
         tag_block_r  <= u_dut.stream_block[u_dut.grant_index];
+        tag_beat_r   <= i_beat;
       end else if (tag_retire) begin
         tag_next_r <= tag_next_r + 1'b1;
         if (tag_next_r == tag_last_r) begin
@@ -185,6 +197,59 @@ module fdb_rd_fv
   end
 
   // ==========================================================================
+  // Watched beat of the tagged burst
+  // ==========================================================================
+  // The slave's data for the watched beat and any error response of the
+  // burst are kept, and checked where the beat leaves the buffer and where
+  // a texture beat reaches the band port one cycle later.
+  typedef logic [SAMPLE_BITS-1:0] sample_t;
+
+  logic    tag_beat_fire;
+  logic    seen_r;
+  sample_t seen_data_r;
+  logic    tag_err_r;
+  logic    out_watch_r;
+  logic    out_seen_r;
+  sample_t out_expected_r;
+  logic    tex_watch_r;
+  logic    tex_ref_r;
+  sample_t tex_expected_r;
+  sample_t expected;
+
+  assign tag_beat_fire = tagged_r && r_fire && i_rd_rid == tag_slot_r && sent_r[tag_slot_r] == tag_beat_r;
+  assign expected = tag_err_r ? '0 : seen_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r      <= 1'b0;
+      tag_err_r   <= 1'b0;
+      out_watch_r <= 1'b0;
+      tex_watch_r <= 1'b0;
+    end else begin
+      if (!tagged_r && grant && i_tag) begin
+        seen_r    <= 1'b0;
+        tag_err_r <= 1'b0;
+      end else begin
+        if (tag_beat_fire) begin
+          seen_r <= 1'b1;
+        end
+        if (tagged_r && r_fire && i_rd_rid == tag_slot_r && i_rd_rresp != AXI_RESP_OKAY) begin
+          tag_err_r <= 1'b1;
+        end
+      end
+      out_watch_r <= tag_retire && tag_next_r == tag_beat_r;
+      tex_watch_r <= out_watch_r && int'(tag_stream_r) % 3 != KIND_DEPTH;
+    end
+    if (tag_beat_fire) begin
+      seen_data_r <= i_rd_rdata[CHECK_LSB+:SAMPLE_BITS];
+    end
+    out_seen_r     <= seen_r;
+    out_expected_r <= expected;
+    tex_ref_r      <= int'(tag_stream_r) >= 3;
+    tex_expected_r <= out_expected_r;
+  end
+
+  // ==========================================================================
   // Slot state of the buffer
   // ==========================================================================
   // Used by the lemmas only, which make the properties inductive
@@ -196,6 +261,10 @@ module fdb_rd_fv
   logic             retire_ok;
   logic             beat_ok;
   logic             tag_ok;
+  logic             arrived;
+  logic             watch_in_flight;
+  logic             data_ok;
+  logic             err_ok;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -236,6 +305,19 @@ module fdb_rd_fv
       tag_stream_r && u_dut.meta_block_r[tag_slot_r] == tag_block_r &&
       tag_next_r == ((ahead_r == '0) ? retire_beat : '0));
 
+  assign arrived = held[tag_slot_r] && !ar_waiting[tag_slot_r]
+                && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] > tag_beat_r);
+  assign watch_in_flight = in_flight[tag_slot_r] && u_dut.fill_beat_r[tag_slot_r] == tag_beat_r;
+
+  assign data_ok = !tagged_r || (seen_r == arrived && tag_beat_r <= tag_last_r
+      && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] <= tag_last_r) && (!seen_r ||
+      (watch_in_flight ? u_dut.beat_data_r[ROB_WIDTH-1-:SAMPLE_BITS] == seen_data_r
+                       : u_dut.u_rob.g_flops.mem_r[{tag_slot_r, tag_beat_r}][ROB_WIDTH-1-:SAMPLE_BITS]
+                         == seen_data_r)));
+
+  assign err_ok = !tagged_r
+               || tag_err_r == (u_dut.err_r[tag_slot_r] || (in_flight[tag_slot_r] && u_dut.beat_err_r));
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -260,6 +342,9 @@ module fdb_rd_fv
       l_retire : assert (retire_ok);
       l_beat : assert (beat_ok);
       l_tag : assert (tag_ok);
+      l_data : assert (data_ok);
+      l_err : assert (err_ok);
+      l_watch : assert (!out_watch_r || (out_tag_r && out_seen_r));
 
       p_ar_free : assert (!ar_fire || !issued_r[arid]);
       p_retire_wait : assert (!tagged_r || !retire || ahead_r == '0 || retire_slot != tag_slot_r);
@@ -271,6 +356,11 @@ module fdb_rd_fv
       p_out_word :
       assert (!out_tag_r || (u_dut.out_valid_r && u_dut.out_stream_r == tag_stream_r
                              && u_dut.out_word_r == {tag_block_r, out_beat_r}));
+      p_beat_data :
+      assert (!out_watch_r || u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == out_expected_r);
+      p_tex_data :
+      assert (!tex_watch_r || (tex_wvalid[tex_ref_r]
+          && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'(tex_expected_r)));
     end
   end
 `else
@@ -314,6 +404,23 @@ module fdb_rd_fv
     out_tag_r |-> u_dut.out_valid_r && u_dut.out_stream_r == tag_stream_r
                   && u_dut.out_word_r == {tag_block_r, out_beat_r})
   else $error("read engine: beat delivered with the wrong stream or word");
+  l_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_ok)
+  else $error("read engine: watched beat differs from the slave's data in the buffer");
+  l_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_ok)
+  else $error("read engine: error flag of the tagged burst differs from its responses");
+  p_beat_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_retire && tag_next_r == tag_beat_r |-> seen_r ##1
+        u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == $past(expected))
+  else $error("read engine: beat left with data other than its own");
+  p_tex_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) % 3 != KIND_DEPTH |=> ##1
+        tex_wvalid[tex_ref_r]
+        && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'($past(expected, 2)))
+  else $error("read engine: texture beat written to the band with data other than its own");
 `endif
 
 endmodule

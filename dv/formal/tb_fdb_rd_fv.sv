@@ -19,6 +19,7 @@ module tb_fdb_rd_fv;
   logic  [AXI_DATA_BITS-1:0]                    rdata;
   logic  [              1:0]                    rresp;
   logic                                         tag;
+  logic  [        BEAT_BITS-1:0]                    beat;
 
   // Stream outputs, driven here instead of by the streams
   logic  [              5:0]                    eligible;
@@ -35,7 +36,8 @@ module tb_fdb_rd_fv;
       .i_rd_rid    (rid),
       .i_rd_rdata  (rdata),
       .i_rd_rresp  (rresp),
-      .i_tag       (tag)
+      .i_tag       (tag),
+      .i_beat      (beat)
   );
 
   initial begin
@@ -81,6 +83,7 @@ module tb_fdb_rd_fv;
   int beats_out;
   int most_outstanding;
   int tag_retires;
+  int data_checks;
   int grant_weight;
   int beat_weight;
 
@@ -90,6 +93,7 @@ module tb_fdb_rd_fv;
     beats_out        = 0;
     most_outstanding = 0;
     tag_retires      = 0;
+    data_checks      = 0;
     grant_weight     = 50;
     beat_weight      = 50;
     rst_n            = 1'b0;
@@ -100,6 +104,7 @@ module tb_fdb_rd_fv;
     rdata            = '0;
     rresp            = '0;
     tag              = 1'b0;
+    beat             = '0;
     eligible         = '0;
     last_beat        = '0;
     block            = '0;
@@ -127,6 +132,7 @@ module tb_fdb_rd_fv;
       end
       arready = $urandom_range(0, 3) != 0;
       tag     = $urandom_range(0, 7) == 0;
+      beat    = BEAT_BITS'($urandom);
       rid     = pick_issued();
       rvalid  = rst_n && u_fv.rready && u_fv.issued_r[rid] && $urandom_range(0, 99) < beat_weight;
       rresp   = ($urandom_range(0, 99) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -136,8 +142,8 @@ module tb_fdb_rd_fv;
     end
 
     $display(
-        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, at most %0d outstanding",
-        CYCLES, resets, grants, beats_out, tag_retires, most_outstanding);
+        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, %0d data checks, at most %0d outstanding",
+        CYCLES, resets, grants, beats_out, tag_retires, data_checks, most_outstanding);
     $finish;
   end
 
@@ -150,6 +156,9 @@ module tb_fdb_rd_fv;
     end
     if (rst_n && u_fv.tag_retire) begin
       tag_retires <= tag_retires + 1;
+    end
+    if (rst_n && u_fv.out_watch_r) begin
+      data_checks <= data_checks + 1;
     end
     if (rst_n && int'(u_fv.u_dut.count_r) > most_outstanding) begin
       most_outstanding <= int'(u_fv.u_dut.count_r);
