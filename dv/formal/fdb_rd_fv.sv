@@ -17,7 +17,7 @@ module fdb_rd_fv
     input logic [              1:0] i_rd_rresp,
 
     // Tag this burst if none is tagged, and watch this beat of it
-    input logic                            i_tag,
+    input logic                           i_tag,
     input logic [$clog2(BURST_BEATS)-1:0] i_beat
 );
 
@@ -48,20 +48,20 @@ module fdb_rd_fv
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                      arvalid;
-  slot_t                     arid;
-  logic  [ AXI_LEN_BITS-1:0] arlen;
-  logic                      rready;
-  logic                      rlast;
+  logic                        arvalid;
+  slot_t                       arid;
+  logic    [ AXI_LEN_BITS-1:0] arlen;
+  logic                        rready;
+  logic                        rlast;
 
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [AXI_ADDR_BITS-1:0] araddr;
-  logic  [              2:0] arsize;
-  logic  [              1:0] arburst;
+  logic    [AXI_ADDR_BITS-1:0] araddr;
+  logic    [              2:0] arsize;
+  logic    [              1:0] arburst;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [1:0] tex_wvalid;
-  tex_wr_t [1:0] tex_wr;
+  logic    [              1:0] tex_wvalid;
+  tex_wr_t [              1:0] tex_wr;
 
   /* verilator lint_off PINCONNECTEMPTY */
   fdb_rd u_dut (
@@ -413,13 +413,17 @@ module fdb_rd_fv
   p_beat_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_retire && tag_next_r == tag_beat_r |-> seen_r ##1
-        u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == $past(expected))
+        u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == $past(
+      expected
+  ))
   else $error("read engine: beat left with data other than its own");
   p_tex_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) % 3 != KIND_DEPTH |=> ##1
         tex_wvalid[tex_ref_r]
-        && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'($past(expected, 2)))
+        && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'($past(
+      expected, 2
+  )))
   else $error("read engine: texture beat written to the band with data other than its own");
 `endif
 

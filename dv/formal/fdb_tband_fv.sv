@@ -9,10 +9,10 @@ module fdb_tband_fv
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                   i_tex_wvalid,
-    input tex_wr_t                i_tex_wr,
-    input tex_req_t  [       1:0] i_req,
-    input tex_need_t [       1:0] i_need,
+    input logic                     i_tex_wvalid,
+    input tex_wr_t                  i_tex_wr,
+    input tex_req_t  [         1:0] i_req,
+    input tex_need_t [         1:0] i_need,
     input logic      [ROW_BITS-1:0] i_tex_rows,
     input logic      [ROW_BITS-1:0] i_tex_crows,
 
@@ -239,10 +239,12 @@ module fdb_tband_fv
       for (genvar column = 0; column < 2; column++) begin : g_column
         always_comb begin
           if (i_rst_n && lhit2_r[reader][row][column]) begin
-            p_luma_word : assert (rsp[reader].luma[row][column][TWORD_BITS-1-:CHECK_BITS] == lexp2_r);
+            p_luma_word :
+            assert (rsp[reader].luma[row][column][TWORD_BITS-1-:CHECK_BITS] == lexp2_r);
           end
           if (i_rst_n && chit2_r[reader][row][column]) begin
-            p_chroma_word : assert (rsp[reader].chroma[row][column][TWORD_BITS-1-:CHECK_BITS] == cexp2_r);
+            p_chroma_word :
+            assert (rsp[reader].chroma[row][column][TWORD_BITS-1-:CHECK_BITS] == cexp2_r);
           end
         end
       end
@@ -256,13 +258,17 @@ module fdb_tband_fv
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
           lhit[reader][row][column] |-> ##TBAND_LAT
               rsp[reader].luma[row][column][TWORD_BITS-1-:CHECK_BITS]
-                  == $past(lword_data_r, TBAND_LAT))
+                  == $past(
+            lword_data_r, TBAND_LAT
+        ))
         else $error("texture band: reader %0d luma [%0d][%0d] wrong", reader, row, column);
         p_chroma_word :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
           chit[reader][row][column] |-> ##TBAND_LAT
               rsp[reader].chroma[row][column][TWORD_BITS-1-:CHECK_BITS]
-                  == $past(cword_data_r, TBAND_LAT))
+                  == $past(
+            cword_data_r, TBAND_LAT
+        ))
         else $error("texture band: reader %0d CbCr [%0d][%0d] wrong", reader, row, column);
       end
     end

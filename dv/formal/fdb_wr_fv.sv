@@ -33,29 +33,29 @@ module fdb_wr_fv
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                     awvalid;
-  logic [AXI_ADDR_BITS-1:0] awaddr;
-  logic [ AXI_LEN_BITS-1:0] awlen;
-  logic                     wvalid;
-  logic [AXI_DATA_BITS-1:0] wdata;
-  logic                     wlast;
-  logic                     bready;
-  logic [1:0][        15:0] eye_rows;
+  logic                                   awvalid;
+  logic [AXI_ADDR_BITS-1:0]               awaddr;
+  logic [ AXI_LEN_BITS-1:0]               awlen;
+  logic                                   wvalid;
+  logic [AXI_DATA_BITS-1:0]               wdata;
+  logic                                   wlast;
+  logic                                   bready;
+  logic [              1:0][        15:0] eye_rows;
 
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [             1:0]               ready;
+  logic [              1:0]               ready;
   logic [   WR_ID_BITS-1:0]               awid;
-  logic [             2:0]               awsize;
-  logic [             1:0]               awburst;
+  logic [              2:0]               awsize;
+  logic [              1:0]               awburst;
   logic [AXI_STRB_BITS-1:0]               wstrb;
-  logic [             1:0][SEQ_BITS-1:0] eye_seq;
-  logic                                  frame_done;
+  logic [              1:0][SEQ_BITS-1:0] eye_seq;
+  logic                                   frame_done;
   logic [     SEQ_BITS-1:0]               frame_done_seq;
-  logic                                  frame_done_bank;
-  logic [             1:0]               bank_release;
-  logic                                  wr_err;
-  logic                                  wr_err_bank;
+  logic                                   frame_done_bank;
+  logic [              1:0]               bank_release;
+  logic                                   wr_err;
+  logic                                   wr_err_bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_wr u_dut (
@@ -97,20 +97,20 @@ module fdb_wr_fv
   // The proof script cuts the packers' bursts and beat data free. A burst
   // stays offered until it is taken, and a beat read for an eye and plane
   // returns data tagged with that eye and plane one cycle later.
-  logic   [1:0]                         offered;
-  burst_t [1:0]                         offer;
-  logic   [1:0]                         taken;
-  logic   [1:0][AXI_DATA_BITS-1:0]      beat_data;
-  logic   [1:0]                         beat_read;
-  logic                                 beat_plane;
-  logic                                 read_r;
-  logic                                 read_eye_r;
-  tag_t                                 read_tag_r;
-  logic   [1:0]                         offered_r;
-  burst_t [1:0]                         offer_r;
-  logic                                 accept;
-  logic                                 accept_eye;
-  burst_t                               accepted;
+  logic   [1:0]                    offered;
+  burst_t [1:0]                    offer;
+  logic   [1:0]                    taken;
+  logic   [1:0][AXI_DATA_BITS-1:0] beat_data;
+  logic   [1:0]                    beat_read;
+  logic                            beat_plane;
+  logic                            read_r;
+  logic                            read_eye_r;
+  tag_t                            read_tag_r;
+  logic   [1:0]                    offered_r;
+  burst_t [1:0]                    offer_r;
+  logic                            accept;
+  logic                            accept_eye;
+  burst_t                          accepted;
 
   assign offered    = u_dut.burst_valid;
   assign offer      = u_dut.burst;
@@ -141,27 +141,27 @@ module fdb_wr_fv
   // Bursts accepted from the packers and not yet seen on each channel. A
   // response is given only for a burst whose address and last beat have
   // both been seen.
-  logic   aw_fire;
-  logic   w_fire;
-  logic   b_fire;
-  owed_t  aw_owed_r;
-  owed_t  w_owed_r;
-  owed_t  b_owed_r;
-  logic   tagged_r;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  owed_t aw_owed_r;
+  owed_t w_owed_r;
+  owed_t b_owed_r;
+  logic tagged_r;
   burst_t tag_r;
-  logic   tag_eye_r;
-  owed_t  aw_ahead_r;
-  owed_t  w_ahead_r;
-  owed_t  b_ahead_r;
-  logic   tag_aw_r;
-  logic   tag_w_r;
-  beat_t  tag_beat_r;
-  logic   tag_aw;
-  logic   tag_w;
-  logic   tag_b;
-  logic   b_row_r;
-  logic   b_eye_r;
-  beat_t  w_sent_r;
+  logic tag_eye_r;
+  owed_t aw_ahead_r;
+  owed_t w_ahead_r;
+  owed_t b_ahead_r;
+  logic tag_aw_r;
+  logic tag_w_r;
+  beat_t tag_beat_r;
+  logic tag_aw;
+  logic tag_w;
+  logic tag_b;
+  logic b_row_r;
+  logic b_eye_r;
+  beat_t w_sent_r;
   logic [15:0] b_rows_r;
 
   assign aw_fire = awvalid && i_wr_awready;
@@ -232,29 +232,29 @@ module fdb_wr_fv
   // follow exactly w_ahead_r last beats.
   localparam int FLIGHT = WOUT_DEPTH + 1;
 
-  wbeat_t [ WQ_DEPTH-1:0] wq_entry;
-  bresp_t                 bq_tag_entry;
-  logic   [   FLIGHT-1:0] flight_valid;
-  logic   [   FLIGHT-1:0] flight_last;
-  tag_t   [   FLIGHT-1:0] flight_tag;
-  int                     lasts;
-  int                     trailing;
-  int                     tag_beats;
-  int                     tag_index;
-  logic                   flight_ok;
-  logic                   tag_w_ok;
+  wbeat_t [WQ_DEPTH-1:0] wq_entry;
+  bresp_t                bq_tag_entry;
+  logic   [  FLIGHT-1:0] flight_valid;
+  logic   [  FLIGHT-1:0] flight_last;
+  tag_t   [  FLIGHT-1:0] flight_tag;
+  int                    lasts;
+  int                    trailing;
+  int                    tag_beats;
+  int                    tag_index;
+  logic                  flight_ok;
+  logic                  tag_w_ok;
 
   always_comb begin
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      wq_entry[i] = u_dut.u_wq.mem_r[3'(u_dut.u_wq.rd_ptr_r + 3'(i))];
+      wq_entry[i] = u_dut.u_wq.mem_r[3'(u_dut.u_wq.rd_ptr_r+3'(i))];
     end
-    bq_tag_entry = u_dut.u_bq.mem_r[5'(u_dut.u_bq.rd_ptr_r + 5'(b_ahead_r))];
+    bq_tag_entry = u_dut.u_bq.mem_r[5'(u_dut.u_bq.rd_ptr_r+5'(b_ahead_r))];
 
     for (int i = 0; i < FLIGHT; i++) begin
       if (i < WOUT_DEPTH) begin
         flight_valid[i] = i < int'(u_dut.u_wout.level_r);
-        flight_last[i]  = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r + 2'(i))][AXI_DATA_BITS];
-        flight_tag[i]   = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r + 2'(i))][TAG_LSB+:TAG_BITS];
+        flight_last[i]  = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r+2'(i))][AXI_DATA_BITS];
+        flight_tag[i]   = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r+2'(i))][TAG_LSB+:TAG_BITS];
       end else begin
         flight_valid[i] = u_dut.read_r;
         flight_last[i]  = u_dut.read_last_r;
@@ -288,9 +288,10 @@ module fdb_wr_fv
     end else if (tag_index < 0) begin
       tag_w_ok = int'(tag_beat_r) + tag_beats == int'(tag_r.len) + 1;
     end else if (tag_index < int'(u_dut.u_wq.level_r)) begin
-      tag_w_ok = wq_entry[tag_index] == wbeat_t'{eye: tag_eye_r, chroma: tag_r.chroma, len: tag_r.len}
-              && (tag_index == 0 ? int'(u_dut.wbeat_r) == int'(tag_beat_r) + tag_beats
-                                 : tag_beats == 0 && tag_beat_r == '0);
+      tag_w_ok = wq_entry[tag_index] == wbeat_t
+'{eye: tag_eye_r, chroma: tag_r.chroma, len: tag_r.len}
+      && (tag_index == 0 ? int'(u_dut.wbeat_r) == int'(tag_beat_r) + tag_beats :
+          tag_beats == 0 && tag_beat_r == '0);
     end else begin
       tag_w_ok = 1'b0;
     end
@@ -403,7 +404,11 @@ module fdb_wr_fv
   else $error("write engine: response taken for a burst not yet sent");
   p_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_b && tag_r.row_end |=> eye_rows[$past(tag_eye_r)] == $past(tag_r.row) + 1'b1)
+    tag_b && tag_r.row_end |=> eye_rows[$past(
+      tag_eye_r
+  )] == $past(
+      tag_r.row
+  ) + 1'b1)
   else $error("write engine: row end response did not count its row");
 `endif
 

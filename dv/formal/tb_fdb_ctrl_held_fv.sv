@@ -55,7 +55,8 @@ module tb_fdb_ctrl_held_fv;
   task automatic stage_valid_job();
     for (int cam = 0; cam < 4; cam++) begin
       queue.push_back('{CSR_CAM_BASE + CSR_ADDR_BITS'(cam * CAM_STRIDE), 32'(512) << INTR_FRAC});
-      queue.push_back('{CSR_CAM_BASE + CSR_ADDR_BITS'(cam * CAM_STRIDE + 4), 32'(512) << INTR_FRAC});
+      queue.push_back('{CSR_CAM_BASE + CSR_ADDR_BITS'(cam * CAM_STRIDE + 4), 32'(512) << INTR_FRAC
+                      });
     end
     queue.push_back('{CSR_NEAR, 32'(100) << PLANE_FRAC});
     queue.push_back('{CSR_FAR, 32'(10_000) << PLANE_FRAC});
@@ -73,11 +74,18 @@ module tb_fdb_ctrl_held_fv;
     if (pick < 4) begin
       queue.push_back('{CSR_CTRL, 32'(1 << CTRL_PUSH)});
     end else if (pick < 7) begin
-      queue.push_back('{CSR_CAM_BASE + CSR_ADDR_BITS'($urandom_range(0, 3) * CAM_STRIDE
-                                                      + 4 * $urandom_range(4, 15)), $urandom});
+      queue.push_back('{
+                      CSR_CAM_BASE
+                      +
+                      CSR_ADDR_BITS
+                      '(
+                      $urandom_range(0, 3) * CAM_STRIDE + 4 * $urandom_range(4, 15)
+                      ),
+                      $urandom});
     end else if (pick < 9) begin
-      queue.push_back('{CSR_PLANE_BASE + CSR_ADDR_BITS'($urandom_range(0, NUM_PLANES - 1)
-                                                         * PLANE_STRIDE), $urandom & ~32'hFF});
+      queue.push_back(
+          '{CSR_PLANE_BASE + CSR_ADDR_BITS'($urandom_range(0, NUM_PLANES - 1) * PLANE_STRIDE),
+          $urandom & ~32'hFF});
     end else begin
       queue.push_back('{CSR_BLEND_THR, $urandom});
     end

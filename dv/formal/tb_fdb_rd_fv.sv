@@ -19,7 +19,7 @@ module tb_fdb_rd_fv;
   logic  [AXI_DATA_BITS-1:0]                    rdata;
   logic  [              1:0]                    rresp;
   logic                                         tag;
-  logic  [        BEAT_BITS-1:0]                    beat;
+  logic  [    BEAT_BITS-1:0]                    beat;
 
   // Stream outputs, driven here instead of by the streams
   logic  [              5:0]                    eligible;

@@ -8,16 +8,16 @@ module tb_fdb_tband_fv;
 
   localparam int CYCLES = 200_000;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   wvalid;
-  tex_wr_t                                wr;
-  tex_req_t  [                       1:0] req;
-  tex_need_t [                       1:0] need;
-  logic      [ TEX_SLOT_BITS-1:0]         lslot;
-  logic      [ WORD_IDX_BITS-1:0]         lword;
-  logic      [TEX_CSLOT_BITS-1:0]         cslot;
-  logic      [ WORD_IDX_BITS-1:0]         cword;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           wvalid;
+  tex_wr_t                        wr;
+  tex_req_t  [               1:0] req;
+  tex_need_t [               1:0] need;
+  logic      [ TEX_SLOT_BITS-1:0] lslot;
+  logic      [ WORD_IDX_BITS-1:0] lword;
+  logic      [TEX_CSLOT_BITS-1:0] cslot;
+  logic      [ WORD_IDX_BITS-1:0] cword;
 
   fdb_tband_fv u_fv (
       .i_clk       (clk),
@@ -102,19 +102,19 @@ module tb_fdb_tband_fv;
         rst_n = 1'b1;
       end
 
-      wvalid    = $urandom_range(0, 99) < write_weight;
+      wvalid = $urandom_range(0, 99) < write_weight;
       wr.chroma = $urandom_range(0, 1) == 1;
-      wr.slot   = wr.chroma ? TEX_SLOT_BITS'(near(int'(u_fv.cslot_r), TEX_CROWS))
-                            : TEX_SLOT_BITS'(near(int'(u_fv.lslot_r), TEX_ROWS));
-      wr.word   = WORD_IDX_BITS'(near(int'(wr.chroma ? u_fv.cword_r : u_fv.lword_r), WORDS_PER_ROW));
-      wr.data   = random_word();
+      wr.slot = wr.chroma ? TEX_SLOT_BITS'(near(int'(u_fv.cslot_r), TEX_CROWS)) :
+          TEX_SLOT_BITS'(near(int'(u_fv.lslot_r), TEX_ROWS));
+      wr.word = WORD_IDX_BITS'(near(int'(wr.chroma ? u_fv.cword_r : u_fv.lword_r), WORDS_PER_ROW));
+      wr.data = random_word();
       for (int reader = 0; reader < 2; reader++) begin
         req[reader] = random_req(write_weight);
       end
     end
 
-    $display("tband sim: %0d cycles, %0d resets, %0d footprints on a watched word", CYCLES,
-             resets, checks);
+    $display("tband sim: %0d cycles, %0d resets, %0d footprints on a watched word", CYCLES, resets,
+             checks);
     $finish;
   end
 

@@ -13,14 +13,14 @@ module tb_fdb_wr_fv;
   logic                            awready;
   logic                            wready;
   logic                            bvalid;
-  logic   [                   1:0] bresp;
+  logic   [1:0]                    bresp;
   logic                            tag;
 
   // Packer outputs, driven here instead of by the packers
-  logic   [                   1:0] offered;
-  burst_t [                   1:0] offer;
+  logic   [1:0]                    offered;
+  burst_t [1:0]                    offer;
   logic   [1:0][AXI_DATA_BITS-1:0] beat_data;
-  logic   [                   1:0] read_plane;
+  logic   [1:0]                    read_plane;
 
   fdb_wr_fv u_fv (
       .i_clk       (clk),
@@ -120,15 +120,16 @@ module tb_fdb_wr_fv;
         beat_data[eye] = random_beat(1'(eye), read_plane[eye]);
       end
       awready = $urandom_range(0, 99) >= stall_weight;
-      wready  = $urandom_range(0, 99) >= stall_weight;
+      wready = $urandom_range(0, 99) >= stall_weight;
       bvalid  = rst_n && u_fv.aw_owed_r < u_fv.b_owed_r && u_fv.w_owed_r < u_fv.b_owed_r
              && $urandom_range(0, 99) >= stall_weight;
-      bresp   = ($urandom_range(0, 99) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      tag     = $urandom_range(0, 3) == 0;
+      bresp = ($urandom_range(0, 99) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      tag = $urandom_range(0, 3) == 0;
     end
 
-    $display("wr sim: %0d cycles, %0d resets, %0d bursts, %0d responses, %0d tagged bursts answered",
-             CYCLES, resets, bursts, responses, tag_answers);
+    $display(
+        "wr sim: %0d cycles, %0d resets, %0d bursts, %0d responses, %0d tagged bursts answered",
+        CYCLES, resets, bursts, responses, tag_answers);
     $finish;
   end
 
