@@ -388,9 +388,24 @@ are described in ``dv/formal/README.rst``.
    * - Job queue, completion FIFO and control unit
      - Order kept, nothing lost or duplicated, a push to a full job queue refused and counted in CNT_REFUSED, a completion to a full FIFO lost and flagged until the next pop
      - Four entries each, as shipped, depth 2
+   * - Job input of the control unit
+     - In the cycle after a push the queue's job input still holds the pushed job's lower slice, which the job queue proof assumes
+     - Whole control unit, as shipped, depth 2
    * - Read engine
-     - Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, and no slot is reused before its last beat has left
+     - Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, each with the slave's data for it (zero after an error response) and, for texture, reach the band port with it, and no slot is reused before its last beat has left
      - 32 slots, bursts of 1 to 8 beats, depth 1
+   * - Texture band
+     - Both readers' 2 × 2 luma and CbCr footprints return the last written words in every cycle, so both are served in the same cycle without a bank conflict
+     - MAX_WIDTH 64 with BAND 2 and MAX_WIDTH 128 with BAND 8, depth 3
+   * - Write engine
+     - Every burst taken from the packers appears on the address and data channels exactly once, in order, with its own eye and plane on each beat and WLAST on its last beat only, before its response, and a row end response counts its row
+     - Shipped queue depths (8, 4, 32), bursts of 1 to 8 beats, depth 4
+
+Three parts are left out. The write engine proof starts at the packers'
+burst buffer, so the placement of each eye pixel into its byte is checked
+only by the write engine's unit test and the byte maps of the top-level
+harness. The texture band proof covers words written since the last reset.
+The read engine proof follows one sample of each watched beat.
 
 10 Parameter range
 ==================
