@@ -216,7 +216,8 @@ module fdb_rd_fv
   sample_t tex_expected_r;
   sample_t expected;
 
-  assign tag_beat_fire = tagged_r && r_fire && i_rd_rid == tag_slot_r && sent_r[tag_slot_r] == tag_beat_r;
+  assign tag_beat_fire = tagged_r && r_fire && i_rd_rid == tag_slot_r
+                      && sent_r[tag_slot_r] == tag_beat_r;
   assign expected = tag_err_r ? '0 : seen_data_r;
 
   always_ff @(posedge i_clk) begin
@@ -253,18 +254,19 @@ module fdb_rd_fv
   // Slot state of the buffer
   // ==========================================================================
   // Used by the lemmas only, which make the properties inductive
-  logic [SLOTS-1:0] held;
-  logic [SLOTS-1:0] ar_waiting;
-  logic [SLOTS-1:0] in_flight;
-  logic [SLOTS-1:0] slot_ok;
-  logic             ptr_ok;
-  logic             retire_ok;
-  logic             beat_ok;
-  logic             tag_ok;
-  logic             arrived;
-  logic             watch_in_flight;
-  logic             data_ok;
-  logic             err_ok;
+  logic    [SLOTS-1:0] held;
+  logic    [SLOTS-1:0] ar_waiting;
+  logic    [SLOTS-1:0] in_flight;
+  logic    [SLOTS-1:0] slot_ok;
+  logic                ptr_ok;
+  logic                retire_ok;
+  logic                beat_ok;
+  logic                tag_ok;
+  logic                arrived;
+  logic                watch_in_flight;
+  sample_t             watch_stored;
+  logic                data_ok;
+  logic                err_ok;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -309,14 +311,16 @@ module fdb_rd_fv
                 && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] > tag_beat_r);
   assign watch_in_flight = in_flight[tag_slot_r] && u_dut.fill_beat_r[tag_slot_r] == tag_beat_r;
 
-  assign data_ok = !tagged_r || (seen_r == arrived && tag_beat_r <= tag_last_r
-      && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] <= tag_last_r) && (!seen_r ||
-      (watch_in_flight ? u_dut.beat_data_r[ROB_WIDTH-1-:SAMPLE_BITS] == seen_data_r
-                       : u_dut.u_rob.g_flops.mem_r[{tag_slot_r, tag_beat_r}][ROB_WIDTH-1-:SAMPLE_BITS]
-                         == seen_data_r)));
+  assign watch_stored = watch_in_flight ? u_dut.beat_data_r[ROB_WIDTH-1-:SAMPLE_BITS]
+                                         : u_dut.u_rob.g_flops.mem_r[{tag_slot_r, tag_beat_r}][
+                                           ROB_WIDTH-1-:SAMPLE_BITS];
 
-  assign err_ok = !tagged_r
-               || tag_err_r == (u_dut.err_r[tag_slot_r] || (in_flight[tag_slot_r] && u_dut.beat_err_r));
+  assign data_ok = !tagged_r || (seen_r == arrived && tag_beat_r <= tag_last_r
+      && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] <= tag_last_r)
+      && (!seen_r || watch_stored == seen_data_r));
+
+  assign err_ok = !tagged_r || tag_err_r == (u_dut.err_r[tag_slot_r]
+                                             || (in_flight[tag_slot_r] && u_dut.beat_err_r));
 
   // ==========================================================================
   // Properties

@@ -104,20 +104,25 @@ module fdb_tband_fv
     end
   end
 
+  logic lwatch_land;
+  logic cwatch_land;
+
+  assign lwatch_land = land && !pend_r.chroma && pend_r.slot == lslot_r && pend_r.word == lword_r;
+  assign cwatch_land = land && pend_r.chroma && pend_r.slot == TEX_SLOT_BITS'(cslot_r)
+                    && pend_r.word == cword_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lknown_r <= 1'b0;
       cknown_r <= 1'b0;
-    end else if (land && !pend_r.chroma && pend_r.slot == lslot_r && pend_r.word == lword_r) begin
-      lknown_r <= 1'b1;
-    end else if (land && pend_r.chroma && pend_r.slot == TEX_SLOT_BITS'(cslot_r)
-                 && pend_r.word == cword_r) begin
-      cknown_r <= 1'b1;
+    end else begin
+      lknown_r <= lknown_r || lwatch_land;
+      cknown_r <= cknown_r || cwatch_land;
     end
-    if (land && !pend_r.chroma && pend_r.slot == lslot_r && pend_r.word == lword_r) begin
+    if (lwatch_land) begin
       lword_data_r <= pend_r.data[TWORD_BITS-1-:CHECK_BITS];
     end
-    if (land && pend_r.chroma && pend_r.slot == TEX_SLOT_BITS'(cslot_r) && pend_r.word == cword_r) begin
+    if (cwatch_land) begin
       cword_data_r <= pend_r.data[TWORD_BITS-1-:CHECK_BITS];
     end
   end

@@ -25,6 +25,9 @@ module fdb_wr_fv
   localparam int WQ_DEPTH = 8;
   localparam int BQ_DEPTH = 32;
   localparam int WOUT_DEPTH = 4;
+  localparam int WQ_PTR_BITS = $clog2(WQ_DEPTH);
+  localparam int BQ_PTR_BITS = $clog2(BQ_DEPTH);
+  localparam int WOUT_PTR_BITS = $clog2(WOUT_DEPTH);
 
   typedef logic [BURST_LEN_BITS-1:0] beat_t;
   typedef logic [OWED_BITS-1:0] owed_t;
@@ -141,35 +144,39 @@ module fdb_wr_fv
   // Bursts accepted from the packers and not yet seen on each channel. A
   // response is given only for a burst whose address and last beat have
   // both been seen.
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
-  owed_t aw_owed_r;
-  owed_t w_owed_r;
-  owed_t b_owed_r;
-  logic tagged_r;
-  burst_t tag_r;
-  logic tag_eye_r;
-  owed_t aw_ahead_r;
-  owed_t w_ahead_r;
-  owed_t b_ahead_r;
-  logic tag_aw_r;
-  logic tag_w_r;
-  beat_t tag_beat_r;
-  logic tag_aw;
-  logic tag_w;
-  logic tag_b;
-  logic b_row_r;
-  logic b_eye_r;
-  beat_t w_sent_r;
-  logic [15:0] b_rows_r;
+  logic          aw_fire;
+  logic          w_fire;
+  logic          b_fire;
+  owed_t         aw_owed_r;
+  owed_t         w_owed_r;
+  owed_t         b_owed_r;
+  logic          tagged_r;
+  burst_t        tag_r;
+  logic          tag_eye_r;
+  owed_t         aw_ahead_r;
+  owed_t         w_ahead_r;
+  owed_t         b_ahead_r;
+  logic          tag_aw_r;
+  logic          tag_w_r;
+  beat_t         tag_beat_r;
+  logic          tag_aw;
+  logic          tag_w;
+  logic          tag_b;
+  tag_t          tag_kind;
+  logic          tag_last;
+  logic          b_row_r;
+  logic          b_eye_r;
+  beat_t         w_sent_r;
+  logic   [15:0] b_rows_r;
 
   assign aw_fire = awvalid && i_wr_awready;
-  assign w_fire  = wvalid && i_wr_wready;
-  assign b_fire  = i_wr_bvalid && bready;
-  assign tag_aw  = tagged_r && !tag_aw_r && aw_ahead_r == '0 && aw_fire;
-  assign tag_w   = tagged_r && !tag_w_r && w_ahead_r == '0 && w_fire;
-  assign tag_b   = tagged_r && b_ahead_r == '0 && b_fire;
+  assign w_fire = wvalid && i_wr_wready;
+  assign b_fire = i_wr_bvalid && bready;
+  assign tag_aw = tagged_r && !tag_aw_r && aw_ahead_r == '0 && aw_fire;
+  assign tag_w = tagged_r && !tag_w_r && w_ahead_r == '0 && w_fire;
+  assign tag_b = tagged_r && b_ahead_r == '0 && b_fire;
+  assign tag_kind = {tag_eye_r, tag_r.chroma};
+  assign tag_last = tag_beat_r == tag_r.len;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,29 +239,33 @@ module fdb_wr_fv
   // follow exactly w_ahead_r last beats.
   localparam int FLIGHT = WOUT_DEPTH + 1;
 
-  wbeat_t [WQ_DEPTH-1:0] wq_entry;
-  bresp_t                bq_tag_entry;
-  logic   [  FLIGHT-1:0] flight_valid;
-  logic   [  FLIGHT-1:0] flight_last;
-  tag_t   [  FLIGHT-1:0] flight_tag;
-  int                    lasts;
-  int                    trailing;
-  int                    tag_beats;
-  int                    tag_index;
-  logic                  flight_ok;
-  logic                  tag_w_ok;
+  wbeat_t                   tag_entry;
+  wbeat_t [   WQ_DEPTH-1:0] wq_entry;
+  logic   [AXI_DATA_BITS:0] wout_entry;
+  bresp_t                   bq_tag_entry;
+  logic   [     FLIGHT-1:0] flight_valid;
+  logic   [     FLIGHT-1:0] flight_last;
+  tag_t   [     FLIGHT-1:0] flight_tag;
+  int                       lasts;
+  int                       trailing;
+  int                       tag_beats;
+  int                       tag_index;
+  logic                     flight_ok;
+  logic                     tag_w_ok;
 
   always_comb begin
+    tag_entry = '{eye: tag_eye_r, chroma: tag_r.chroma, len: tag_r.len};
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      wq_entry[i] = u_dut.u_wq.mem_r[3'(u_dut.u_wq.rd_ptr_r+3'(i))];
+      wq_entry[i] = u_dut.u_wq.mem_r[WQ_PTR_BITS'(u_dut.u_wq.rd_ptr_r+WQ_PTR_BITS'(i))];
     end
-    bq_tag_entry = u_dut.u_bq.mem_r[5'(u_dut.u_bq.rd_ptr_r+5'(b_ahead_r))];
+    bq_tag_entry = u_dut.u_bq.mem_r[BQ_PTR_BITS'(u_dut.u_bq.rd_ptr_r+BQ_PTR_BITS'(b_ahead_r))];
 
     for (int i = 0; i < FLIGHT; i++) begin
       if (i < WOUT_DEPTH) begin
         flight_valid[i] = i < int'(u_dut.u_wout.level_r);
-        flight_last[i]  = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r+2'(i))][AXI_DATA_BITS];
-        flight_tag[i]   = u_dut.u_wout.mem_r[2'(u_dut.u_wout.rd_ptr_r+2'(i))][TAG_LSB+:TAG_BITS];
+        wout_entry = u_dut.u_wout.mem_r[WOUT_PTR_BITS'(u_dut.u_wout.rd_ptr_r+WOUT_PTR_BITS'(i))];
+        flight_last[i] = wout_entry[AXI_DATA_BITS];
+        flight_tag[i] = wout_entry[TAG_LSB+:TAG_BITS];
       end else begin
         flight_valid[i] = u_dut.read_r;
         flight_last[i]  = u_dut.read_last_r;
@@ -269,7 +280,7 @@ module fdb_wr_fv
     for (int i = 0; i < FLIGHT; i++) begin
       if (flight_valid[i]) begin
         if (tagged_r && !tag_w_r && lasts == int'(w_ahead_r)) begin
-          if (flight_tag[i] != {tag_eye_r, tag_r.chroma}
+          if (flight_tag[i] != tag_kind
               || flight_last[i] != (int'(tag_beat_r) + tag_beats == int'(tag_r.len))) begin
             flight_ok = 1'b0;
           end
@@ -288,8 +299,7 @@ module fdb_wr_fv
     end else if (tag_index < 0) begin
       tag_w_ok = int'(tag_beat_r) + tag_beats == int'(tag_r.len) + 1;
     end else if (tag_index < int'(u_dut.u_wq.level_r)) begin
-      tag_w_ok = wq_entry[tag_index] == wbeat_t
-'{eye: tag_eye_r, chroma: tag_r.chroma, len: tag_r.len}
+      tag_w_ok = wq_entry[tag_index] == tag_entry
       && (tag_index == 0 ? int'(u_dut.wbeat_r) == int'(tag_beat_r) + tag_beats :
           tag_beats == 0 && tag_beat_r == '0);
     end else begin
@@ -298,8 +308,15 @@ module fdb_wr_fv
   end
 
   logic engine_ok;
+  logic fifo_ok;
   logic tag_b_ok;
   logic tag_aw_ok;
+
+  // Each queue's write pointer leads its read pointer by its level
+  assign fifo_ok =
+      u_dut.u_wq.wr_ptr_r == WQ_PTR_BITS'(u_dut.u_wq.rd_ptr_r + u_dut.u_wq.level_r)
+      && u_dut.u_bq.wr_ptr_r == BQ_PTR_BITS'(u_dut.u_bq.rd_ptr_r + u_dut.u_bq.level_r)
+      && u_dut.u_wout.wr_ptr_r == WOUT_PTR_BITS'(u_dut.u_wout.rd_ptr_r + u_dut.u_wout.level_r);
 
   assign engine_ok = read_r == u_dut.read_r && (!read_r || read_eye_r == u_dut.read_eye_r)
                   && aw_owed_r == owed_t'(awvalid)
@@ -312,9 +329,7 @@ module fdb_wr_fv
                   && (u_dut.u_wq.level_r == '0 ? u_dut.wbeat_r == '0
                                                 : u_dut.wbeat_r <= wq_entry[0].len)
                   && aw_owed_r <= b_owed_r && w_owed_r <= b_owed_r
-                  && u_dut.u_wq.wr_ptr_r == 3'(u_dut.u_wq.rd_ptr_r + 3'(u_dut.u_wq.level_r))
-                  && u_dut.u_bq.wr_ptr_r == 5'(u_dut.u_bq.rd_ptr_r + 5'(u_dut.u_bq.level_r))
-                  && u_dut.u_wout.wr_ptr_r == 2'(u_dut.u_wout.rd_ptr_r + 2'(u_dut.u_wout.level_r));
+                  && fifo_ok;
 
   assign tag_b_ok = !tagged_r || (b_ahead_r < b_owed_r && (tag_w_r || w_ahead_r <= b_ahead_r)
       && bq_tag_entry.eye == tag_eye_r && bq_tag_entry.row == tag_r.row
@@ -362,8 +377,7 @@ module fdb_wr_fv
       p_aw_owed : assert (!aw_fire || aw_owed_r != '0);
       p_w_owed : assert (!w_fire || w_owed_r != '0);
       p_aw : assert (!tag_aw || (awaddr == tag_r.addr && awlen == AXI_LEN_BITS'(tag_r.len)));
-      p_w :
-      assert (!tag_w || (wdata[TAG_LSB+:TAG_BITS] == {tag_eye_r, tag_r.chroma} && wlast == (tag_beat_r == tag_r.len)));
+      p_w : assert (!tag_w || (wdata[TAG_LSB+:TAG_BITS] == tag_kind && wlast == tag_last));
       p_b : assert (!tag_b || (tag_aw_r && tag_w_r));
       p_rows : assert (!b_row_r || eye_rows[b_eye_r] == b_rows_r);
     end
@@ -397,7 +411,7 @@ module fdb_wr_fv
   else $error("write engine: tagged burst lost, repeated or changed on the address channel");
   p_w :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_w |-> wdata[TAG_LSB+:TAG_BITS] == {tag_eye_r, tag_r.chroma} && wlast == (tag_beat_r == tag_r.len))
+    tag_w |-> wdata[TAG_LSB+:TAG_BITS] == tag_kind && wlast == tag_last)
   else $error("write engine: tagged burst has a wrong, missing or extra beat");
   p_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_b |-> tag_aw_r && tag_w_r)

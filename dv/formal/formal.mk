@@ -7,8 +7,8 @@ FORMAL_DV      := $(ROOT)/dv/formal
 FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
-FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 \
-                  tband:row64 tband:row128 queue:job queue:done queue:refuse queue:held rd:prove wr:prove
+FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 tband:row64 tband:row128 \
+                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -34,7 +34,6 @@ FORMAL_SRC_held  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/ctrl/,$(notdir $(sh
                     $(FORMAL_DV)/fdb_ctrl_held_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_held_fv.sv
 FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv) \
                     $(FORMAL_DV)/fdb_rd_fv.sv $(FORMAL_DV)/tb_fdb_rd_fv.sv
-
 FORMAL_SRC_wr    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.sv fdb_wr_pack.sv fdb_wr.sv) \
                     $(FORMAL_DV)/fdb_wr_fv.sv $(FORMAL_DV)/tb_fdb_wr_fv.sv
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# queue.sby : job queue, completion FIFO and refused pushes, k-induction
+# queue.sby : job queue, completion FIFO and control unit, k-induction
 # ============================================================================
 
 [tasks]
