@@ -8,7 +8,7 @@ FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 tband:row64 tband:row128 \
-                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove
+                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove wr:pack
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -37,6 +37,9 @@ FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv
 FORMAL_SRC_wr    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.sv fdb_wr_pack.sv fdb_wr.sv) \
                     $(FORMAL_DV)/fdb_wr_fv.sv $(FORMAL_DV)/tb_fdb_wr_fv.sv
 
+FORMAL_SRC_pack  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.sv fdb_wr_pack.sv) \
+                    $(FORMAL_DV)/fdb_wr_pack_fv.sv $(FORMAL_DV)/tb_fdb_wr_pack_fv.sv
+
 FORMAL_TOP_ztest := tb_fdb_fwd_fv
 FORMAL_TOP_dband := tb_fdb_dband_fv
 FORMAL_TOP_tband := tb_fdb_tband_fv
@@ -46,8 +49,9 @@ FORMAL_TOP_ctrl  := tb_fdb_ctrl_fv
 FORMAL_TOP_held  := tb_fdb_ctrl_held_fv
 FORMAL_TOP_rd    := tb_fdb_rd_fv
 FORMAL_TOP_wr    := tb_fdb_wr_fv
+FORMAL_TOP_pack  := tb_fdb_wr_pack_fv
 
-FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr
+FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr pack
 
 # The proof sizes and the shipped builds
 FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
@@ -55,7 +59,8 @@ FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   $(addprefix tband:,row64:64:2:2 row128:128:8:2 $(BUILDS)) \
                   queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) held:$(firstword $(BUILDS)) \
                   $(addprefix rd:,row256:256:1:2 $(BUILDS)) \
-                  $(addprefix wr:,row128:128:2:2 $(BUILDS))
+                  $(addprefix wr:,row128:128:2:2 $(BUILDS)) \
+                  $(addprefix pack:,row128:128:2:2 $(BUILDS))
 
 .PHONY: formal formal-proof formal-sim
 
@@ -96,7 +101,7 @@ formal-sim:
 	    tband) top=$(FORMAL_TOP_tband) ;; \
 	    queue) top=$(FORMAL_TOP_queue) ;; done) top=$(FORMAL_TOP_done) ;; \
 	    ctrl) top=$(FORMAL_TOP_ctrl) ;; held) top=$(FORMAL_TOP_held) ;; \
-	    rd) top=$(FORMAL_TOP_rd) ;; wr) top=$(FORMAL_TOP_wr) ;; \
+	    rd) top=$(FORMAL_TOP_rd) ;; wr) top=$(FORMAL_TOP_wr) ;; pack) top=$(FORMAL_TOP_pack) ;; \
 	  esac; \
 	  status=0; \
 	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth) \
