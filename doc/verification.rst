@@ -400,12 +400,16 @@ are described in ``dv/formal/README.rst``.
    * - Write engine
      - Every burst taken from the packers appears on the address and data channels exactly once, in order, with its own eye and plane on each beat and WLAST on its last beat only, before its response, and a row end response counts its row
      - Shipped queue depths (8, 4, 32), bursts of 1 to 8 beats, depth 4
+   * - Write engine packer
+     - Every accepted luma sample is read out of the burst ring exactly once, in its own lane of its own beat
+     - Rows of 64 or 128 pixels, ring of 32 beats, depth 4
 
-Three parts are left out. The write engine proof starts at the packers'
-burst buffer, so the placement of each eye pixel into its byte is checked
-only by the write engine's unit test and the byte maps of the top-level
-harness. The texture band proof covers words written since the last reset.
-The read engine proof follows one sample of each watched beat.
+Some parts are left out. The write engine proofs cover luma samples from
+the pixel port to the bus, but not CbCr samples or the burst addresses and
+lengths, which are checked by the write engine's unit test and the byte maps
+of the top-level harness. The texture band proof covers words written since
+the last reset. The read engine proof follows one sample of each watched
+beat.
 
 10 Parameter range
 ==================
