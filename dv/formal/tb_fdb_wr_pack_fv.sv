@@ -38,13 +38,16 @@ module tb_fdb_wr_pack_fv;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  // Each frame gets a new size, at least 64 pixels wide as the push checks
-  // require. Both banks offer the frame that the packer waits for.
+  // Both banks offer the frame that the packer waits for.
+  // Each reset draws a frame width, at least 64 pixels as the push checks
+  // require, and each frame draws its height and planes.
+  logic [DIM_BITS-1:0] width;
+
   function automatic job_t random_job();
     job_t job;
     job        = '0;
-    job.width  = DIM_BITS'(64 * $urandom_range(1, MAX_WIDTH / 64));
     job.height = DIM_BITS'(2 * $urandom_range(1, 3));
+    job.width  = width;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       job.plane[plane].addr   = {AXI_ADDR_BITS'($urandom), 8'h00};
       job.plane[plane].stride = 32'(MAX_WIDTH * 2 * $urandom_range(1, 2));
@@ -56,6 +59,7 @@ module tb_fdb_wr_pack_fv;
   int   pixels;
   int   beats;
   int   checks;
+  int   chroma_checks;
   int   pixel_weight;
   int   read_weight;
   job_t job;
@@ -67,21 +71,23 @@ module tb_fdb_wr_pack_fv;
   end
 
   initial begin
-    resets       = 0;
-    pixels       = 0;
-    beats        = 0;
-    checks       = 0;
-    pixel_weight = 50;
-    read_weight  = 50;
-    rst_n        = 1'b0;
-    bank         = '0;
-    valid        = 1'b0;
-    pix          = '0;
-    burst_ready  = 1'b0;
-    beat_ren     = 1'b0;
-    beat_plane   = 1'b0;
-    tag          = 1'b0;
-    job          = random_job();
+    resets        = 0;
+    pixels        = 0;
+    beats         = 0;
+    checks        = 0;
+    chroma_checks = 0;
+    pixel_weight  = 50;
+    read_weight   = 50;
+    rst_n         = 1'b0;
+    bank          = '0;
+    valid         = 1'b0;
+    pix           = '0;
+    burst_ready   = 1'b0;
+    beat_ren      = 1'b0;
+    beat_plane    = 1'b0;
+    tag           = 1'b0;
+    width         = DIM_BITS'(MAX_WIDTH);
+    job           = random_job();
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -90,12 +96,14 @@ module tb_fdb_wr_pack_fv;
         resets       = resets + 1;
         pixel_weight = $urandom_range(20, 100);
         read_weight  = $urandom_range(20, 100);
+        width        = DIM_BITS'(64 * $urandom_range(1, MAX_WIDTH / 64));
+        job          = random_job();
       end else begin
         rst_n = 1'b1;
       end
 
-      // A new frame size once the last frame has ended
-      if (!u_fv.u_dut.active_r && $urandom_range(0, 3) == 0) begin
+      // A new frame once the last frame has ended
+      if (rst_n && !u_fv.u_dut.active_r && $urandom_range(0, 3) == 0) begin
         job = random_job();
       end
       for (int b = 0; b < 2; b++) begin
@@ -121,8 +129,8 @@ module tb_fdb_wr_pack_fv;
     end
 
     $display(
-        "pack sim: %0d cycles, %0d resets, %0d pixels, %0d luma beats read, %0d tagged pixels read",
-        CYCLES, resets, pixels, beats, checks);
+        "pack sim: %0d cycles, %0d resets, %0d pixels, %0d luma beats read, %0d tagged pixels read, %0d tagged sites read",
+        CYCLES, resets, pixels, beats, checks, chroma_checks);
     $finish;
   end
 
@@ -135,6 +143,9 @@ module tb_fdb_wr_pack_fv;
     end
     if (rst_n && u_fv.tag_read) begin
       checks <= checks + 1;
+    end
+    if (rst_n && u_fv.ctag_read) begin
+      chroma_checks <= chroma_checks + 1;
     end
   end
 
