@@ -401,13 +401,13 @@ are described in ``dv/formal/README.rst``.
      - Every burst taken from the packers appears on the address and data channels exactly once, in order, with its own eye and plane on each beat and WLAST on its last beat only, before its response, and a row end response counts its row
      - Shipped queue depths (8, 4, 32), bursts of 1 to 8 beats, depth 4
    * - Write engine packer
-     - Every accepted luma sample is read out of the burst ring exactly once, in its own lane of its own beat
-     - Rows of 64 or 128 pixels, ring of 32 beats, depth 4
+     - Every accepted luma sample and CbCr site is read out of the burst ring exactly once, in its own lanes of its own beat
+     - Rows of 64 or 128 pixels, one width per reset, ring of 32 beats, depth 4
 
-Some parts are left out. The write engine proofs cover luma samples from
-the pixel port to the bus, but not CbCr samples or the burst addresses and
-lengths, which are checked by the write engine's unit test and the byte maps
-of the top-level harness. The texture band proof covers words written since
+Some parts are left out. The write engine proofs cover every sample from
+the pixel port to the bus, but not the burst addresses and lengths, which
+are checked by the write engine's unit test and the byte maps of the
+top-level harness. The texture band proof covers words written since
 the last reset. The read engine proof follows one sample of each watched
 beat.
 
