@@ -3,7 +3,9 @@
 // ============================================================================
 #include "pos_monitor.h"
 
+#include <algorithm>
 #include <cmath>
+#include <cstdio>
 
 #include "svdpi.h"
 
@@ -95,6 +97,50 @@ void PosMonitor::check_exact(int index, int row_y, const Job& job, const uint32_
   }
 }
 
+// Nearest job by map distance. Jobs with the same map, such as repeated poses, are told apart by
+// taking the oldest one whose frame still lacks rows on this evaluator.
+int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distance) {
+  std::vector<double> distance(tracker->num_jobs());
+  for (int slot = 0; slot < tracker->num_jobs(); slot++) {
+    const Job* job = tracker->job(slot);
+    distance[slot] = map_distance(seen, job->map[index], job->width, job->height, code_max);
+    best_distance = std::min(best_distance, distance[slot]);
+  }
+  int best = -1;
+  for (int slot = 0; slot < tracker->num_jobs(); slot++) {
+    if (distance[slot] > best_distance + 1e-9) continue;
+    if (best < 0) best = slot;
+    const auto& counts = announced[index];
+    uint64_t seen_rows = 0;
+    if (slot < int(counts.size()))
+      for (uint16_t n : counts[slot]) seen_rows += n;
+    if (seen_rows < uint64_t(tracker->job(slot)->height)) return slot;
+  }
+  return best;
+}
+
+// Every evaluator must announce each row of a frame exactly once.
+void PosMonitor::check_row_count(int index, int slot) {
+  const Job& job = *tracker->job(slot);
+  std::vector<uint16_t> counts(size_t(job.height), 0);
+  if (slot < int(announced[index].size()) && !announced[index][slot].empty()) counts = announced[index][slot];
+  uint64_t total = 0;
+  int repeated = -1, missing = -1;
+  for (int y = 0; y < job.height; y++) {
+    total += counts[y];
+    if (counts[y] > 1 && repeated < 0) repeated = y;
+    if (counts[y] == 0 && missing < 0) missing = y;
+  }
+  if (total == uint64_t(job.height) && repeated < 0) return;
+  char detail[96] = "";
+  if (repeated >= 0)
+    std::snprintf(detail, sizeof(detail), ", row %d announced %u times", repeated, unsigned(counts[repeated]));
+  else if (missing >= 0)
+    std::snprintf(detail, sizeof(detail), ", row %d never announced", missing);
+  TB_ERROR("evaluator %d job %d: %llu row announcements in a %d-row frame%s", index, slot,
+           (unsigned long long)total, job.height, detail);
+}
+
 void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapFormat& format) {
   if (!enabled || !tracker) return;
   if (index < 0 || index >= NUM_EVALUATORS) {
@@ -102,16 +148,8 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
     return;
   }
   DoubleMap seen = decode_map(map_words, format);
-  int best = -1;
   double best_distance = 1e18;
-  for (int slot = 0; slot < tracker->num_jobs(); slot++) {
-    const Job* job = tracker->job(slot);
-    double distance = map_distance(seen, job->map[index], job->width, job->height, code_max);
-    if (distance < best_distance) {
-      best_distance = distance;
-      best = slot;
-    }
-  }
+  int best = match_job(index, seen, best_distance);
   if (best < 0) {
     TB_ERROR("evaluator %d row %d: map announced with no job pushed", index, row_y);
     return;
@@ -134,6 +172,13 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
     }
   }
   check_exact(index, row_y, job, map_words, format);
+
+  auto& counts = announced[index];
+  if (int(counts.size()) <= best) counts.resize(best + 1);
+  if (counts[best].empty()) counts[best].assign(size_t(job.height), 0);
+  if (row_y < job.height) counts[best][row_y]++;
+  else TB_ERROR("evaluator %d job %d: row %d announced in a %d-row frame", index, best, row_y, job.height);
+
   rows[index].push_back(Announced{row_y, best});
   if (rows[index].size() > 64) rows[index].pop_front();
 }

@@ -7,6 +7,7 @@
 #include <deque>
 #include <set>
 #include <utility>
+#include <vector>
 
 #include "plane_tracker.h"
 
@@ -35,10 +36,12 @@ public:
 
   void reset() {
     for (auto& q : rows) q.clear();
+    for (auto& a : announced) a.clear();
     reported.clear();
   }
   void row(int index, int row_y, const uint32_t* map_words, const MapFormat& format);
   void position(int index, bool ok, int32_t u, int32_t v, int x, int y, int code);
+  void check_row_count(int index, int slot);
 
 private:
   struct Announced {
@@ -46,7 +49,9 @@ private:
     int slot;
   };
   std::deque<Announced> rows[NUM_EVALUATORS];
+  std::vector<std::vector<uint16_t>> announced[NUM_EVALUATORS];  // per job slot, announcements of each row
   std::set<std::pair<int, int>> reported;  // evaluator and job already reported for a table mismatch
+  int match_job(int index, const DoubleMap& seen, double& best_distance);
   void check_exact(int index, int row_y, const Job& job, const uint32_t* map_words, const MapFormat& format);
 };
 

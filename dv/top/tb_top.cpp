@@ -800,9 +800,10 @@ int Harness::run() {
     if (missing) TB_ERROR("job %d: %zu reference bytes not read exactly once", slot, missing);
   }
   for (int i = 0; i < NUM_EVALUATORS; i++) {
-    const PosMonitor::Stats& s = pos_monitor().stats[i];
-    if (((opt.pos_mask >> i) & 1) && s.checked == 0)
+    if (!((opt.pos_mask >> i) & 1)) continue;
+    if (pos_monitor().stats[i].checked == 0)
       TB_ERROR("evaluator %d reported no position (monitor not bound or evaluator idle)", i);
+    for (int slot = 0; slot < done; slot++) pos_monitor().check_row_count(i, slot);
   }
   if (opt.reset_after_reads >= 0 && !reset_done_once) TB_ERROR("the mid-traffic reset never happened");
   if (opt.expect_rotation && !pos_monitor().zero_increment_maps)
