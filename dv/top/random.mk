@@ -57,7 +57,7 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/random$(1)/case > $(TOP_OUT)/random$(1)/model.log 2>&1 \
 	  || { cat $(TOP_OUT)/random$(1)/model.log; exit 1; }
 	@$(if $(filter beyond,$(3)),$(call top_counters_check,$(TOP_OUT)/random$(1)/case,random$(1),pose && band,band drop with the pose flag),true)
-	$(call top_run_listed,random$(1),$(2),--case $(TOP_OUT)/random$(1)/case $$$$(cat $(TOP_OUT)/random$(1)/case/options.txt))
+	$(call top_run_listed,random$(1),$(2),--case $(TOP_OUT)/random$(1)/case --check-latency $$$$(cat $(TOP_OUT)/random$(1)/case/options.txt))
 endef
 
 $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s))),$(word 3,$(subst :, ,$(s))))))

@@ -250,6 +250,7 @@ private:
   bool eye_seen = false;
   double row_time = 0;
   double worst_latency = 0;
+  std::vector<bool> latency_target;  // per slot, ISP delivers its rows no faster than one per row time
   uint64_t frame_time_max = 0;
   double worst_psnr_margin = 1e9;
   uint64_t frames_compared = 0, mismatches = 0;
@@ -282,12 +283,14 @@ void Harness::plan_isp() {
   if (opt.isp_mode == "paced") pace = uint32_t(std::lround(row_time));
   else if (opt.isp_mode == "burst") pace = 1;
   else pace = uint32_t(std::strtoul(opt.isp_mode.c_str(), nullptr, 0));
+  latency_target.assign(jobs.size(), false);
   for (int j = 0; j < int(jobs.size()); j++) {
     IspFrame f;
     f.height = jobs[j].height;
     f.pace = (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_pace : pace;
     f.delay = j == 0 ? opt.isp_delay : (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_delay : opt.isp_gap;
     isp.add_frame(f);
+    latency_target[j] = f.pace >= uint32_t(std::lround(row_time));
   }
 }
 
@@ -489,7 +492,7 @@ void Harness::watch_eye_rows() {
         ready = std::max(ready, push_cycles[slot]);
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
-        if (opt.check_latency && latency > 48.0)
+        if (opt.check_latency && latency_target[slot] && latency > 48.0)
           TB_ERROR("eye %d job %d row %d: written %.1f row times after its reference row was ready (limit 48)", e,
                    slot, t, latency);
       }
@@ -761,6 +764,10 @@ void Harness::final_checks() {
 // ----------------------------------------------------------------------------
 int Harness::run() {
   plan_isp();
+  for (int j = 0; opt.check_latency && j < int(jobs.size()); j++)
+    if (!latency_target[j])
+      TB_INFO("job %d: latency measured, not checked, as its ISP rows come faster than one per %.1f cycles", j,
+              row_time);
   start_reset(int(random.range(5, 15)));
   last_progress = cycle;
   while (phase != Phase::Done) {
