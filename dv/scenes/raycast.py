@@ -12,6 +12,9 @@ import numpy as np
 
 NUM_PLANES = 10
 PIX_MAX = 1023
+FOCAL_MIN = 64.0
+ROT_MAX = 10.0
+TRANS_MAX = 40.0
 
 
 # ============================================================================
@@ -302,7 +305,7 @@ def sized_rig(width, height, band, pose, near, far):
     256-pixel frame would exceed the band at full width and only exercise the drop path.
     """
     yaw, pitch, roll, head = pose
-    focal = 0.5 * width
+    focal = max(FOCAL_MIN, 0.5 * width)
     centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
     scale = 1.0
     while True:
@@ -387,6 +390,43 @@ def scene_band_edge(args):
                   8 * z_band)]
 
 
+def scene_full_pose(args):
+    """Every camera at the limits of the pose range, one axis at a time and combined."""
+    width, height = args.width or 256, args.height or 64
+    focal = max(FOCAL_MIN, 0.5 * width)
+    centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
+    near, far = 700.0, 6000.0
+
+    def cam(angles, position):
+        return Camera(focal, focal, centre_x, centre_y, rotation(*angles), position)
+
+    rig = [cam((0.0, 0.0, 0.0), [x, 22.0, 12.0]) for x in (-34.0, 34.0)]
+
+    # Eye poses: (yaw, pitch, roll) in degrees and position in mm
+    single = [
+        [((ROT_MAX, 0.0, 0.0), [-32.0, 0.0, 0.0]), ((0.0, -ROT_MAX, 0.0), [32.0, 0.0, 0.0])],
+        [((0.0, 0.0, ROT_MAX), [-32.0, 0.0, 0.0]), ((0.0, 0.0, 0.0), [TRANS_MAX, 0.0, 0.0])],
+        [((0.0, 0.0, 0.0), [-32.0, -TRANS_MAX, 0.0]), ((0.0, 0.0, 0.0), [32.0, 0.0, -TRANS_MAX])],
+    ]
+    rigs = [rig + [cam(*eye) for eye in eyes] for eyes in single]
+
+    # Combined: references and eyes turned and moved to opposite corners of the range, then
+    # the whole rig turned to one corner so that only the translations differ.
+    corner = (ROT_MAX, -ROT_MAX, ROT_MAX)
+    opposite = tuple(-a for a in corner)
+    rigs.append([cam(opposite, [x, TRANS_MAX, TRANS_MAX]) for x in (-TRANS_MAX, TRANS_MAX)] +
+                [cam(corner, [x, -TRANS_MAX, -TRANS_MAX]) for x in (-TRANS_MAX, TRANS_MAX)])
+    rigs.append([cam(corner, [x, -TRANS_MAX, TRANS_MAX]) for x in (-TRANS_MAX, TRANS_MAX)] +
+                [cam(corner, [x, TRANS_MAX, -TRANS_MAX]) for x in (-TRANS_MAX, TRANS_MAX)])
+
+    # A wall running from just beyond the near plane to just inside the far plane across the
+    # view gives nearly every depth code.
+    surfaces = room() + [Quad([-0.95 * near, -3000.0, 1.01 * near],
+                              [0.95 * far + 0.95 * near, 0.0, 0.99 * far - 1.01 * near],
+                              [0.0, 3000.0, 0.0], 20)]
+    return [Frame(cams, surfaces, width, height, near, far) for cams in rigs]
+
+
 def scene_invalid_row(args):
     cams = default_rig(128, eye_yaw=-5.0, eye_pitch=2.0, eye_roll=-1.0, head=(-8.0, 5.0, 10.0))
     frame = Frame(cams, room(), 128, 128, 700.0, 6000.0)
@@ -400,6 +440,7 @@ SCENES = {
     "identity": scene_identity,
     "rotation": scene_rotation,
     "band_edge": scene_band_edge,
+    "full_pose": scene_full_pose,
     "invalid_row": scene_invalid_row,
 }
 
@@ -410,8 +451,8 @@ def main():
     parser.add_argument("--scene", action="append", choices=sorted(SCENES), help="default: all")
     parser.add_argument("--depth-bits", type=int, default=12)
     parser.add_argument("--band", type=int, default=32)
-    parser.add_argument("--width", type=int, help="frame width of the sized general, multiframe "
-                        "and band_edge scenes")
+    parser.add_argument("--width", type=int, help="frame width of the sized general, multiframe, "
+                        "band_edge and full_pose scenes")
     parser.add_argument("--height", type=int, help="frame height, with --width")
     parser.add_argument("--frames", type=int, default=3, help="multiframe jobs, with --width")
     args = parser.parse_args()
