@@ -197,6 +197,17 @@ $(eval $(call top_test,layout-tall,layout,multiframe,--isp burst --check-frame-t
 $(eval $(call top_test,middle-general,middle,general,--isp paced --check-latency,$(TOP_W1024)))
 $(eval $(call top_test,middle-bandedge,middle,band_edge,--isp burst,--width 1024 $(TOP_EDGE)))
 
+# ----------------------------------------------------------------------------
+# Full pose range
+# ----------------------------------------------------------------------------
+# Five jobs put every camera at the limits of the pose range, one axis at a
+# time and combined. At 48 rows a shift of BAND + 1 to 47 rows stays in the
+# frame, so the band drops pixels at the default build as well.
+TOP_FULLPOSE := --height 48
+
+$(eval $(call top_test,default-fullpose,default,full_pose,--isp paced --check-latency,--width 2048 $(TOP_FULLPOSE)))
+$(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-latency,--width 512 $(TOP_FULLPOSE)))
+
 # Full frames at the default build take tens of minutes, so they run outside CI.
 TOP_OUTSIDE_CI := full-latency full-throughput
 TOP_FULL       := --width 2048 --height 2048 --frames 2
