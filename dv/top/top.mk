@@ -208,6 +208,21 @@ TOP_FULLPOSE := --height 48
 $(eval $(call top_test,default-fullpose,default,full_pose,--isp paced --check-latency,--width 2048 $(TOP_FULLPOSE)))
 $(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-latency,--width 512 $(TOP_FULLPOSE)))
 
+# ----------------------------------------------------------------------------
+# Narrow frames
+# ----------------------------------------------------------------------------
+# The narrowest frame has the shortest row time, so the fixed delay from the
+# push to a valid table bank and any per-row overhead weigh most there. The
+# latency tests push the job as its ISP frame starts.
+TOP_NARROW   := --width 64 --height 128
+
+# Known failures: the latency and frame time of 64-pixel frames miss their targets
+TOP_KNOWN_FAIL += narrow-latency narrow-throughput
+
+$(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
+$(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
+$(eval $(call top_test,narrow-throughput,b32d12,multiframe,--isp burst --check-frame-time,$(TOP_NARROW) --frames 3))
+
 # Full frames at the default build take tens of minutes, so they run outside CI.
 TOP_OUTSIDE_CI := full-latency full-throughput
 TOP_FULL       := --width 2048 --height 2048 --frames 2
