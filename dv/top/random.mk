@@ -7,6 +7,10 @@ TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:b
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
 
+# Seeds at the default and layout builds, chosen from the generator's draws
+# alone for a paced ISP and at most about 300,000 pixels per case
+TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layout:beyond
+
 # Known failure: 109 misses the Y-PSNR margin while equal to the model
 TOP_KNOWN_FAIL   += random109
 
