@@ -72,7 +72,7 @@ The harness contains the following models and checks.
    * - Scoreboard
      - Eye planes, counters and flags compared exactly with the fixed-point model
    * - Position monitor
-     - Bound into every projective evaluator, compares each mapped position with the double-precision path
+     - Bound into every projective evaluator, compares each mapped position with the double-precision path, and requires each evaluator to announce every row of every frame exactly once
    * - Invariant checks
      - Each reference byte read once per frame and never before its row is ready, each eye byte written once per frame, nothing written outside the eye planes
    * - Watchdog
@@ -107,7 +107,18 @@ The ISP model paces rows at one row time or delivers a frame at once (burst).
 The width is MAX_WIDTH with a probability of one third and
 otherwise a multiple of 64 below it, and the height is even, from 32 to 128.
 Build b32d12 is MAX_WIDTH 256, BAND 32 and DEPTH_BITS 12, and b8d8 is
-MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
+MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds from 201 run at the default
+and layout builds of section 10. They were picked from the generator's draws
+alone, before any run, for a paced ISP and at most about 300,000 pixels per
+case.
+
+Every seed measures the eye-row latency. The 48-row-time target of section 3
+is checked on each job whose ISP delivers one row per row time. A burst ISP
+makes a whole frame ready at once, and because the block writes about one row
+per row time, the latency of row t then grows with t whatever the design. For
+those jobs the latency is reported and not checked.
+
+The seeds are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +235,38 @@ MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
      - 246 to 564
      - 1%
      - burst
+   * - 201
+     - layout
+     - band
+     - 64 × 84
+     - 4
+     - 320 to 571
+     - 4%
+     - paced
+   * - 204
+     - default
+     - band
+     - 1792 × 110
+     - 1
+     - 400 to 455
+     - 16%
+     - paced
+   * - 212
+     - layout
+     - beyond
+     - 384 × 60
+     - 2
+     - 369 to 418
+     - 28%
+     - paced
+   * - 214
+     - default
+     - beyond
+     - 2048 × 68
+     - 2
+     - 219 to 464
+     - 15%
+     - paced
 
 2.2 Window drops
 ----------------
@@ -248,13 +291,13 @@ The customer's targets and where each is measured are listed below.
    * - Target
      - Measurement
    * - Mapped positions within 1/32 pixel of the double-precision model at every pixel
-     - Position monitor on all eight evaluators, every mapped pixel of every top-level test; evaluator unit test on random maps; model self-test over random poses within ±10° and ±40 mm
+     - Position monitor on all eight evaluators, every mapped pixel of every top-level test, including the full-pose scene at the default and layout builds (section 10) and the beyond seeds; evaluator unit test on random maps; model self-test over random poses within ±10° and ±40 mm
    * - Y-PSNR no more than 0.1 dB below the double-precision model's
      - Harness, per eye, against the ray caster's true view; model self-test on the general scene
    * - A frame in at most 1.1 × W × H cycles
-     - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048
+     - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048, and on 64-pixel frames at MAX_WIDTH 256
    * - Each eye row within 48 row times of its reference row becoming ready
-     - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048, and at MAX_WIDTH 256 and BAND 32 with the job pushed as its ISP frame starts and 3500 cycles ahead
+     - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048, at MAX_WIDTH 256 and BAND 32 with the job pushed as its ISP frame starts and 3500 cycles ahead, on 64-pixel frames at BAND 8 and 32 with the job pushed as its ISP frame starts, and in every random seed with a paced ISP
 
 4 Corner cases
 ==============
@@ -415,12 +458,12 @@ two full 2048 × 2048 frames at the default build.
      - 256
      - 32
      - 12
-     - general, generalahead, identity, bandedge, readerror, posechange
+     - general, generalahead, identity, bandedge, readerror, posechange, narrow-latency, narrow-throughput
    * - b8d8
      - 256
      - 8
      - 8
-     - backtoback, rotation, bandedge8, readerrornext, reset
+     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8
    * - middle
      - 1024
      - 16
@@ -430,15 +473,16 @@ two full 2048 × 2048 frames at the default build.
      - 512
      - 8
      - 12
-     - layout-latency, layout-throughput, layout-bandedge, layout-tall
+     - layout-latency, layout-throughput, layout-bandedge, layout-tall, layout-fullpose
    * - default
      - 2048
      - 32
      - 12
-     - default-latency, default-throughput, default-bandedge, full-latency and full-throughput (``make measure-full``)
+     - default-latency, default-throughput, default-bandedge, default-fullpose, full-latency and full-throughput (``make measure-full``)
 
 The general and multiframe scenes are drawn for these builds with a focal
-length of half the width. Because a row shift grows with the focal length and
+length of half the width, and at least 64 pixels, the smallest that a push
+accepts. Because a row shift grows with the focal length and
 the frame height, the ray caster scales each nominal pose (rotation, head
 translation and the cameras' offset from the eyes' baseline) down until the
 largest row shift of every forward map, sampled over the frame at the near and
@@ -446,6 +490,51 @@ far planes, is at most 0.7 × BAND. These frames therefore carry no pose flag
 and no band drops, and the band-edge scene covers both. At the default and
 layout builds the multiframe scene, three poses of the general scene, serves
 as the general test.
+
+The full-pose scene is not scaled. Its five jobs, of 48 rows at the full width
+of the build, place the cameras at the limits of the operating range
+(Farandole-DIBR arithmetic and accuracy, section 2), as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Eye 0
+     - Eye 1
+     - References
+   * - 0
+     - Yaw 10° at (−32, 0, 0) mm
+     - Pitch −10° at (32, 0, 0) mm
+     - Not turned, at (∓34, 22, 12) mm
+   * - 1
+     - Roll 10° at (−32, 0, 0) mm
+     - Not turned, at (40, 0, 0) mm
+     - As job 0
+   * - 2
+     - Not turned, at (−32, −40, 0) mm
+     - Not turned, at (32, 0, −40) mm
+     - As job 0
+   * - 3
+     - Yaw 10°, pitch −10°, roll 10°, at (−40, −40, −40) mm
+     - As eye 0, at (40, −40, −40) mm
+     - Yaw −10°, pitch 10°, roll −10°, at (∓40, 40, 40) mm
+   * - 4
+     - Yaw 10°, pitch −10°, roll 10°, at (−40, 40, −40) mm
+     - As eye 0, at (40, 40, −40) mm
+     - As the eyes, at (∓40, −40, 40) mm
+
+Besides the room of the general scene, a wall crosses the upper half of the
+view from just beyond the near plane to just inside the far plane, so nearly
+every depth code is mapped. Every job sets the pose flag, and at 48 rows a
+shift of BAND + 1 to 47 rows stays in the frame, so the model counts band
+drops in jobs 1 to 4 at the default build and in every job at the layout
+build. Every mapped position, including those of
+pixels that the band drops, is checked against the double path.
+
+The narrow tests run 64 × 128 frames, the narrowest width, where a row time is
+70.4 cycles. The fixed time from the push to a valid table bank and any
+overhead per row weigh most at this width. The latency tests push the job as
+its ISP frame starts, and the throughput test runs three frames back to back.
 
 Each latency test paces the ISP at one row every 1.1 × W cycles and checks
 every eye row. Each throughput test makes every reference row ready at once,
