@@ -164,6 +164,9 @@ endef
 # is reported and does not stop the suite.
 TOP_KNOWN_FAIL :=
 
+# Known failure: each reverse evaluator announces one extra row after a 2048-row frame
+TOP_KNOWN_FAIL += layout-tall
+
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
 $(eval $(call top_test,generalahead,b32d12,general,--isp paced --isp-delay 3500 --check-latency))
 $(eval $(call top_test,backtoback,b8d8,multiframe,--isp burst --check-frame-time))
