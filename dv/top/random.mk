@@ -7,6 +7,10 @@ TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:b
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
 
+# Seeds at the default and layout builds, chosen from the generator's draws
+# alone for a paced ISP and at most about 300,000 pixels per case
+TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layout:beyond
+
 # Known failure: 109 misses the Y-PSNR margin while equal to the model
 TOP_KNOWN_FAIL   += random109
 
@@ -57,7 +61,7 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/random$(1)/case > $(TOP_OUT)/random$(1)/model.log 2>&1 \
 	  || { cat $(TOP_OUT)/random$(1)/model.log; exit 1; }
 	@$(if $(filter beyond,$(3)),$(call top_counters_check,$(TOP_OUT)/random$(1)/case,random$(1),pose && band,band drop with the pose flag),true)
-	$(call top_run_listed,random$(1),$(2),--case $(TOP_OUT)/random$(1)/case $$$$(cat $(TOP_OUT)/random$(1)/case/options.txt))
+	$(call top_run_listed,random$(1),$(2),--case $(TOP_OUT)/random$(1)/case --check-latency $$$$(cat $(TOP_OUT)/random$(1)/case/options.txt))
 endef
 
 $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s))),$(word 3,$(subst :, ,$(s))))))

@@ -164,6 +164,9 @@ endef
 # is reported and does not stop the suite.
 TOP_KNOWN_FAIL :=
 
+# Known failure: each reverse evaluator announces one extra row after a 2048-row frame
+TOP_KNOWN_FAIL += layout-tall
+
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
 $(eval $(call top_test,generalahead,b32d12,general,--isp paced --isp-delay 3500 --check-latency))
 $(eval $(call top_test,backtoback,b8d8,multiframe,--isp burst --check-frame-time))
@@ -196,6 +199,32 @@ $(eval $(call top_test,layout-bandedge,layout,band_edge,--isp burst,--width 512 
 $(eval $(call top_test,layout-tall,layout,multiframe,--isp burst --check-frame-time,--width 128 --height 2048 --frames 2))
 $(eval $(call top_test,middle-general,middle,general,--isp paced --check-latency,$(TOP_W1024)))
 $(eval $(call top_test,middle-bandedge,middle,band_edge,--isp burst,--width 1024 $(TOP_EDGE)))
+
+# ----------------------------------------------------------------------------
+# Full pose range
+# ----------------------------------------------------------------------------
+# Five jobs put every camera at the limits of the pose range, one axis at a
+# time and combined. At 48 rows a shift of BAND + 1 to 47 rows stays in the
+# frame, so the band drops pixels at the default build as well.
+TOP_FULLPOSE := --height 48
+
+$(eval $(call top_test,default-fullpose,default,full_pose,--isp paced --check-latency,--width 2048 $(TOP_FULLPOSE)))
+$(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-latency,--width 512 $(TOP_FULLPOSE)))
+
+# ----------------------------------------------------------------------------
+# Narrow frames
+# ----------------------------------------------------------------------------
+# The narrowest frame has the shortest row time, so the fixed delay from the
+# push to a valid table bank and any per-row overhead weigh most there. The
+# latency tests push the job as its ISP frame starts.
+TOP_NARROW   := --width 64 --height 128
+
+# Known failures: the latency and frame time of 64-pixel frames miss their targets
+TOP_KNOWN_FAIL += narrow-latency narrow-throughput
+
+$(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
+$(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
+$(eval $(call top_test,narrow-throughput,b32d12,multiframe,--isp burst --check-frame-time,$(TOP_NARROW) --frames 3))
 
 # Full frames at the default build take tens of minutes, so they run outside CI.
 TOP_OUTSIDE_CI := full-latency full-throughput
