@@ -541,7 +541,12 @@ eye 1. Plane index p is 0 to 2 for the luma, CbCr and depth planes of
 reference 0, 3 to 5 for reference 1, 6 and 7 for the luma and CbCr planes of
 eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at
 0xFFFFFFFF and is cleared by CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to
-four in one cycle, one for each warper that drops a pixel.
+four in one cycle, one for each warper that drops a pixel. Events are
+registered before they are counted, so a read sampled in the cycle after an
+event does not include it yet and a read sampled two cycles after it does.
+CTRL.CLR_CNT has the same delay. The counters read zero from the second cycle
+after the write takes effect, and the events of the write cycle are cleared
+with them.
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
@@ -668,8 +673,8 @@ outcome is fixed as below.
      - The read returns the value before the write
    * - A counter is read in the cycle it increments
      - The read returns the value before the increment
-   * - CLR_CNT in the cycle a counter increments
-     - The counter becomes zero, also when the increment is a refused push of the same write
+   * - CLR_CNT in the cycle of a counted event
+     - The counter becomes zero, also when the event is a refused push of the same write
    * - A staging write and a push
      - The slave handles one write at a time, so the push copies the staging set as it was before the later write
    * - W1C clear of a bit in the cycle its cause occurs again

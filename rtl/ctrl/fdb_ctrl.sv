@@ -393,9 +393,8 @@ module fdb_ctrl
     return INC_BITS'(bits[0]) + INC_BITS'(bits[1]) + INC_BITS'(bits[2]) + INC_BITS'(bits[3]);
   endfunction
 
-  // The increments come late from the ports, so only the low bits add them.
-  // The upper bits choose between their value and its successor, both formed
-  // from the register alone.
+  // Only the low bits add the increment. The upper bits choose between their
+  // value and its successor, both formed from the register alone.
   function automatic logic [CNT_BITS-1:0] add_sat(input logic [CNT_BITS-1:0] value,
                                                   input logic [INC_BITS-1:0] inc);
     logic [           INC_BITS:0] low;
@@ -410,21 +409,54 @@ module fdb_ctrl
     return {low[INC_BITS] ? high_next : high, low[INC_BITS-1:0]};
   endfunction
 
+  // Events and the clear are registered before the count, so every counter
+  // runs one cycle behind its events. A clear still wins over the events of
+  // its own write cycle. Each counter has its own copy of the clear, which
+  // would otherwise drive all 192 counter bits.
+  logic [        3:0] band_drop_r;
+  logic [        3:0] win_drop_r;
+  logic               rd_err_r;
+  logic               wr_err_r;
+  logic               refused_r;
+  logic               frame_done_r;
+  (* keep *)
+  logic [CNT_NUM-1:0] clr_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      band_drop_r  <= '0;
+      win_drop_r   <= '0;
+      rd_err_r     <= 1'b0;
+      wr_err_r     <= 1'b0;
+      refused_r    <= 1'b0;
+      frame_done_r <= 1'b0;
+      clr_cnt_r    <= '0;
+    end else begin
+      band_drop_r  <= i_band_drop;
+      win_drop_r   <= i_win_drop;
+      rd_err_r     <= i_rd_err;
+      wr_err_r     <= i_wr_err;
+      refused_r    <= push_req && !push_accept;
+      frame_done_r <= i_frame_done;
+      clr_cnt_r    <= {CNT_NUM{clr_cnt}};
+    end
+  end
+
   always_comb begin
     count_inc              = '0;
-    count_inc[CNT_BAND]    = ones(i_band_drop);
-    count_inc[CNT_WIN]     = ones(i_win_drop);
-    count_inc[CNT_RD_ERR]  = INC_BITS'(i_rd_err);
-    count_inc[CNT_WR_ERR]  = INC_BITS'(i_wr_err);
-    count_inc[CNT_REFUSED] = INC_BITS'(push_req && !push_accept);
-    count_inc[CNT_FRAMES]  = INC_BITS'(i_frame_done);
+    count_inc[CNT_BAND]    = ones(band_drop_r);
+    count_inc[CNT_WIN]     = ones(win_drop_r);
+    count_inc[CNT_RD_ERR]  = INC_BITS'(rd_err_r);
+    count_inc[CNT_WR_ERR]  = INC_BITS'(wr_err_r);
+    count_inc[CNT_REFUSED] = INC_BITS'(refused_r);
+    count_inc[CNT_FRAMES]  = INC_BITS'(frame_done_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clr_cnt) begin
-      count_r <= '0;
-    end else begin
-      for (int c = 0; c < CNT_NUM; c++) begin
+    for (int c = 0; c < CNT_NUM; c++) begin
+      if (!i_rst_n || clr_cnt_r[c]) begin
+        count_r[c] <= '0;
+      end else begin
         count_r[c] <= add_sat(count_r[c], count_inc[c]);
       end
     end
@@ -512,7 +544,7 @@ module fdb_ctrl
   else $error("error flag cleared without a write");
   a_count_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !clr_cnt |=> (count_r[CNT_FRAMES] >= $past(
+    !clr_cnt_r[CNT_FRAMES] && !clr_cnt_r[CNT_BAND] |=> (count_r[CNT_FRAMES] >= $past(
       count_r[CNT_FRAMES]
   ) && count_r[CNT_BAND] >= $past(
       count_r[CNT_BAND]

@@ -192,6 +192,8 @@ module tb_fdb_ctrl;
   bit   [ 3:0] m_enable;
   bit   [ 7:0] m_err;
   bit   [31:0] m_count    [6];
+  int          m_count_inc[6];
+  bit          m_count_clr;
   bit   [21:0] m_done     [$];
   bit          m_overflow;
   bit   [ 5:0] m_fflags   [2];
@@ -218,7 +220,11 @@ module tb_fdb_ctrl;
     m_err      = '0;
     m_overflow = 1'b0;
     m_job_wait = 0;
-    for (int i = 0; i < 6; i++) m_count[i] = '0;
+    for (int i = 0; i < 6; i++) begin
+      m_count[i]     = '0;
+      m_count_inc[i] = 0;
+    end
+    m_count_clr = 1'b0;
     for (int i = 0; i < 2; i++) begin
       m_fflags[i]  = '0;
       m_started[i] = 1'b0;
@@ -481,7 +487,7 @@ module tb_fdb_ctrl;
     m_irq = (m_irq & ~irq_clear) | irq_set;
     if (wr_commit && a == A_IRQ_ENABLE && wr_strb[0]) m_enable = wr_data[3:0];
 
-    // Counters
+    // Counters, which take the events and the clear of the cycle before
     inc[C_BAND]   = $countones(ev.band_drop);
     inc[C_WIN]    = $countones(ev.win_drop);
     inc[C_RD]     = int'(ev.rd_err);
@@ -489,14 +495,16 @@ module tb_fdb_ctrl;
     inc[C_REF]    = int'(refuse);
     inc[C_FRAMES] = int'(ev.done);
     for (int i = 0; i < 6; i++) begin
-      if (clr) begin
-        if (inc[i] != 0) cov_clr_incr++;
+      if (m_count_clr) begin
+        if (m_count_inc[i] != 0) cov_clr_incr++;
         m_count[i] = '0;
       end else begin
-        longint sum = longint'(m_count[i]) + longint'(inc[i]);
+        longint sum = longint'(m_count[i]) + longint'(m_count_inc[i]);
         m_count[i] = (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
       end
+      m_count_inc[i] = inc[i];
     end
+    m_count_clr = clr;
 
     // Queue
     if (ev.take) void'(m_queue.pop_front());
