@@ -240,20 +240,22 @@ document.
 
 The microcode program has 2631 instructions and issues at most one per clock,
 in order, with a scoreboard on the 256 registers. Every unit returns its
-result eight cycles after its operands are registered, and a dependent
-instruction can issue eleven cycles after its producer. The multiplier
-spends six of those cycles on the mantissa product, whose final add is split
-into four 28-bit chunks. In the seventh both alignments of the fraction are
-incremented, in 13-bit chunks, while the normalizing shift and the rounding
-decision are made, and the eighth only selects and packs. The adder orders
-its operands by exponent in its first stage and finishes the magnitude
-compare in its second, where equal exponents with a larger second operand
-swap the pair before alignment. The third stage adds in three 19-bit parts,
-the upper two for both carries in. The sum is rounded over two stages (the
-low 27 bits of the mantissa, then the high part with their carry) and packed
-in the eighth. The maximum of the helper unit likewise compares in 16-bit
-chunks in its first cycle and selects in its second. The table conversion
-takes five.
+result nine cycles after its operands are registered, and a dependent
+instruction can issue twelve cycles after its producer. The multiplier spends
+six of those cycles on the mantissa product, whose final add is split into
+four 28-bit chunks. The seventh normalizes the product and forms the guard and
+sticky bits. The eighth rounds, incrementing the fraction in 13-bit chunks
+while the exponent range is checked for both outcomes of the rounding, and the
+ninth packs. The rounding has its own stage because, in the stage after the
+product, it missed the clock in the whole-block synthesis of the layout build.
+The adder orders its operands by exponent in its first stage and finishes the
+magnitude compare in its second, where equal exponents with a larger second
+operand swap the pair before alignment. The third stage adds in three 19-bit
+parts, the upper two for both carries in. The sum is rounded over two stages
+(the low 27 bits of the mantissa, then the high part with their carry), its
+exponent range is checked in the eighth and it is packed in the ninth. The
+maximum of the helper unit likewise compares in 16-bit chunks in its first
+cycle and selects in its second. The table conversion takes five.
 
 The program runs in two phases. The first holds the 654 operations that
 feed the forward maps and ends with a PUBLISH instruction, which sets the

@@ -22,7 +22,7 @@ module fdb_xfm_fadd
   localparam int EXP_MAX = (1 << FP_EXP_BITS) - 1;
   localparam int ROUND_LOW_BITS = 27;
   localparam int ROUND_HIGH_BITS = FP_MANT_BITS - ROUND_LOW_BITS;
-  localparam int ADD_STAGES = 8;
+  localparam int ADD_STAGES = 9;
 
   typedef logic signed [EXP_BITS-1:0] exp_t;
 
@@ -263,20 +263,37 @@ module fdb_xfm_fadd
   end
 
   // ==========================================================================
-  // Stage 8: exponent range and packing
+  // Stage 8: exponent range
   // ==========================================================================
-  exp_t exp8;
-  fp_t  result_r;
+  exp_t                    exp8;
+  logic [FP_FRAC_BITS-1:0] frac8_r;
+  logic [ FP_EXP_BITS-1:0] exp8_r;
+  logic                    sign8_r;
+  logic                    flush8_r;
+  logic                    inf8_r;
 
   assign exp8 = exp7_r + exp_t'(round7_r[FP_MANT_BITS]);
 
   always_ff @(posedge i_clk) begin
-    if (zero7_r || (exp8 <= 0)) begin
-      result_r <= {sign7_r, 63'h0};
-    end else if (exp8 >= exp_t'(EXP_MAX)) begin
-      result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    frac8_r  <= round7_r[FP_FRAC_BITS-1:0];
+    exp8_r   <= exp8[FP_EXP_BITS-1:0];
+    sign8_r  <= sign7_r;
+    flush8_r <= zero7_r || (exp8 <= 0);
+    inf8_r   <= (exp8 >= exp_t'(EXP_MAX));
+  end
+
+  // ==========================================================================
+  // Stage 9: packing
+  // ==========================================================================
+  fp_t result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (flush8_r) begin
+      result_r <= {sign8_r, 63'h0};
+    end else if (inf8_r) begin
+      result_r <= {sign8_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign7_r, exp8[FP_EXP_BITS-1:0], round7_r[FP_FRAC_BITS-1:0]};
+      result_r <= {sign8_r, exp8_r, frac8_r};
     end
   end
 

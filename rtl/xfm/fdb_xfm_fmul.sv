@@ -91,89 +91,88 @@ module fdb_xfm_fmul
   assign exp6  = exp_r[MUL_LAT-1];
 
   // ==========================================================================
-  // Stage 7: normalize and decide the rounding
+  // Stage 7: normalize
   // ==========================================================================
-  // Both alignments of the fraction are incremented and registered apart, so
-  // that synthesis cannot share one incrementer behind the normalizing select.
-  // The exponent and its range are prepared for both outcomes of the rounding.
-  // Stage 8 then only selects, because a carry out of the increment is known
-  // here from an all-ones mantissa.
   logic                    high7;
-  logic [FP_MANT_BITS-1:0] mant7;
+  logic [FP_FRAC_BITS-1:0] frac7;
   logic                    guard7;
   logic                    sticky7;
-  logic [FP_FRAC_BITS-1:0] up_high7;
-  logic [FP_FRAC_BITS-1:0] up_low7;
-  exp_t                    exp_keep7;
-  exp_t                    exp_carry7;
+  exp_t                    exp7;
 
   logic [FP_FRAC_BITS-1:0] frac7_r;
-  logic [FP_FRAC_BITS-1:0] up_high7_r;
-  logic [FP_FRAC_BITS-1:0] up_low7_r;
-  logic                    high7_r;
-  logic                    up7_r;
-  logic                    ones7_r;
+  logic                    guard7_r;
+  logic                    sticky7_r;
   logic                    sign7_r;
-  logic [ FP_EXP_BITS-1:0] exp_keep7_r;
-  logic [ FP_EXP_BITS-1:0] exp_carry7_r;
-  logic                    flush_keep7_r;
-  logic                    flush_carry7_r;
-  logic                    inf_keep7_r;
-  logic                    inf_carry7_r;
+  logic                    zero7_r;
+  exp_t                    exp7_r;
 
-  assign high7      = prod6[PROD_BITS-1];
-  assign up_high7   = increment(prod6[PROD_BITS-2-:FP_FRAC_BITS]);
-  assign up_low7    = increment(prod6[PROD_BITS-3-:FP_FRAC_BITS]);
-  assign exp_keep7  = exp6 + exp_t'(high7);
-  assign exp_carry7 = exp_keep7 + exp_t'(1);
+  assign high7 = prod6[PROD_BITS-1];
+  assign exp7  = exp6 + exp_t'(high7);
 
   always_comb begin
     if (high7) begin
-      mant7   = prod6[PROD_BITS-1-:FP_MANT_BITS];
+      frac7   = prod6[PROD_BITS-2-:FP_FRAC_BITS];
       guard7  = prod6[PROD_BITS-1-FP_MANT_BITS];
       sticky7 = |prod6[PROD_BITS-2-FP_MANT_BITS:0];
     end else begin
-      mant7   = prod6[PROD_BITS-2-:FP_MANT_BITS];
+      frac7   = prod6[PROD_BITS-3-:FP_FRAC_BITS];
       guard7  = prod6[PROD_BITS-2-FP_MANT_BITS];
       sticky7 = |prod6[PROD_BITS-3-FP_MANT_BITS:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    frac7_r        <= mant7[FP_FRAC_BITS-1:0];
-    up_high7_r     <= up_high7;
-    up_low7_r      <= up_low7;
-    high7_r        <= high7;
-    up7_r          <= guard7 && (sticky7 || mant7[0]);
-    ones7_r        <= &mant7;
-    sign7_r        <= sign6;
-    exp_keep7_r    <= exp_keep7[FP_EXP_BITS-1:0];
-    exp_carry7_r   <= exp_carry7[FP_EXP_BITS-1:0];
-    flush_keep7_r  <= zero6 || (exp_keep7 <= 0);
-    flush_carry7_r <= zero6 || (exp_carry7 <= 0);
-    inf_keep7_r    <= (exp_keep7 >= exp_t'(EXP_MAX));
-    inf_carry7_r   <= (exp_carry7 >= exp_t'(EXP_MAX));
+    frac7_r   <= frac7;
+    guard7_r  <= guard7;
+    sticky7_r <= sticky7;
+    sign7_r   <= sign6;
+    zero7_r   <= zero6;
+    exp7_r    <= exp7;
   end
 
   // ==========================================================================
-  // Stage 8: round, exponent range and packing
+  // Stage 8: round and exponent range
   // ==========================================================================
-  // Results below the normal range flush to zero and results above it
-  // become infinity.
+  // The exponent range is checked on the unrounded exponent for both
+  // outcomes of the rounding, whose carry out is known from an all-ones
+  // fraction without waiting for the increment. Results below the normal
+  // range flush to zero and results above it become infinity.
+  logic                    up8;
   logic                    carry8;
-  logic [FP_FRAC_BITS-1:0] frac8;
-  fp_t                     result_r;
+  logic [FP_FRAC_BITS-1:0] frac_up8;
+  logic [ FP_EXP_BITS-1:0] exp_carry8;
 
-  assign carry8 = up7_r && ones7_r;
-  assign frac8  = !up7_r ? frac7_r : (high7_r ? up_high7_r : up_low7_r);
+  logic [FP_FRAC_BITS-1:0] frac8_r;
+  logic [ FP_EXP_BITS-1:0] exp8_r;
+  logic                    sign8_r;
+  logic                    flush8_r;
+  logic                    inf8_r;
+
+  assign up8        = guard7_r && (sticky7_r || frac7_r[0]);
+  assign carry8     = up8 && (&frac7_r);
+  assign frac_up8   = increment(frac7_r);
+  assign exp_carry8 = exp7_r[FP_EXP_BITS-1:0] + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (carry8 ? flush_carry7_r : flush_keep7_r) begin
-      result_r <= {sign7_r, 63'h0};
-    end else if (carry8 ? inf_carry7_r : inf_keep7_r) begin
-      result_r <= {sign7_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
+    frac8_r  <= up8 ? frac_up8 : frac7_r;
+    exp8_r   <= carry8 ? exp_carry8 : exp7_r[FP_EXP_BITS-1:0];
+    sign8_r  <= sign7_r;
+    flush8_r <= zero7_r || (carry8 ? (exp7_r < 0) : (exp7_r <= 0));
+    inf8_r   <= carry8 ? (exp7_r >= exp_t'(EXP_MAX - 1)) : (exp7_r >= exp_t'(EXP_MAX));
+  end
+
+  // ==========================================================================
+  // Stage 9: packing
+  // ==========================================================================
+  fp_t result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (flush8_r) begin
+      result_r <= {sign8_r, 63'h0};
+    end else if (inf8_r) begin
+      result_r <= {sign8_r, FP_EXP_BITS'(EXP_MAX), FP_FRAC_BITS'(0)};
     end else begin
-      result_r <= {sign7_r, carry8 ? exp_carry7_r : exp_keep7_r, frac8};
+      result_r <= {sign8_r, exp8_r, frac8_r};
     end
   end
 
@@ -181,7 +180,7 @@ module fdb_xfm_fmul
 
 `ifndef SYNTHESIS
   initial begin
-    assert (MUL_LAT + 2 == EXEC_LAT)
+    assert (MUL_LAT + 3 == EXEC_LAT)
     else $error("multiplier latency differs from EXEC_LAT");
     assert (INC_CHUNKS * INC_CHUNK == FP_FRAC_BITS)
     else $error("increment chunks do not cover the fraction");

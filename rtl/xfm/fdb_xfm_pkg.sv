@@ -28,7 +28,7 @@ package fdb_xfm_pkg;
   // Every unit delivers its result EXEC_LAT cycles after its operands
   // are registered, so results retire in issue order. A dependent
   // instruction can issue ISSUE_LAT cycles after its producer.
-  localparam int EXEC_LAT = 8;
+  localparam int EXEC_LAT = 9;
   localparam int ISSUE_LAT = EXEC_LAT + 3;
 
   localparam int NUM_REGS = 256;

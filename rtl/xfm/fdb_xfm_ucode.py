@@ -8,7 +8,7 @@ fdb_xfm. Run from any folder: python3 fdb_xfm_ucode.py [OUTPUT]."""
 import os
 import sys
 
-ISSUE_LAT = 11
+ISSUE_LAT = 12
 NUM_REGS = 256
 PC_BITS = 12
 SRC_CONST = 256
