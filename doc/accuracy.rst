@@ -533,9 +533,11 @@ direct projection through the camera parameters.
    * - Quantity
      - Result
    * - Cycles from take to final forward maps
-     - 680
+     - 667
+   * - Cycles from take to final reverse maps 0, 1, 2 and 3
+     - 877, 966, 1163 and 1242
    * - Cycles from take to valid bank
-     - 2911
+     - 2655
    * - Table position error, 687,276 samples at DEPTH_BITS 12 and BAND 32
      - 0.000008 pixel worst
    * - Table position error, 599,005 samples at DEPTH_BITS 8 and BAND 8

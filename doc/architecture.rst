@@ -238,7 +238,7 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
-The microcode program has 2631 instructions and issues at most one per clock,
+The microcode program has 2635 instructions and issues at most one per clock,
 in order, with a scoreboard on the 256 registers. Every unit returns its
 result nine cycles after its operands are registered, and a dependent
 instruction can issue twelve cycles after its producer. The multiplier spends
@@ -257,25 +257,47 @@ exponent range is checked in the eighth and it is packed in the ninth. The
 maximum of the helper unit likewise compares in 16-bit chunks in its first
 cycle and selects in its second. The table conversion takes five.
 
-The program runs in two phases. The first holds the 654 operations that
-feed the forward maps and ends with a PUBLISH instruction, which sets the
-bank's forward bit when it writes back. The reverse maps, constants, weights,
-expansion directions and bounds form the second phase. The microcode
-generator schedules first-phase operations ahead of second-phase ones and
-each phase in program order, so second-phase operations fill the issue slots
-in which no first-phase operation is ready. Every job takes 680 cycles from
-the take to final forward maps and 2911 cycles to a valid bank (6.5 µs at
-450 MHz), because the schedule never waits on data longer than planned. The
-reverse path does not need the bank before reference row BAND + 5 has been
-warped.
+The program runs in six phases, in this order of priority: the 654
+operations that feed the forward maps, those that feed each of the four
+reverse maps in turn (with its eye inverse-depth constants and g), and the
+weights, expansion directions and bounds. Each of the first five phases ends
+with a PUBLISH instruction that names its tables and, when it writes back,
+sets the bank's forward bit or the reverse bit of that map. The microcode
+generator issues in every cycle the ready operation of the earliest phase,
+and within a phase the one with the longest dependent path to the end of the
+program, so later phases fill the issue slots in which no earlier operation
+is ready and the long reciprocal and bound chains start early. The schedule
+never waits on data longer than planned, so every job takes the same number
+of cycles from the take to each step, as listed below (``make test-xfm``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the take
+   * - Forward maps final
+     - 667
+   * - Reverse map 0 (eye 0, reference 0) final
+     - 877
+   * - Reverse map 1 (eye 0, reference 1) final
+     - 966
+   * - Reverse map 2 (eye 1, reference 0) final
+     - 1163
+   * - Reverse map 3 (eye 1, reference 1) final
+     - 1242
+   * - Bank valid
+     - 2655 (5.9 µs at 450 MHz)
+
+The reverse path does not need its map before reference row BAND + 5 has
+been warped.
 
 The generator works on one job at a time. At the take it copies the job into
 the bank, sets the bank's loaded bit and clears every derived field, and it
 raises the bank's valid bit only when every field is final. The pose event is
 raised in that same cycle when the pose flag is set. A release clears the
-loaded, forward and valid bits at the next clock edge and leaves the other
-fields as they are. Reset clears all six bits and abandons a job in
-progress, whose bank stays invalid with partly written fields.
+loaded, forward, reverse and valid bits at the next clock edge and leaves the
+other fields as they are. Reset clears these bits of both banks and abandons
+a job in progress, whose bank stays invalid with partly written fields.
 
 A bound candidate whose point lies behind the eye (W ≤ 0 at a frame corner)
 saturates the bound at 65535 and so sets the pose flag. Skipping such a point

@@ -80,8 +80,10 @@ module fdb_top
   bank_t [1:0]                     bank;
   logic  [1:0]                     bank_loaded;
   logic  [1:0]                     bank_forward;
+  logic  [1:0][3:0]                bank_reverse;
   bank_t [1:0]                     rd_bank;
   bank_t [1:0]                     fwd_bank;
+  bank_t [3:0][1:0]                rev_bank;
   logic  [1:0]                     bank_release;
   logic                            pose_event;
   logic                            pose_bank;
@@ -171,6 +173,7 @@ module fdb_top
       .o_bank        (bank),
       .o_bank_loaded (bank_loaded),
       .o_bank_forward(bank_forward),
+      .o_bank_reverse(bank_reverse),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
@@ -180,15 +183,22 @@ module fdb_top
   // ==========================================================================
   // Early bank views
   // ==========================================================================
-  // The read engine starts a frame at the take, and the forward warpers and
-  // post-filters once the forward maps are final. Only the valid bit differs
-  // from the full bank, which the reverse path and the control unit wait for.
+  // The read engine starts a frame at the take, the forward warpers and
+  // post-filters once the forward maps are final, and each reverse warper
+  // once its own map is final. Only the valid bit differs from the full bank,
+  // which the blenders, hole fillers, write engine and control unit wait for.
   always_comb begin
     rd_bank  = bank;
     fwd_bank = bank;
     for (int b = 0; b < 2; b++) begin
       rd_bank[b].valid  = bank_loaded[b];
       fwd_bank[b].valid = bank_forward[b];
+    end
+    for (int k = 0; k < 4; k++) begin
+      rev_bank[k] = bank;
+      for (int b = 0; b < 2; b++) begin
+        rev_bank[k][b].valid = bank_reverse[b][k];
+      end
     end
   end
 
@@ -382,7 +392,7 @@ module fdb_top
       ) u_rev (
           .i_clk          (i_clk),
           .i_rst_n        (i_rst_n),
-          .i_bank         (bank),
+          .i_bank         (rev_bank[2*e+r]),
           .i_med_valid    (med_valid[2*r+e]),
           .o_med_ready    (med_ready[2*r+e]),
           .i_med_code     (med_code[2*r+e]),
@@ -486,6 +496,19 @@ module fdb_top
   a_done_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_done |-> (frame_done_bank == frame_done_seq[0]))
     else $error("frame done bank does not match its sequence number");
+
+  // A reverse warper reads its map from its own valid bit until the write
+  // engine releases the bank, which follows the frame's last written pixel.
+  for (genvar b = 0; b < 2; b++) begin : g_reverse_check
+    for (genvar k = 0; k < 4; k++) begin : g_map
+      a_reverse_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_reverse[b][k] && !bank_release[b]) |=> bank_reverse[b][k])
+        else $error("reverse map valid fell before its bank was released");
+      a_reverse_before_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank[b].valid |-> bank_reverse[b][k])
+        else $error("bank valid without one of its reverse maps");
+    end
+  end
 `endif
 
 endmodule

@@ -7,18 +7,19 @@ module fdb_xfm
   import fdb_xfm_pkg::*;
   import fdb_xfm_rom_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_job_valid,
-    input  job_t        i_job,
-    output logic        o_job_take,
-    output bank_t [1:0] o_bank,
-    output logic  [1:0] o_bank_loaded,
-    output logic  [1:0] o_bank_forward,
-    input  logic  [1:0] i_bank_release,
-    output logic        o_pose_event,
-    output logic        o_pose_bank,
-    output logic        o_busy
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_job_valid,
+    input  job_t             i_job,
+    output logic             o_job_take,
+    output bank_t [1:0]      o_bank,
+    output logic  [1:0]      o_bank_loaded,
+    output logic  [1:0]      o_bank_forward,
+    output logic  [1:0][3:0] o_bank_reverse,
+    input  logic  [1:0]      i_bank_release,
+    output logic             o_pose_event,
+    output logic             o_pose_bank,
+    output logic             o_busy
 );
 
   localparam int CTL_STAGES = EXEC_LAT + 2;
@@ -42,23 +43,25 @@ module fdb_xfm
     uinstr_t word;
   } ctl_t;
 
-  state_e                          state_r;
-  logic                            bank_sel_r;
-  logic    [          PC_BITS-1:0] pc_r;
-  logic    [        ROM_INDEX-1:0] rom_index_r  [ ROM_BANKS];
-  uinstr_t                         rom_r        [ ROM_BANKS];
-  logic    [PC_BITS-ROM_INDEX-1:0] rom_sel_r;
-  uinstr_t                         word_r;
-  uinstr_t                         queue_r      [   QUEUE-1];
-  logic    [                  1:0] count_r;
-  logic                            fetched_r;
-  logic    [         NUM_REGS-1:0] pending_r;
-  ctl_t                            ctl_r        [CTL_STAGES];
-  bank_t   [                  1:0] bank_r;
-  logic    [                  1:0] loaded_r;
-  logic    [                  1:0] forward_r;
-  logic                            pose_event_r;
-  logic                            pose_bank_r;
+  state_e                               state_r;
+  logic                                 bank_sel_r;
+  logic    [          PC_BITS-1:0]      pc_r;
+  logic    [        ROM_INDEX-1:0]      rom_index_r  [ ROM_BANKS];
+  uinstr_t                              rom_r        [ ROM_BANKS];
+  logic    [PC_BITS-ROM_INDEX-1:0]      rom_sel_r;
+  uinstr_t                              word_r;
+  uinstr_t                              queue_r      [   QUEUE-1];
+  logic    [                  1:0]      count_r;
+  logic                                 fetched_r;
+  logic    [         NUM_REGS-1:0]      pending_r;
+  ctl_t                                 ctl_r        [CTL_STAGES];
+  bank_t   [                  1:0]      bank_r;
+  logic    [                  1:0]      loaded_r;
+  logic    [                  1:0]      forward_r;
+  logic    [                  1:0][3:0] reverse_r;
+  logic                                 pose_event_r;
+  logic                                 pose_bank_r;
+  logic                                 busy_r;
 
   // ==========================================================================
   // Instruction classes
@@ -406,6 +409,7 @@ module fdb_xfm
       fetched_r  <= 1'b0;
       count_r    <= '0;
       word_r     <= '0;
+      busy_r     <= 1'b0;
     end else begin
       pc_r      <= pc_nxt;
       fetched_r <= fetch;
@@ -413,6 +417,7 @@ module fdb_xfm
         ST_IDLE: begin
           if (take) begin
             state_r    <= ST_RUN;
+            busy_r     <= 1'b1;
             bank_sel_r <= i_job.seq[0];
             count_r    <= 2'd1;
             word_r     <= ucode_word('0);
@@ -428,6 +433,7 @@ module fdb_xfm
         default: begin
           if (wb_end) begin
             state_r <= ST_IDLE;
+            busy_r  <= 1'b0;
             count_r <= '0;
           end
         end
@@ -467,25 +473,36 @@ module fdb_xfm
   // ==========================================================================
   // Table banks
   // ==========================================================================
-  // A bank is loaded from the take, holds final forward maps from the
-  // PUBLISH write back, and is valid from the END write back. The three
-  // bits fall together at the release.
+  // A bank is loaded from the take, holds final forward maps and each final
+  // reverse map from the PUBLISH write back that names them, and is valid
+  // from the END write back. All its bits fall together at the release.
+  logic publish_forward;
+  logic publish_reverse;
+
+  assign publish_forward = wb_publish && (wb_class == TGT_FWD_H0);
+  assign publish_reverse = wb_publish && (wb_class == TGT_REV_H0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loaded_r  <= '0;
       forward_r <= '0;
+      reverse_r <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (i_bank_release[b]) begin
           loaded_r[b]  <= 1'b0;
           forward_r[b] <= 1'b0;
+          reverse_r[b] <= '0;
         end
       end
       if (take) begin
         loaded_r[i_job.seq[0]] <= 1'b1;
       end
-      if (wb_publish) begin
+      if (publish_forward) begin
         forward_r[bank_sel_r] <= 1'b1;
+      end
+      if (publish_reverse) begin
+        reverse_r[bank_sel_r][wb_index] <= 1'b1;
       end
     end
   end
@@ -544,7 +561,8 @@ module fdb_xfm
   assign o_bank         = bank_r;
   assign o_bank_loaded  = loaded_r;
   assign o_bank_forward = forward_r;
-  assign o_busy         = (state_r != ST_IDLE);
+  assign o_bank_reverse = reverse_r;
+  assign o_busy         = busy_r;
   assign o_pose_event   = pose_event_r;
   assign o_pose_bank    = pose_bank_r;
 
@@ -630,8 +648,49 @@ module fdb_xfm
 
   a_publish_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_publish |-> (loaded_r[bank_sel_r] && !forward_r[bank_sel_r] && !bank_r[bank_sel_r].valid))
+    publish_forward |-> (loaded_r[bank_sel_r] && !forward_r[bank_sel_r]
+                         && !bank_r[bank_sel_r].valid))
   else $error("forward maps published twice or into a bank not being filled");
+
+  a_publish_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_publish |-> (publish_forward || publish_reverse))
+  else $error("publish of an unknown table");
+
+  a_reverse_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    publish_reverse |-> (loaded_r[bank_sel_r] && !reverse_r[bank_sel_r][wb_index]
+                         && !bank_r[bank_sel_r].valid))
+  else $error("reverse map published twice or into a bank not being filled");
+
+  // A reverse map is published after its last entry, its eye depth constants
+  // and g are written, and stays published until its bank is released.
+  a_reverse_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && (wb_class inside {TGT_REV_H0, TGT_REV_H1, TGT_QC}))
+      |-> !reverse_r[bank_sel_r][wb_index])
+  else $error("reverse map stored after it was published");
+
+  a_reverse_g :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && (wb_class == TGT_G)) |-> (reverse_r[bank_sel_r] == '0))
+  else $error("g stored after a reverse map was published");
+
+  for (genvar b = 0; b < 2; b++) begin : g_reverse_check
+    a_reverse_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_bank_release[b] |=> ((reverse_r[b] & $past(
+        reverse_r[b]
+    )) == $past(
+        reverse_r[b]
+    )))
+    else $error("reverse map withdrawn before its bank was released");
+
+    a_valid_reverse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!bank_r[b].valid || (reverse_r[b] == '1)) && ((reverse_r[b] == '0) || loaded_r[b]))
+    else $error("bank valid without its reverse maps, or reverse maps without a job");
+  end
 
   a_forward_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

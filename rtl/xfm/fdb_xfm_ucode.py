@@ -22,6 +22,10 @@ TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
        "G": 5, "WEIGHT": 6, "MISC": 7}
 MISC_DIR, MISC_BOUND = 0, 1
 
+# Issue priority: forward maps, then reverse maps 0 to 3, then the rest
+FORWARD_PHASE = 0
+LAST_PHASE = 5
+
 
 # ============================================================================
 # Program representation
@@ -49,7 +53,7 @@ class Op:
         self.preds = []
         self.succs = []
         self.issue = None
-        self.phase = 1
+        self.phase = LAST_PHASE
 
 
 class Program:
@@ -123,22 +127,26 @@ class Program:
         self.emit("STORE", [value], writes=False, fmt=fmt,
                   target=(TGT[tclass], index, entry))
 
-    def publish(self, classes):
-        """Moves every store of the given classes, and all that feeds them,
-        into the first phase, and marks the end of that phase with PUBLISH."""
-        stores = [op for op in self.ops
-                  if op.kind == "STORE" and op.target[0] in [TGT[c] for c in classes]]
+    def publish(self, stores, phase, target):
+        """Moves the stores, and all that feeds them, into the given phase
+        unless they already sit in an earlier one, and adds a PUBLISH that
+        issues after them and names the published tables by target."""
         stack = list(stores)
         while stack:
             op = stack.pop()
-            if op.phase == 0:
+            if op.phase <= phase:
                 continue
-            op.phase = 0
+            op.phase = phase
             stack.extend(s.op for s in op.srcs if isinstance(s, Value))
-        self.emit("PUBLISH", [self.const("ZERO")], writes=False)
+        self.emit("PUBLISH", [self.const("ZERO")], writes=False, target=target)
         marker = self.ops[-1]
-        marker.phase = 0
+        marker.phase = phase
         marker.after = stores
+
+    def stores_of(self, classes, index=None):
+        return [op for op in self.ops
+                if op.kind == "STORE" and op.target[0] in [TGT[c] for c in classes]
+                and index in (None, op.target[1])]
 
 
 # ============================================================================
@@ -266,7 +274,11 @@ def build():
         w = p.fmax(p.sel(both, "NZ", w), p.sel(both, "ZERO", p.const("HALF")))
         p.store(w, "WEIGHT", e, 0, "RHA10")
 
-    p.publish(["FWD_H0", "FWD_H1"])
+    # The reverse warpers read their own map, its eye depth constants and g
+    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), FORWARD_PHASE, (TGT["FWD_H0"], 0, 0))
+    for k in range(4):
+        stores = p.stores_of(["REV_H0", "REV_H1", "QC"], k) + p.stores_of(["G"])
+        p.publish(stores, FORWARD_PHASE + 1 + k, (TGT["REV_H0"], k, 0))
     return p
 
 
@@ -324,6 +336,11 @@ def schedule(p):
         for pred, lat in op.preds:
             pred.succs.append((op, lat))
 
+    # Within a phase the op with the longest path to the end goes first,
+    # so that the long reciprocal and bound chains do not trail the program.
+    for op in reversed(p.ops):
+        op.height = max((lat + s.height for s, lat in op.succs), default=0)
+
     order = []
     pending = {id(op): len(op.preds) for op in p.ops}
     ready = [op for op in p.ops if not op.preds]
@@ -332,7 +349,7 @@ def schedule(p):
     while len(order) < len(p.ops):
         cands = [op for op in ready if earliest[id(op)] <= cycle]
         if cands:
-            best = min(cands, key=lambda o: (o.phase, o.index))
+            best = min(cands, key=lambda o: (o.phase, -o.height, o.index))
             ready.remove(best)
             best.issue = cycle
             order.append(best)
@@ -394,7 +411,7 @@ def encode(src):
 
 def word(op):
     srcs = [encode(s) for s in op.srcs] + [0, 0]
-    if op.kind == "STORE":
+    if op.target is not None:
         tclass, index, entry = op.target
         dst = (tclass << 6) | (index << 4) | entry
     elif op.dst is not None:
@@ -403,6 +420,16 @@ def word(op):
         dst = 0
     return ("'{op: XOP_%s, cond: COND_%s, fmt: FMT_%s, dst: 9'd%d, src_a: 9'd%d, src_b: 9'd%d}"
             % (op.kind, op.cond, op.fmt, dst, srcs[0], srcs[1]))
+
+
+def publish_cycles(order):
+    """Issue cycles of the forward PUBLISH and of reverse maps 0 to 3."""
+    cycles = [None] * 5
+    for op in order:
+        if op.kind == "PUBLISH":
+            tclass, index, _ = op.target
+            cycles[0 if tclass == TGT["FWD_H0"] else 1 + index] = op.issue
+    return cycles
 
 
 def write(path, order, cycles, peak):
@@ -418,10 +445,11 @@ def write(path, order, cycles, peak):
     lines.append("")
     lines.append("  import fdb_xfm_pkg::*;")
     lines.append("")
-    publish = next(op.issue for op in order if op.kind == "PUBLISH")
+    publish = publish_cycles(order)
     lines.append("  // %d operations issue in %d cycles when no instruction waits" % (len(order), cycles))
     lines.append("  // longer than the schedule assumes. The forward maps are published")
-    lines.append("  // at issue cycle %d." % publish)
+    lines.append("  // at issue cycle %d and reverse maps 0 to 3 at %s." % (
+        publish[0], ", ".join(str(c) for c in publish[1:])))
     lines.append("  localparam int UCODE_LEN       = %d;" % (len(order) + 1))
     lines.append("  localparam int UCODE_ISSUE_LAT = %d;" % ISSUE_LAT)
     lines.append("  localparam int UCODE_REGS      = %d;" % peak)
@@ -481,9 +509,9 @@ def main():
     if peak > NUM_REGS or len(order) + 1 > (1 << PC_BITS):
         raise SystemExit("program does not fit: %d registers, %d words" % (peak, len(order)))
     write(out, order, cycles, peak)
-    publish = next(op.issue for op in order if op.kind == "PUBLISH")
-    print("%d operations, %d issue cycles, forward maps at %d, %d registers"
-          % (len(order), cycles, publish, peak))
+    publish = publish_cycles(order)
+    print("%d operations, %d issue cycles, forward maps at %d, reverse maps at %s, %d registers"
+          % (len(order), cycles, publish[0], " ".join(str(c) for c in publish[1:]), peak))
 
 
 if __name__ == "__main__":

@@ -47,6 +47,7 @@ module fdb_xfm_tb;
   bank_t [1:0] bank;
   logic  [1:0] bank_loaded;
   logic  [1:0] bank_forward;
+  logic  [1:0][3:0] bank_reverse;
   logic  [1:0] bank_release;
   logic        pose_event;
   logic        pose_bank;
@@ -61,6 +62,7 @@ module fdb_xfm_tb;
       .o_bank        (bank),
       .o_bank_loaded (bank_loaded),
       .o_bank_forward(bank_forward),
+      .o_bank_reverse(bank_reverse),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
@@ -84,10 +86,17 @@ module fdb_xfm_tb;
   a_forward_loaded : assert property (@(posedge clk) disable iff (!rst_n)
     ((bank_forward & ~bank_loaded) == '0) && ((valid_bits() & ~bank_forward) == '0))
     else $error("forward maps without a loaded bank, or a valid bank without them");
+  for (genvar b = 0; b < 2; b++) begin : g_reverse
+    a_reverse_loaded : assert property (@(posedge clk) disable iff (!rst_n)
+      ((bank_reverse[b] == '0) || bank_loaded[b]) && (!bank[b].valid || (bank_reverse[b] == '1)))
+      else $error("reverse maps without a loaded bank, or a valid bank without them");
+  end
 
   // ==========================================================================
   // Scoreboard state
   // ==========================================================================
+  typedef logic [G_BITS-1:0] g_t;
+
   int         num_jobs;
   int         cycle;
   int         idle_cycles;
@@ -110,6 +119,14 @@ module fdb_xfm_tb;
   int         forward_max;
   int         forward_sum;
   int         forward_count;
+  logic [3:0] reverse_seen  [2];
+  map_t       reverse_copy  [2][4];
+  qconst_t    qc_copy       [2][4];
+  g_t         g_copy        [2][4];
+  int         reverse_min   [4];
+  int         reverse_max   [4];
+  int         reverse_sum   [4];
+  int         reverse_count [4];
   int         release_wait  [2];
 
   function automatic logic [1:0] valid_bits();
@@ -177,6 +194,16 @@ module fdb_xfm_tb;
       errors++;
     end
     for (int m = 0; m < 4; m++) begin
+      if (!reverse_seen[b][m]) begin
+        $display("xfm: job %0d valid before reverse map %0d was published", index, m);
+        errors++;
+      end else if ((bank[b].rev[m] != reverse_copy[b][m]) || (bank[b].qc[m] != qc_copy[b][m])
+                   || (bank[b].g != g_copy[b][m])) begin
+        $display("xfm: job %0d reverse map %0d changed after it was published", index, m);
+        errors++;
+      end
+    end
+    for (int m = 0; m < 4; m++) begin
       for (int k = 0; k < 9; k++) begin
         xfm_put_entry(0, m, k, longint'(bank[b].fwd[m].h0[k]));
         xfm_put_entry(1, m, k, longint'(bank[b].fwd[m].h1[k]));
@@ -230,6 +257,7 @@ module fdb_xfm_tb;
       if (!rst_n) begin
         seen         = '0;
         forward_seen = '0;
+        reverse_seen = '{'0, '0};
         release_wait = '{0, 0};
       end else begin
         for (int b = 0; b < 2; b++) begin
@@ -245,6 +273,22 @@ module fdb_xfm_tb;
               forward_count++;
             end
           end
+          for (int m = 0; m < 4; m++) begin
+            if (bank_reverse[b][m] && !reverse_seen[b][m]) begin
+              int taken;
+              reverse_seen[b][m] = 1'b1;
+              reverse_copy[b][m] = bank[b].rev[m];
+              qc_copy[b][m]      = bank[b].qc[m];
+              g_copy[b][m]       = bank[b].g;
+              if (take_cycle.exists(int'(bank[b].job.seq))) begin
+                taken = cycle - take_cycle[int'(bank[b].job.seq)];
+                reverse_min[m] = (taken < reverse_min[m]) ? taken : reverse_min[m];
+                reverse_max[m] = (taken > reverse_max[m]) ? taken : reverse_max[m];
+                reverse_sum[m] += taken;
+                reverse_count[m]++;
+              end
+            end
+          end
           if (bank[b].valid && !seen[b]) begin
             seen[b] = 1'b1;
             check_bank(b);
@@ -256,6 +300,7 @@ module fdb_xfm_tb;
               bank_release[b] = 1'b1;
               seen[b]         = 1'b0;
               forward_seen[b] = 1'b0;
+              reverse_seen[b] = '0;
             end else begin
               release_wait[b] = release_wait[b] - 1;
             end
@@ -300,6 +345,12 @@ module fdb_xfm_tb;
     forward_max   = 0;
     forward_sum   = 0;
     forward_count = 0;
+    for (int m = 0; m < 4; m++) begin
+      reverse_min[m]   = 1 << 30;
+      reverse_max[m]   = 0;
+      reverse_sum[m]   = 0;
+      reverse_count[m] = 0;
+    end
     pose_events   = 0;
     pose_banks    = 0;
     job_valid     = 1'b0;
@@ -337,7 +388,8 @@ module fdb_xfm_tb;
         failed++;
       end
       @(negedge clk);
-      if (bank[0].valid || bank[1].valid || (bank_loaded != '0) || (bank_forward != '0)) begin
+      if (bank[0].valid || bank[1].valid || (bank_loaded != '0) || (bank_forward != '0) ||
+          (bank_reverse != '0)) begin
         $display("xfm: bank still valid, loaded or published during reset");
         failed++;
       end
@@ -369,6 +421,15 @@ module fdb_xfm_tb;
              latency_max, latency_sum / latency_count);
     $display("xfm: cycles per job from take to forward maps: min %0d max %0d mean %0d",
              forward_min, forward_max, forward_sum / forward_count);
+    for (int m = 0; m < 4; m++) begin
+      if (reverse_count[m] == 0) begin
+        $display("xfm: reverse map %0d was never published", m);
+        failed++;
+      end else begin
+        $display("xfm: cycles per job from take to reverse map %0d: min %0d max %0d mean %0d", m,
+                 reverse_min[m], reverse_max[m], reverse_sum[m] / reverse_count[m]);
+      end
+    end
     if (xfm_failures() != 0 && failed == 0) begin
       failed++;
     end
