@@ -541,7 +541,12 @@ eye 1. Plane index p is 0 to 2 for the luma, CbCr and depth planes of
 reference 0, 3 to 5 for reference 1, 6 and 7 for the luma and CbCr planes of
 eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at
 0xFFFFFFFF and is cleared by CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to
-four in one cycle, one for each warper that drops a pixel.
+four in one cycle, one for each warper that drops a pixel. Events are
+registered before they are counted, so a read sampled in the cycle after an
+event does not include it yet and a read sampled two cycles after it does.
+CTRL.CLR_CNT has the same delay. The counters read zero from the second cycle
+after the write takes effect, and the events of the write cycle are cleared
+with them.
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
@@ -577,7 +582,7 @@ The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
 sequence number n fills bank n mod 2. A job pushed into an empty queue can be
 taken three cycles after its push takes effect at the earliest. At the take the
-job's parameters are shadowed into the bank, and 2911 cycles later the bank
+job's parameters are shadowed into the bank, and 2655 cycles later the bank
 becomes valid with its tables, bounds and pose flag final. The generator can
 take the next job in the cycle after that if its bank is free. The queue level
 in STATUS counts the job offered to the generator until it is taken.
@@ -668,8 +673,8 @@ outcome is fixed as below.
      - The read returns the value before the write
    * - A counter is read in the cycle it increments
      - The read returns the value before the increment
-   * - CLR_CNT in the cycle a counter increments
-     - The counter becomes zero, also when the increment is a refused push of the same write
+   * - CLR_CNT in the cycle of a counted event
+     - The counter becomes zero, also when the event is a refused push of the same write
    * - A staging write and a push
      - The slave handles one write at a time, so the push copies the staging set as it was before the later write
    * - W1C clear of a bit in the cycle its cause occurs again
@@ -734,9 +739,10 @@ rows beyond the short frame are read as they are.
 Rows are processed once, in order. Two frames may be in flight, one in each
 table bank, and the forward warpers start frame n + 1 while the later stages
 drain frame n. The read engine may fetch rows of frame n from the take of job
-n. The forward warpers start frame n once its forward maps are final, 680
-cycles after the take, and every later stage once bank n mod 2 is valid and
-holds job n. A frame is complete when both eyes have written every row and
+n. The forward warpers start frame n once its forward maps are final, 667
+cycles after the take. Each reverse warper starts once its own reverse map is
+final, 877 to 1242 cycles after the take, and the blenders, hole fillers and
+write engine once bank n mod 2 is valid and holds job n. A frame is complete when both eyes have written every row and
 every write response has returned. ``o_frame_done`` pulses for one cycle two
 cycles after the later of the two responses that complete the last row of each
 eye. The frame's table bank is released and the completion entry is queued in
