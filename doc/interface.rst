@@ -364,7 +364,8 @@ All registers are 32 bits wide. The access types are RO (read only), RW (read
 and write), WO (write only, reads return zero) and W1C (write one to clear).
 Partial writes update the bytes enabled by WSTRB. CTRL, IRQ_STATUS, ERR_FLAGS
 and IRQ_ENABLE keep all their bits in byte 0 and act only when WSTRB[0] is set.
-Bits not listed in the table read as zero and ignore writes.
+Bits not listed in the table read as zero and ignore writes. The access type
+and reset value of a register apply to each of its fields.
 
 .. list-table::
    :header-rows: 1
@@ -536,10 +537,54 @@ Bits not listed in the table read as zero and ignore writes.
      - 0
      - Row stride in bytes
 
-Camera index c is 0 for reference 0, 1 for reference 1, 2 for eye 0 and 3 for
-eye 1. Plane index p is 0 to 2 for the luma, CbCr and depth planes of
-reference 0, 3 to 5 for reference 1, 6 and 7 for the luma and CbCr planes of
-eye 0 and 8 and 9 for eye 1. Every counter is 32 bits, saturates at
+The camera index c of the CAMc registers is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - c
+     - Camera
+   * - 0
+     - Reference 0
+   * - 1
+     - Reference 1
+   * - 2
+     - Eye 0
+   * - 3
+     - Eye 1
+
+The plane index p of the PLANEp registers is given below. The memory format of
+each plane is given in section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - p
+     - Plane
+   * - 0
+     - Reference 0 luma
+   * - 1
+     - Reference 0 CbCr
+   * - 2
+     - Reference 0 depth
+   * - 3
+     - Reference 1 luma
+   * - 4
+     - Reference 1 CbCr
+   * - 5
+     - Reference 1 depth
+   * - 6
+     - Eye 0 luma
+   * - 7
+     - Eye 0 CbCr
+   * - 8
+     - Eye 1 luma
+   * - 9
+     - Eye 1 CbCr
+
+Every counter is 32 bits, saturates at
 0xFFFFFFFF and is cleared by CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to
 four in one cycle, one for each warper that drops a pixel.
 
@@ -558,20 +603,47 @@ staging set as it stands when the write takes effect and, if it passes, copies
 it into the job queue at the end of that cycle with the job sequence number in
 JOB_SEQ. JOB_SEQ is 0 after reset and increments, modulo 2^16, with every
 accepted push. A refused push uses no sequence number. The staging set keeps
-its contents, so the next job may change only what differs. A push is refused,
-counted once in CNT_REFUSED and flagged in ERR_FLAGS, when:
+its contents, so the next job may change only what differs.
 
-* the queue holds four jobs before any take of the same cycle (PUSH_FULL), or
-* the width is not a multiple of 64 or lies outside 64 to MAX_WIDTH, the height
-  is odd or outside 2 to 2048, one of the ten plane addresses or strides is not
-  a multiple of 256, a stride is below twice the width, near is zero or not
-  below far (compared unsigned), the narrow-hole limit lies outside 1 to 4, or
-  the fx or fy of any of the four cameras lies outside 64 to 8192 pixels
-  (PUSH_BAD).
+A push is refused when any of the conditions below holds as the write takes
+effect. A refused push is counted once in CNT_REFUSED and sets the flag of
+every condition that it meets in ERR_FLAGS, so a push that fails a check and
+finds the queue full sets both flags.
 
-A push that fails both tests sets both flags. The principal points, rotations,
-translations, thresholds, expansion width and ISP frame numbers are not
-checked.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Item
+     - Refused when
+     - Flag
+   * - Job queue
+     - It holds four jobs before any take of the same cycle
+     - PUSH_FULL
+   * - SIZE width
+     - Not a multiple of 64, or outside 64 to MAX_WIDTH
+     - PUSH_BAD
+   * - SIZE height
+     - Odd, or outside 2 to 2048
+     - PUSH_BAD
+   * - PLANEp address and stride
+     - Not a multiple of 256 for any of the ten planes
+     - PUSH_BAD
+   * - PLANEp_STRIDE
+     - Below twice the width for any of the ten planes
+     - PUSH_BAD
+   * - NEAR, FAR
+     - NEAR is zero, or NEAR is not below FAR (compared unsigned)
+     - PUSH_BAD
+   * - HOLE narrow-hole limit
+     - Outside 1 to 4
+     - PUSH_BAD
+   * - CAMc_FX, CAMc_FY
+     - Outside 64 to 8192 pixels for any of the four cameras
+     - PUSH_BAD
+
+The principal points, rotations, translations, thresholds, expansion width and
+ISP frame numbers are not checked.
 
 The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
@@ -600,53 +672,82 @@ lost and sets the overflow bit, unless a DONE_POP takes effect in the same
 cycle, in which case the entry is kept. The overflow bit stays set until the
 next DONE_POP that removes an entry.
 
-The sources of the ERR_FLAGS bits are listed below.
+The ERR_FLAGS bits are listed below with the DONE_INFO bit that records the
+same event for the frame it belongs to. Every ERR_FLAGS bit stays set until
+software writes one to it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 14 30 12 44
 
    * - Flag
      - Set by
+     - Frame flag
+     - Software action
    * - RD_ERR
      - A read burst with an error response
+     - DONE_INFO[16]
+     - Treat the flagged frame as damaged. Its failed bursts read as zeros, which leaves holes in depth and black in texture
    * - WR_ERR
      - A write burst with an error response
+     - DONE_INFO[17]
+     - Treat the eye planes of the flagged frame as incomplete in memory
    * - PUSH_FULL
      - A push refused because the queue is full
+     - None
+     - Push the job again after QUEUE_SPACE. The staging set is unchanged
    * - PUSH_BAD
-     - A push refused by a check
+     - A push refused by a check of section 4.2
+     - None
+     - Correct the staging registers and push again
    * - ISP_SHORT
      - An ISP frame that ends with fewer rows than a job that reads it (section 5)
+     - DONE_INFO[18]
+     - Treat the flagged frame as damaged. Rows beyond the short frame were read as they were in memory
    * - POSE
      - A bank that becomes valid with its pose flag set
+     - DONE_INFO[19]
+     - Expect pixels of the flagged frame to be dropped beyond the band, and check the poses of later jobs
    * - BAND_DROP
      - Any source pixel dropped beyond the band
+     - DONE_INFO[20]
+     - Read CNT_BAND for the number of pixels dropped
    * - WIN_DROP
      - Any eye pixel made a hole by the reverse window check
+     - DONE_INFO[21]
+     - Read CNT_WIN for the number of pixels made holes
 
-The IRQ_STATUS bits and their causes are listed below.
+The IRQ_STATUS bits are listed below. ``o_irq`` is driven from registers, is
+low during reset, and is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
+set.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 14 28 34 24
 
    * - Bit
      - Set by
+     - Software action
+     - Cleared by
    * - FRAME_DONE
      - Every completion
+     - Drain the completion queue (section 6.5)
+     - Writing one
    * - QUEUE_SPACE
      - A take while the queue holds four jobs
+     - Push the next job
+     - Writing one
    * - ERROR
      - Every cycle in which ERR_FLAGS is non-zero or an error event arrives
+     - Read ERR_FLAGS, act on each bit set and write the value read back to ERR_FLAGS
+     - Writing one once ERR_FLAGS is zero
    * - POSE
      - A bank that becomes valid with its pose flag set
+     - As for ERR_FLAGS.POSE
+     - Writing one
 
-A cause sets its bit at the end of the cycle in which it occurs, so the bit and
-``o_irq`` change one cycle later. ERROR is a level cause that follows ERR_FLAGS,
-and a write of one to it takes effect only once ERR_FLAGS is zero. ``o_irq`` is
-driven from registers, is low during reset, and is high while any bit of
-IRQ_STATUS AND IRQ_ENABLE is set.
+ERROR is a level cause that follows ERR_FLAGS. The cycles in which the bits
+and ``o_irq`` change are given in section 4.5.
 
 4.4 Concurrent events
 ---------------------
@@ -692,6 +793,54 @@ outcome is fixed as below.
      - The address channel alternates between them
    * - Several planes ready to issue a read burst
      - One is chosen round robin, the order is free
+
+4.5 Update timing
+-----------------
+
+The first read that shows each kind of change is given below as its sample
+cycle S (section 2.2), or for a port as the first cycle that shows it. E is the
+cycle of the event and C the cycle in which a register write takes effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Change
+     - Visible in
+     - From
+   * - Register write
+     - The register written
+     - S = C + 1
+   * - Accepted push
+     - JOB_SEQ, STATUS queue level
+     - S = C + 1
+   * - Interrupt cause
+     - IRQ_STATUS
+     - S = E + 1
+   * - Interrupt cause, IRQ_STATUS or IRQ_ENABLE write
+     - ``o_irq``
+     - Cycle E + 1 or C + 1
+   * - Error event
+     - ERR_FLAGS
+     - S = E + 1
+   * - Counted event
+     - CNT_BAND to CNT_FRAMES
+     - S = E + 1
+   * - CTRL.CLR_CNT
+     - CNT_BAND to CNT_FRAMES, which read zero
+     - S = C + 1
+   * - Completion (``o_frame_done`` high in E)
+     - DONE_INFO, STATUS[7]
+     - S = E + 1
+   * - CTRL.DONE_POP
+     - DONE_INFO, which shows the next entry
+     - S = C + 1
+   * - ISP pulse
+     - ISP0, ISP1
+     - S = E + 1
+   * - Table bank valid, ``o_eye_rows`` or ``o_eye_seq`` changes in E
+     - STATUS[6:5], EYE0_ROWS, EYE1_ROWS
+     - S = E
 
 5 Reference row readiness
 =========================
@@ -766,20 +915,78 @@ after the response of its last luma burst, which is the eye's last burst of
 that row because responses return in issue order. The count therefore steps by
 one. It keeps the previous frame's final value (its height)
 until row 0 of the next frame is complete, and then the sequence number and the
-count change in the same cycle to (n + 1, 1). A compositor reads a row of frame
-n once ``o_eye_seq`` is n and ``o_eye_rows`` exceeds it, or once ``o_eye_seq``
-is later than n. After reset the sequence number is 0xFFFF and the count 0.
+count change in the same cycle to (n + 1, 1). After reset the sequence number
+is 0xFFFF and the count 0. EYE0_ROWS and EYE1_ROWS hold both values in one
+word, so one read returns a consistent pair.
+
+The rows of frame n that a compositor may read from eye e are given below.
+Sequence numbers are compared in 16-bit serial arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``o_eye_seq[e]``
+     - Rows of frame n written
+   * - Earlier than n
+     - None
+   * - Equal to n
+     - Rows 0 to ``o_eye_rows[e]`` − 1
+   * - Later than n
+     - Every row
 
 6.4 Eye row latency
 -------------------
 
-The latency of eye row t of frame n is counted from the later of two events
-to the first cycle in which the eye row counters show row t as written. The
-first event is the row-done pulse that completes row t of frame n on the later
-of the two references. The second is the cycle in which the CTRL write that
-pushed job n takes effect, which matters only for rows that were ready before
-the push. A row time is 1.1 × W cycles. Every eye row must be written within
-48 row times.
+The latency of eye row t of frame n is measured between the events below. The
+push matters only for rows that were ready before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Definition
+   * - Start
+     - The later of the row-done pulse that completes row t of frame n on the later of the two references, and the cycle in which the CTRL write that pushed job n takes effect
+   * - End
+     - The first cycle in which the eye row counters show row t of frame n as written (section 6.3)
+   * - Row time
+     - 1.1 × W cycles
+   * - Limit
+     - 48 row times for every eye row
+
+6.5 Programming sequence
+------------------------
+
+A driver brings the block up and runs frames as follows.
+
+1. Reset the block together with its AXI interconnect (section 8). Read ID,
+   which must be 0x46444230, and read MAX_WIDTH, BAND and DEPTH_BITS from
+   BUILD.
+2. Write IRQ_ENABLE with the interrupt causes to be signaled on ``o_irq``.
+3. Write the staging set: CAMc for the four cameras, NEAR, FAR, SIZE,
+   BLEND_THR, BG_THR, HOLE and PLANEp for the ten planes. For later jobs only
+   the words that change need to be written.
+4. Write ISP_FRAME with the number of the ISP frame that holds the job's
+   images for each reference. ISP0 and ISP1 show the frame the ISP is writing,
+   and the first frame start after reset is frame 0.
+5. Read JOB_SEQ, write CTRL.PUSH, and after its write response read JOB_SEQ
+   again. If it advanced by one, the job was queued with the first value as
+   its sequence number. Otherwise ERR_FLAGS gives the reason (section 4.2).
+6. Repeat steps 3 to 5 for the next frames. If STATUS[3] shows the queue full,
+   write one to IRQ_STATUS.QUEUE_SPACE, read STATUS again, and wait for
+   QUEUE_SPACE if the queue is still full.
+7. Read the eye rows of each frame as they become ready (section 6.3).
+8. On FRAME_DONE, write one to IRQ_STATUS.FRAME_DONE. Then read DONE_INFO
+   and, while its valid bit is set, record the sequence number and frame flags
+   and write CTRL.DONE_POP. The overflow bit shows that completions were lost,
+   but CNT_FRAMES still counts them.
+9. On ERROR, read ERR_FLAGS, act on each bit set (section 4.3), write the
+   value read back to ERR_FLAGS, and then write one to IRQ_STATUS.ERROR.
+
+FRAME_DONE is cleared before the completion queue is read, so a frame that
+completes during the read raises the interrupt again.
 
 7 Errors and limits
 ===================
