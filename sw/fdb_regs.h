@@ -92,10 +92,11 @@
 #define FDB_EYE_ROWS_MASK         0x0000FFFFu
 #define FDB_EYE_SEQ_SHIFT         16
 #define FDB_EYE_SEQ_MASK          0xFFFF0000u
+#define FDB_EYE_ROWS_RESET        0xFFFF0000u
 
 /* ISPn */
-#define FDB_ISP_FRAME_SHIFT       0
-#define FDB_ISP_FRAME_MASK        0x0000FFFFu
+#define FDB_ISP_CUR_FRAME_SHIFT   0
+#define FDB_ISP_CUR_FRAME_MASK    0x0000FFFFu
 #define FDB_ISP_ROWS_SHIFT        16
 #define FDB_ISP_ROWS_MASK         0x7FFF0000u
 #define FDB_ISP_STARTED           (1u << 31)
