@@ -30,7 +30,7 @@ all: lint test elab
 LINT_TOP     ?= fdb_top
 LINT_FILES   := rtl/fdb.f
 
-lint:
+lint: lint-regs
 	@set -e; for b in $(BUILDS); do \
 	  IFS=: read -r n w band d <<< "$$b"; \
 	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
@@ -39,6 +39,11 @@ lint:
 	  echo "lint $$n: slang"; \
 	  $(SLANG) --quiet $$defs -f $(LINT_FILES) --top $(LINT_TOP); \
 	done
+
+# Register header against the register map of the interface document
+.PHONY: lint-regs
+lint-regs:
+	@python3 sw/check_regs.py doc/interface.rst sw/fdb_regs.h
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
