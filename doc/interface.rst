@@ -591,9 +591,8 @@ four in one cycle, one for each warper that drops a pixel.
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
 and the depth bands have been cleared after reset. Software can reset the block
-without loss when it reads idle. STATUS.bank valid bits, EYE0_ROWS and
-EYE1_ROWS are sampled in the read's sample cycle like every other register.
-The bits of one CTRL write act together when the write takes effect.
+without loss when it reads idle. The bits of one CTRL write act together when
+the write takes effect.
 
 4.2 Job staging and the queue
 -----------------------------
@@ -695,7 +694,7 @@ software writes one to it.
    * - PUSH_FULL
      - A push refused because the queue is full
      - None
-     - Push the job again after QUEUE_SPACE. The staging set is unchanged
+     - Push the job again after QUEUE_SPACE, with ISP_FRAME updated if the ISP has moved on (section 5)
    * - PUSH_BAD
      - A push refused by a check of section 4.2
      - None
@@ -707,7 +706,7 @@ software writes one to it.
    * - POSE
      - A bank that becomes valid with its pose flag set
      - DONE_INFO[19]
-     - Expect pixels of the flagged frame to be dropped beyond the band, and check the poses of later jobs
+     - None needed, the frame runs. Pixels that land beyond the band are dropped as for BAND_DROP
    * - BAND_DROP
      - Any source pixel dropped beyond the band
      - DONE_INFO[20]
@@ -838,7 +837,7 @@ cycle of the event and C the cycle in which a register write takes effect.
    * - ISP pulse
      - ISP0, ISP1
      - S = E + 1
-   * - Table bank valid, ``o_eye_rows`` or ``o_eye_seq`` changes in E
+   * - A table bank valid bit, ``o_eye_rows`` or ``o_eye_seq`` shows a new value from cycle E
      - STATUS[6:5], EYE0_ROWS, EYE1_ROWS
      - S = E
 
