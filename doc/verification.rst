@@ -31,7 +31,7 @@ per-change suite.
    * - Target
      - Content
    * - ``lint``
-     - Verilator -Wall and slang on each shipped build, waivers in ``rtl/lint/waivers.vlt`` with reasons
+     - Verilator -Wall and slang on each shipped build, waivers in ``rtl/lint/waivers.vlt`` with reasons, and the register header against the register map of the interface document (``lint-regs``)
    * - ``elab``
      - Structural checks of each shipped build by the synthesis tool: no latch, combinational loop, undriven or multiply driven net
    * - ``test``
