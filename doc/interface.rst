@@ -686,7 +686,7 @@ software writes one to it.
    * - RD_ERR
      - A read burst with an error response
      - DONE_INFO[16]
-     - Treat the flagged frame as damaged. Its failed bursts read as zeros, which leaves holes in depth and black in texture
+     - Treat the flagged frame as damaged (section 2.3)
    * - WR_ERR
      - A write burst with an error response
      - DONE_INFO[17]
@@ -702,7 +702,7 @@ software writes one to it.
    * - ISP_SHORT
      - An ISP frame that ends with fewer rows than a job that reads it (section 5)
      - DONE_INFO[18]
-     - Treat the flagged frame as damaged. Rows beyond the short frame were read as they were in memory
+     - Treat the flagged frame as damaged (section 5)
    * - POSE
      - A bank that becomes valid with its pose flag set
      - DONE_INFO[19]
