@@ -584,14 +584,12 @@ each plane is given in section 3.
    * - 9
      - Eye 1 CbCr
 
-Every counter is 32 bits, saturates at
-0xFFFFFFFF and is cleared by CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to
-four in one cycle, one for each warper that drops a pixel. Events are
-registered before they are counted, so a read sampled in the cycle after an
-event does not include it yet and a read sampled two cycles after it does.
-CTRL.CLR_CNT has the same delay. The counters read zero from the second cycle
-after the write takes effect, and the events of the write cycle are cleared
-with them.
+Every counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
+CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to four in one cycle, one for
+each warper that drops a pixel. Events and the clear are registered before the
+count, so a counter shows an event or a clear one cycle later than the other
+registers (section 4.5). The events of the clearing write's cycle are cleared
+with the count.
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
@@ -829,10 +827,10 @@ cycle of the event and C the cycle in which a register write takes effect.
      - S = E + 1
    * - Counted event
      - CNT_BAND to CNT_FRAMES
-     - S = E + 1
+     - S = E + 2
    * - CTRL.CLR_CNT
      - CNT_BAND to CNT_FRAMES, which read zero
-     - S = C + 1
+     - S = C + 2
    * - Completion (``o_frame_done`` high in E)
      - DONE_INFO, STATUS[7]
      - S = E + 1
