@@ -149,12 +149,6 @@ std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int
 // ============================================================================
 namespace {
 
-struct PixelDouble {
-  bool valid = false;
-  double y = 0.0;
-  double q = 0.0;
-};
-
 std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry& geometry, int eye,
                                         int ref, const std::vector<uint16_t>& codes) {
   const int width = ctx.width, height = ctx.height, band = ctx.band;
@@ -195,8 +189,8 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
 
 }  // namespace
 
-std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                   const std::vector<uint16_t> codes[4]) {
+std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& geometry, int eye,
+                                      const std::vector<uint16_t> codes[4]) {
   const int width = ctx.width, height = ctx.height;
   std::vector<PixelDouble> in[2];
   for (int r = 0; r < 2; ++r) in[r] = reverse_double(ctx, geometry, eye, r, codes[2 * r + eye]);
@@ -251,6 +245,13 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
       }
     }
   }
+  return blended;
+}
+
+std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
+                                   const std::vector<uint16_t> codes[4]) {
+  const int width = ctx.width, height = ctx.height;
+  const std::vector<PixelDouble> blended = blend_double(ctx, geometry, eye, codes);
 
   // Hole fill, luma
   const int narrow = int(ctx.job.narrow & 7);

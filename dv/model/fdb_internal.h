@@ -41,7 +41,15 @@ std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<
                             const std::vector<EyePixel>& p1);
 EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in);
 
+struct PixelDouble {
+  bool valid = false;
+  double y = 0.0;
+  double q = 0.0;
+};
+
 // Double-precision path of one eye, luma only
+std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& geometry, int eye,
+                                      const std::vector<uint16_t> codes[4]);
 std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
                                    const std::vector<uint16_t> codes[4]);
 std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int eye,

@@ -2,12 +2,13 @@
 // fdb_model_test.cpp : self-tests of the reference model
 // ============================================================================
 
-#include "fdb_model.h"
+#include "fdb_internal.h"
 
 #include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <fstream>
 #include <random>
 #include <string>
 #include <vector>
@@ -438,6 +439,93 @@ void test_invalid_row(const std::string& scenes, const fdb::BuildParams& build) 
         with_gap, without_gap);
 }
 
+// The double path's border is only required where the run has the same extent
+// in both paths and its border depths differ by more than twice their bound.
+void test_wide_border(const std::string& scenes, const fdb::BuildParams& build) {
+  long runs = 0, wrong_rule = 0, decided = 0, wrong_choice = 0;
+  int missing = 0;
+  double closest = INFINITY;
+  char where[160] = "";
+  for (const char* scene : {"general", "multiframe", "rotation", "band_edge", "invalid_row"}) {
+    const std::string folder = scenes + "/" + scene;
+    for (int j = 0;; ++j) {
+      if (j > 0 && !std::ifstream(folder + "/job" + std::to_string(j) + ".txt")) break;
+      const Case c = load_case(folder, j);
+      if (!c.loaded) {
+        ++missing;
+        break;
+      }
+      const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
+      const fdb::FrameContext ctx{c.job, res.bank, c.ref, c.width, c.height, build.band};
+      const fdb::Geometry geometry(c.job, build);
+      const int width = c.width;
+      const int narrow = int(c.job.narrow & 7);
+      const double blend_thr = (c.job.blend_thr & 0xFFFFFF) / 16.0;
+
+      for (int e = 0; e < 2; ++e) {
+        std::vector<fdb::EyePixel> warped[2];
+        for (int r = 0; r < 2; ++r) {
+          uint64_t drops = 0;
+          warped[r] = fdb::reverse_warp(ctx, e, r, res.codes[2 * r + e], drops, {});
+        }
+        const auto fixed = fdb::blend(ctx, e, warped[0], warped[1]);
+        const auto ideal = fdb::blend_double(ctx, geometry, e, res.codes_double);
+
+        for (int t = 0; t < c.height; ++t) {
+          const size_t row = size_t(t) * width;
+          for (int a = 0; a < width;) {
+            if (fixed[row + a].valid) {
+              ++a;
+              continue;
+            }
+            int b = a;
+            while (b + 1 < width && !fixed[row + b + 1].valid) ++b;
+            const int start = a;
+            a = b + 1;
+            const bool edge = start == 0 || b == width - 1;
+            if ((!edge && b - start + 1 <= narrow) || (start == 0 && b == width - 1)) continue;
+
+            // Border rule on the fixed blender output
+            const int left = start - 1, right = b + 1;
+            int taken = right;
+            if (start > 0 && (b == width - 1 || fixed[row + left].q < fixed[row + right].q))
+              taken = left;
+            ++runs;
+            wrong_rule += res.eye[e].luma[row + start] != fixed[row + taken].y;
+
+            // Same interior run in the double path
+            if (edge || !ideal[row + left].valid || !ideal[row + right].valid) continue;
+            bool same = true;
+            for (int x = start; x <= b; ++x) same = same && !ideal[row + x].valid;
+            if (!same) continue;
+
+            const double gap = std::fabs(ideal[row + left].q - ideal[row + right].q);
+            const double q_big = std::max(ideal[row + left].q, ideal[row + right].q);
+            const double bound = 1.0 / 16 + blend_thr / 2048 + std::ldexp(q_big, -20);
+            if (gap <= 2 * bound) continue;
+            ++decided;
+            closest = std::min(closest, gap / bound);
+            const int ideal_taken = ideal[row + left].q < ideal[row + right].q ? left : right;
+            if (ideal_taken != taken) {
+              if (wrong_choice == 0)
+                std::snprintf(where, sizeof where, ", first at %s job %d eye %d row %d, x %d to %d",
+                              scene, j, e, t, start, b);
+              ++wrong_choice;
+            }
+          }
+        }
+      }
+    }
+  }
+  check(missing == 0 && runs > 0 && wrong_rule == 0, "wide_border_rule",
+        "%ld wide runs, %ld filled from another pixel than the border rule gives, %d scenes "
+        "missing", runs, wrong_rule, missing);
+  check(missing == 0 && decided > 0 && wrong_choice == 0, "wide_border_choice",
+        "%ld interior runs with border depths apart by more than twice the bound, %ld of them "
+        "take another border than the double path, closest gap %.2f bounds%s",
+        decided, wrong_choice, closest, where);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -462,6 +550,7 @@ int main(int argc, char** argv) {
   test_band_edge(scenes, build);
   test_psnr(scenes, build);
   test_invalid_row(scenes, build);
+  test_wide_border(scenes, build);
 
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
