@@ -622,6 +622,10 @@ run with a = 0 takes the right border (b + 1, t), and one with b = W − 1 the
 left border (a − 1, t). Otherwise the left border is taken when
 q(a − 1) < q(b + 1) and the right border when not, so the background (smaller
 q) wins and a tie goes right. The taken pixel gives Y and the filled depth.
+This is the horizontal background extrapolation of "A Real-Time High-Quality
+Complete System for Depth Image-Based Rendering on FPGA" (section III-B), with
+the eye inverse depth q in place of disparity. A run at a frame edge has one
+border only and takes it without a depth compare.
 
 Chroma pixel (j, i) is valid when the blender pixel at its site (2j, 2i) is
 valid. Chroma runs are found along chroma row i with width W/2 and the narrow
@@ -637,3 +641,32 @@ limit ⌈N/2⌉, and are filled by the same rules with these differences:
 
 The output carries Y at every pixel, and Cb and Cr at even x of even rows
 (0 elsewhere).
+
+8.4 Wide runs against the double-precision path
+-----------------------------------------------
+
+The border of a wide run is chosen by an exact compare of two blended depth
+codes, so the fixed-point path takes the same border as the double-precision
+path unless the two depths lie within their rounding errors of each other.
+Where both paths blend the same codes by the same branch of section 8.2, a
+blended q of the fixed-point path lies within
+
+    E = 1/16 + T/2048 + 2^-20 · q
+
+code units of the double-precision value. The terms are the rounding of q to
+Q20.4 in section 5.5 (1/32), the rounding of the blend (1/32), the 11-bit
+weight applied to a depth difference of at most T, and the relative error of
+section 5.5. A run with the same extent in both paths therefore takes the same
+border wherever the double-precision depths of its two borders differ by more
+than 2E. The model self-test ``wide_border_choice`` checks this on every wide
+run of its scenes.
+
+The extent of a run has no such bound. A source position that lies within the
+position error of section 6 of a half-pixel boundary can round to the
+neighbouring target pixel in section 5.3 in one path only. The median of
+section 8.1 can then end a hole one pixel earlier or later, and more readily in
+an edge row or column, which its clamped window counts twice. Because a wide run
+copies its border pixel, a shift of one pixel on a textured background changes
+every filled pixel of the run, and in a frame of a few thousand pixels one such
+run can move the Y-PSNR by 0.1 dB. No rule on the border compare removes this,
+because both paths then compare the same depths at different pixels.
