@@ -98,6 +98,16 @@ draw and is redrawn until 0.5% to 50% of the warped source pixels land beyond
 the band, and the test fails unless the model then reports band drops and the
 pose flag for one of its jobs.
 
+A seed marked edge puts wide holes against the frame edges. Its scene is a back
+wall and four near panels at 1.02 to 1.3 times the near plane, and its poses
+are scaled into the band as for a band seed. Both references stay near the rig
+centre, eye 0 is moved left and up and eye 1 right and down. Each eye has a
+post beside its side edge and a bar beside its top or bottom edge, each
+standing off the edge by 50% to 95% of its own parallax, so the background
+around it is hidden from both references. Eye 0 then has holes that start at
+x = 0 and end at the post, a foreground border, and holes along the top rows
+above the bar. Eye 1 has the same at the right edge and the bottom rows.
+
 Every seed is checked like the other top-level tests: eye planes, counters,
 flags and completion entries against the fixed-point model, every mapped
 position against the double path, the Y-PSNR margin of each eye and the byte
@@ -106,6 +116,8 @@ responses reordered as in every test, and the write backpressure from 0% to 30%.
 The ISP model paces rows at one row time or delivers a frame at once (burst).
 The width is MAX_WIDTH with a probability of one third and
 otherwise a multiple of 64 below it, and the height is even, from 32 to 128.
+Edge seeds use a width of 64 or 128, an even height from 40 to 80 and one or
+two jobs.
 Build b32d12 is MAX_WIDTH 256, BAND 32 and DEPTH_BITS 12, and b8d8 is
 MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
 
@@ -114,7 +126,7 @@ MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
 
    * - Seed
      - Build
-     - Poses
+     - Kind
      - Frame
      - Jobs
      - Read latency (cycles)
@@ -223,6 +235,54 @@ MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
      - 1
      - 246 to 564
      - 1%
+     - burst
+   * - 114
+     - b8d8
+     - edge
+     - 64 × 56
+     - 2
+     - 376 to 384
+     - 24%
+     - paced
+   * - 115
+     - b8d8
+     - edge
+     - 128 × 60
+     - 2
+     - 208 to 569
+     - 24%
+     - paced
+   * - 116
+     - b8d8
+     - edge
+     - 64 × 80
+     - 2
+     - 321 to 544
+     - 4%
+     - burst
+   * - 117
+     - b32d12
+     - edge
+     - 128 × 74
+     - 1
+     - 333 to 334
+     - 6%
+     - burst
+   * - 118
+     - b32d12
+     - edge
+     - 64 × 74
+     - 1
+     - 265 to 478
+     - 28%
+     - burst
+   * - 119
+     - b32d12
+     - edge
+     - 128 × 62
+     - 1
+     - 201 to 337
+     - 24%
      - burst
 
 2.2 Window drops

@@ -120,14 +120,79 @@ def scene_drops(cams, surfaces, width, height, near, far, band):
 
 
 # ============================================================================
+# Edge scenes
+# ============================================================================
+def eye_point(cam, col, row, depth):
+    """Rig point seen by a camera at pixel (col, row) and camera depth."""
+    ray = np.array([(col - cam.cx) / cam.fx, (row - cam.cy) / cam.fy, 1.0])
+    return cam.trans + cam.rot @ (ray * depth)
+
+
+def eye_quad(cam, cols, rows, depth, material):
+    """Fronto-parallel panel covering the given pixel span of a camera."""
+    p0 = eye_point(cam, cols[0], rows[0], depth)
+    a = eye_point(cam, cols[1], rows[0], depth) - p0
+    b = eye_point(cam, cols[0], rows[1], depth) - p0
+    return raycast.Quad(p0, a, b, material)
+
+
+def edge_surfaces(rng, cams, width, height, near):
+    """Back wall, and per eye a post beside its side edge and a bar beside its top or bottom edge.
+
+    Each panel stands off its edge by less than its own parallax, so the wall
+    that the eye sees between the panel and the edge is hidden from both references.
+    """
+    materials = iter(rng.permutation(40) + 1)
+    wall_z = rng.uniform(2500.0, 5000.0)
+    surfaces = [panel([0.0, 0.0, wall_z], [14000.0, 14000.0], rng.uniform(-10.0, 10.0),
+                      rng.uniform(-10.0, 10.0), next(materials))]
+    refs = (cams[0].trans + cams[1].trans) / 2.0
+    for eye, cam in ((0, cams[2]), (1, cams[3])):
+        depth = near * rng.uniform(1.02, 1.3)
+        shift = np.abs(cam.trans - refs) * (1.0 / depth - 1.0 / wall_z)
+        gap_x = cam.fx * shift[0] * rng.uniform(0.5, 0.95)
+        gap_y = cam.fy * shift[1] * rng.uniform(0.5, 0.95)
+        post = width * rng.uniform(0.1, 0.25)
+        bar = height * rng.uniform(0.1, 0.2)
+        lo, hi = sorted(rng.uniform(0.1, 0.9, 2))
+        span_cols = [width * lo, width * max(hi, lo + 0.3)]
+        lo, hi = sorted(rng.uniform(0.2, 0.8, 2))
+        span_rows = [height * lo, height * max(hi, lo + 0.3)]
+        if eye == 0:
+            cols, rows = [gap_x, gap_x + post], [gap_y, gap_y + bar]
+        else:
+            cols = [width - 1 - gap_x - post, width - 1 - gap_x]
+            rows = [height - 1 - gap_y - bar, height - 1 - gap_y]
+        surfaces.append(eye_quad(cam, cols, span_rows, depth, next(materials)))
+        surfaces.append(eye_quad(cam, span_cols, rows, depth, next(materials)))
+    return surfaces
+
+
+def edge_poses(rng):
+    """References near the rig centre, eyes outside them on opposite diagonals."""
+    unit = draw_unit_poses(rng)
+    for pose in unit:
+        pose[:3] *= 0.15
+    for ref in (0, 1):
+        unit[ref][3:] *= 0.25
+    unit[2][3:5] = [-rng.uniform(0.6, 1.0), -rng.uniform(0.15, 0.5)]
+    unit[3][3:5] = [rng.uniform(0.6, 1.0), rng.uniform(0.15, 0.5)]
+    return unit
+
+
+# ============================================================================
 # Seeds
 # ============================================================================
-def draw_case(seed, max_width, band, beyond):
+def draw_case(seed, max_width, band, beyond, edge):
     rng = np.random.default_rng(seed)
     # The widest frame is drawn more often than the others, as it meets the build's limits.
     width = max_width if rng.uniform() < 1.0 / 3.0 else 64 * int(rng.integers(1, max_width // 64))
     height = 2 * int(rng.integers(16, 65))
     jobs = int(rng.integers(1, 5))
+    if edge:
+        width = 64 * int(rng.integers(1, 3))
+        height = 2 * int(rng.integers(20, 41))
+        jobs = int(rng.integers(1, 3))
     focal = max(64.0, width * rng.uniform(0.6, 1.0))
     centre_offset = rng.uniform(-0.05, 0.05, 2) * np.array([width, height])
     near = rng.uniform(350.0, 650.0)
@@ -136,9 +201,9 @@ def draw_case(seed, max_width, band, beyond):
 
     frames, scales = [], []
     for _ in range(jobs):
-        surfaces = random_surfaces(rng)
+        surfaces = None if edge else random_surfaces(rng)
         for _ in range(200):
-            unit = draw_unit_poses(rng)
+            unit = edge_poses(rng) if edge else draw_unit_poses(rng)
             if beyond:
                 cams = make_cameras(unit, 1.0, width, height, focal, centre_offset)
                 fraction = scene_drops(cams, surfaces, width, height, near, far, band)
@@ -155,6 +220,8 @@ def draw_case(seed, max_width, band, beyond):
                 break
         else:
             raise RuntimeError("seed %d: no pose fits after 200 draws" % seed)
+        if edge:
+            surfaces = edge_surfaces(rng, cams, width, height, near)
         frame = raycast.Frame(cams, surfaces, width, height, near, far,
                               expand=int(rng.integers(0, 4)), narrow=int(rng.integers(1, 5)))
         frames.append(frame)
@@ -182,9 +249,14 @@ def main():
     parser.add_argument("--band", type=int, default=32)
     parser.add_argument("--depth-bits", type=int, default=12)
     parser.add_argument("--beyond-band", action="store_true", help="draw poses that leave the band")
+    parser.add_argument("--edge", action="store_true",
+                        help="small frames with near panels whose holes reach the frame edges")
     args = parser.parse_args()
+    if args.edge and args.beyond_band:
+        parser.error("--edge keeps the poses inside the band")
 
-    frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.beyond_band)
+    frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.beyond_band,
+                                    args.edge)
     raycast.write_case(args.out, frames, args.depth_bits)
     with open(os.path.join(args.out, "options.txt"), "w") as out:
         out.write(harness_options(bus) + "\n")

@@ -2,12 +2,16 @@
 # random.mk : seeded random and window-drop top-level tests
 # ============================================================================
 
-# Seeds: seed:build:poses, poses being band (kept inside the band) or beyond
+# Seeds: seed:build:kind, kind being band (poses kept inside the band), beyond,
+# or edge (small frames whose holes reach the frame edges, poses inside the band)
 TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:band 105:b32d12:band \
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
+TOP_RANDOM_SEEDS += 114:b8d8:edge 115:b8d8:edge 116:b8d8:edge
+TOP_RANDOM_SEEDS += 117:b32d12:edge 118:b32d12:edge 119:b32d12:edge
 
-# Known failure: 109 misses the Y-PSNR margin while equal to the model
+# Known failure: 109 misses the Y-PSNR margin while equal to the model, because a
+# wide run in row 0 ends one pixel apart in the fixed and double paths
 TOP_KNOWN_FAIL   += random109
 
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
@@ -42,7 +46,7 @@ endef
 # ----------------------------------------------------------------------------
 # Random seeds
 # ----------------------------------------------------------------------------
-# $(call top_random_test,SEED,CONFIG,POSES)
+# $(call top_random_test,SEED,CONFIG,KIND)
 define top_random_test
 .PHONY: test-top-random$(1)
 test-top-random: test-top-random$(1)
@@ -51,7 +55,8 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/random$(1) && mkdir -p $(TOP_OUT)/random$(1)
 	@$(PYTHON) $(ROOT)/dv/scenes/random_scene.py --out $(TOP_OUT)/random$(1)/case --seed $(1) \
 	  --max-width $(call top_field,$(2),2) --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) \
-	  $(if $(filter beyond,$(3)),--beyond-band) > $(TOP_OUT)/random$(1)/scene.log 2>&1 \
+	  $(if $(filter beyond,$(3)),--beyond-band) $(if $(filter edge,$(3)),--edge) \
+	  > $(TOP_OUT)/random$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/random$(1)/scene.log; exit 1; }
 	@echo "test-top: random$(1) (build $(2)) $$$$(sed 's/^random_scene: //' $(TOP_OUT)/random$(1)/scene.log)"
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/random$(1)/case > $(TOP_OUT)/random$(1)/model.log 2>&1 \
