@@ -658,8 +658,8 @@ Q20.4 in section 5.5 (1/32), the rounding of the blend (1/32), the 11-bit
 weight applied to a depth difference of at most T, and the relative error of
 section 5.5. A run with the same extent in both paths therefore takes the same
 border wherever the double-precision depths of its two borders differ by more
-than 2E. The model self-test ``wide_border_choice`` checks this on every wide
-run of its scenes.
+than 2E. The model self-test ``wide_border_choice`` checks this on the scenes
+of ``make test-model``.
 
 The extent of a run has no such bound. A source position that lies within the
 position error of section 6 of a half-pixel boundary can round to the
@@ -669,4 +669,4 @@ an edge row or column, which its clamped window counts twice. Because a wide run
 copies its border pixel, a shift of one pixel on a textured background changes
 every filled pixel of the run, and in a frame of a few thousand pixels one such
 run can move the Y-PSNR by 0.1 dB. No rule on the border compare removes this,
-because both paths then compare the same depths at different pixels.
+because the two paths then take their borders at different pixels.
