@@ -101,12 +101,16 @@ pose flag for one of its jobs.
 A seed marked edge puts wide holes against the frame edges. Its scene is a back
 wall and four near panels at 1.02 to 1.3 times the near plane, and its poses
 are scaled into the band as for a band seed. Both references stay near the rig
-centre, eye 0 is moved left and up and eye 1 right and down. Each eye has a
-post beside its side edge and a bar beside its top or bottom edge, each
+centre, while eye 0 is moved left and up and eye 1 right and down. Each eye
+has a post beside its side edge and a bar beside its top or bottom edge, each
 standing off the edge by 50% to 95% of its own parallax, so the background
 around it is hidden from both references. Eye 0 then has holes that start at
 x = 0 and end at the post, a foreground border, and holes along the top rows
-above the bar. Eye 1 has the same at the right edge and the bottom rows.
+above the bar. Eye 1 has the same at the right edge and the bottom rows. The
+ray caster finds the eye pixels whose surface point neither reference sees, and
+a job is redrawn unless eye 0 has five such pixels from x = 0 in some row and
+five in a row along row 0, and eye 1 the same at the right edge and in the last
+row.
 
 Every seed is checked like the other top-level tests: eye planes, counters,
 flags and completion entries against the fixed-point model, every mapped
@@ -241,24 +245,24 @@ MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
      - edge
      - 64 × 56
      - 2
-     - 376 to 384
-     - 24%
-     - paced
+     - 288 to 327
+     - 27%
+     - burst
    * - 115
      - b8d8
      - edge
      - 128 × 60
      - 2
-     - 208 to 569
-     - 24%
+     - 220 to 313
+     - 26%
      - paced
    * - 116
      - b8d8
      - edge
      - 64 × 80
      - 2
-     - 321 to 544
-     - 4%
+     - 224 to 434
+     - 13%
      - burst
    * - 117
      - b32d12
@@ -281,9 +285,9 @@ MAX_WIDTH 256, BAND 8 and DEPTH_BITS 8. The seeds are listed below.
      - edge
      - 128 × 62
      - 1
-     - 201 to 337
-     - 24%
-     - burst
+     - 306 to 582
+     - 5%
+     - paced
 
 2.2 Window drops
 ----------------

@@ -16,6 +16,7 @@ import raycast  # noqa: E402
 ROTATION_LIMIT = 10.0
 TRANSLATION_LIMIT = 40.0
 SHRINK = 0.9
+EDGE_RUN = 5
 
 
 # ============================================================================
@@ -168,6 +169,50 @@ def edge_surfaces(rng, cams, width, height, near):
     return surfaces
 
 
+def first_hits(cam, surfaces, width, height):
+    """Ray parameter (camera depth) of the nearest surface at every pixel."""
+    dirs = cam.rays(width, height)
+    best = np.full((height, width), np.inf)
+    for quad in surfaces:
+        lam, _, _ = quad.intersect(cam.trans, dirs)
+        best = np.minimum(best, lam)
+    return dirs, best
+
+
+def hidden_from_references(cams, surfaces, width, height, near, far):
+    """Per eye, the pixels whose surface point neither reference sees."""
+    ref_depth = [first_hits(cams[r], surfaces, width, height)[1] for r in range(2)]
+    hidden = []
+    for eye in (2, 3):
+        dirs, lam = first_hits(cams[eye], surfaces, width, height)
+        valid = np.isfinite(lam) & (lam >= near) & (lam <= far)
+        point = cams[eye].trans + dirs * np.where(valid, lam, near)[..., None]
+        seen = np.zeros_like(valid)
+        for r in range(2):
+            local = (point - cams[r].trans) @ cams[r].rot
+            with np.errstate(divide="ignore", invalid="ignore"):
+                col = np.rint(cams[r].fx * local[..., 0] / local[..., 2] + cams[r].cx)
+                row = np.rint(cams[r].fy * local[..., 1] / local[..., 2] + cams[r].cy)
+            inside = (local[..., 2] > 0) & (col >= 0) & (col < width) & (row >= 0) & (row < height)
+            rows = np.where(inside, row, 0).astype(int)
+            cols = np.where(inside, col, 0).astype(int)
+            depth = ref_depth[r][rows, cols]
+            seen |= inside & (np.abs(depth - local[..., 2]) < 0.02 * local[..., 2])
+        hidden.append(valid & ~seen)
+    return hidden
+
+
+def reaches_edges(hidden, run):
+    """Hidden runs at the left edge and in row 0 of eye 0, the right edge and last row of eye 1."""
+    def has_run(line):
+        count = np.convolve(line.astype(int), np.ones(run, dtype=int), mode="valid")
+        return bool((count == run).any())
+
+    left = hidden[0][:, :run].all(axis=1).any()
+    right = hidden[1][:, -run:].all(axis=1).any()
+    return left and right and has_run(hidden[0][0]) and has_run(hidden[1][-1])
+
+
 def edge_poses(rng):
     """References near the rig centre, eyes outside them on opposite diagonals."""
     unit = draw_unit_poses(rng)
@@ -216,12 +261,16 @@ def draw_case(seed, max_width, band, beyond, edge):
             while displacement_bound(cams, width, height, near, far) > limit and scale > 0.02:
                 scale *= SHRINK
                 cams = make_cameras(unit, scale, width, height, focal, centre_offset)
-            if scale > 0.02:
+            if scale <= 0.02:
+                continue
+            if not edge:
+                break
+            surfaces = edge_surfaces(rng, cams, width, height, near)
+            hidden = hidden_from_references(cams, surfaces, width, height, near, far)
+            if reaches_edges(hidden, EDGE_RUN):
                 break
         else:
             raise RuntimeError("seed %d: no pose fits after 200 draws" % seed)
-        if edge:
-            surfaces = edge_surfaces(rng, cams, width, height, near)
         frame = raycast.Frame(cams, surfaces, width, height, near, far,
                               expand=int(rng.integers(0, 4)), narrow=int(rng.integers(1, 5)))
         frames.append(frame)
