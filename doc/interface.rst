@@ -957,7 +957,12 @@ push matters only for rows that were ready before it.
    * - Row time
      - 1.1 × W cycles
    * - Limit
-     - 48 row times for every eye row
+     - 48 row times for every eye row, while both references deliver their rows no faster than one per row time
+
+A reference whose rows all arrive at once (a frame already in memory) makes
+rows ready faster than the block can write them, because the block writes
+about one eye row per row time. The latency of row t then grows with t, and
+the limit does not apply.
 
 6.5 Programming sequence
 ------------------------
