@@ -241,13 +241,14 @@ module fdb_rev_row
   end
 
   // The row check is registered, because the announcement fans out to every
-  // row register of the evaluator. It is a cycle late after t_r or height_r
-  // changes, which is harmless because x_r is zero for that cycle.
+  // row register of the evaluator. It is a cycle late after t_r or last_t_r
+  // changes, which is harmless because x_r is zero for that cycle. The check
+  // compares t_r itself, because t_next wraps to 0 after row 2047.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       more_rows_r <= 1'b0;
     end else begin
-      more_rows_r <= (DIM_BITS'(t_next) < height_r);
+      more_rows_r <= (DIM_BITS'(t_r) < last_t_r);
     end
   end
 
@@ -285,6 +286,18 @@ module fdb_rev_row
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic [DIM_BITS-1:0] announced_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      announced_r <= '0;
+    end else if (start) begin
+      announced_r <= DIM_BITS'(1);
+    end else if (announce_next) begin
+      announced_r <= announced_r + 1'b1;
+    end
+  end
+
   initial begin
     assert (PROJ_ROW_SETUP >= 2)
     else $error("row setup must cover the refresh of the texture row counts");
@@ -307,7 +320,7 @@ module fdb_rev_row
   else $error("credit count out of range");
   a_more_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_next) < height_r)))
+    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_r) < last_t_r)))
   else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -316,6 +329,10 @@ module fdb_rev_row
                && (start_height >= DIM_BITS'(2))
                && !start_height[0]))
   else $error("frame size outside the supported range");
+  a_row_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce_next |-> (announced_r < height_r))
+  else $error("rev %0d: row announced past the last row of the frame", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && (x_r == '0)) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))

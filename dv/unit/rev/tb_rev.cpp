@@ -19,12 +19,13 @@ using namespace rev_model;
 // ============================================================================
 // Build constants
 // ============================================================================
-constexpr int CODE_MAX  = (1 << DEPTH_BITS) - 1;
-constexpr int TEX_ROWS  = (3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16;
-constexpr int TEX_CROWS = TEX_ROWS / 2;
-constexpr int WORD_PIX  = 16;
-constexpr int PIX_BITS  = 10;
-constexpr long WATCHDOG = 200000;
+constexpr int CODE_MAX   = (1 << DEPTH_BITS) - 1;
+constexpr int TEX_ROWS   = (3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16;
+constexpr int TEX_CROWS  = TEX_ROWS / 2;
+constexpr int WORD_PIX   = 16;
+constexpr int PIX_BITS   = 10;
+constexpr int MAX_HEIGHT = 2048;
+constexpr long WATCHDOG  = 200000;
 
 // Reference whose readers are under test
 #ifndef REF
@@ -589,6 +590,13 @@ int main(int argc, char **argv) {
       int height = (n == 1 && round == 0) ? 2 : full ? 6 : 2 * irand(BAND / 2 + 4, BAND + 20);
       frames.push_back(make_frame(full ? MAX_WIDTH : random_width(), height, 0.1, n == 2));
     }
+    bench.reset(2);
+    bench.run(frames, opt);
+  }
+
+  // A frame of the greatest height, then a short one
+  {
+    std::vector<Frame> frames{make_frame(64, MAX_HEIGHT, 0.1), make_frame(64, 2 * (BAND + 4), 0.1)};
     bench.reset(2);
     bench.run(frames, opt);
   }
