@@ -194,7 +194,7 @@ module fdb_rev_row
       crel_r     <= '0;
     end else begin
       if (start || announce_next) begin
-        setup_r <= SETUP_BITS'(1);
+        setup_r <= '0;
       end else if (setup_r < SETUP_BITS'(PROJ_ROW_SETUP)) begin
         setup_r <= setup_r + 1'b1;
       end
@@ -266,9 +266,42 @@ module fdb_rev_row
   // ==========================================================================
   // Evaluator inputs
   // ==========================================================================
-  assign o_row_valid = start || announce_next;
-  assign o_row_y     = start ? '0 : t_next;
-  assign o_map       = i_bank[frame_r[0]].rev[INDEX];
+  // The announcement reaches the evaluator a cycle after the row check, from
+  // its own register, because it enables every row register there. The setup
+  // count starts at zero to cover the extra cycle. Each map entry is selected
+  // by its own copy of the frame bank bit, to keep one register from driving
+  // the select of all 864 map bits.
+  localparam int MAP_ENTRIES = 9;
+
+  logic                     row_valid_r;
+  logic [       Y_BITS-1:0] row_y_r;
+
+  (* keep *)logic [2*MAP_ENTRIES-1:0] map_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= 1'b0;
+    end else begin
+      row_valid_r <= start || announce_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start || announce_next) begin
+      row_y_r <= start ? '0 : t_next;
+    end
+    map_bank_r <= {(2 * MAP_ENTRIES) {frame_r[0]}};
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
+      o_map.h0[entry] = i_bank[map_bank_r[entry]].rev[INDEX].h0[entry];
+      o_map.h1[entry] = i_bank[map_bank_r[MAP_ENTRIES+entry]].rev[INDEX].h1[entry];
+    end
+  end
+
+  assign o_row_valid = row_valid_r;
+  assign o_row_y     = row_y_r;
   assign o_valid     = take;
   assign o_x         = x_r;
   assign o_code      = i_med_code;
@@ -333,6 +366,10 @@ module fdb_rev_row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     announce_next |-> (announced_r < height_r))
   else $error("rev %0d: row announced past the last row of the frame", INDEX);
+  a_map_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_valid_r |-> (map_bank_r == {(2 * MAP_ENTRIES) {frame_r[0]}}))
+  else $error("rev %0d: map bank changed before the evaluator took the row", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && (x_r == '0)) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))
