@@ -169,9 +169,14 @@ module fdb_rev
   // ==========================================================================
   // Eye inverse depth
   // ==========================================================================
-  logic    q_valid;
-  logic    q_hole;
-  qdepth_t q;
+  logic                      q_valid;
+  logic                      q_hole;
+  qdepth_t                   q;
+  qconst_t [1:0]             bank_qc;
+  logic    [1:0][G_BITS-1:0] bank_g;
+
+  assign bank_qc = {i_bank[1].qc[INDEX], i_bank[0].qc[INDEX]};
+  assign bank_g  = {i_bank[1].g, i_bank[0].g};
 
   fdb_rev_q u_q (
       .i_clk  (i_clk),
@@ -179,8 +184,9 @@ module fdb_rev
       .i_valid(ev_valid),
       .i_code (ev_code),
       .i_w    (ev_w),
-      .i_qc   (i_bank[ev_tag.sel].qc[INDEX]),
-      .i_g    (i_bank[ev_tag.sel].g),
+      .i_sel  (ev_tag.sel),
+      .i_qc   (bank_qc),
+      .i_g    (bank_g),
       .o_valid(q_valid),
       .o_hole (q_hole),
       .o_q    (q)

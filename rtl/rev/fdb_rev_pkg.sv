@@ -14,7 +14,7 @@ package fdb_rev_pkg;
   localparam int TBAND_LAT = 2;  // request register to footprint words
   localparam int REV_ADDR_LAT = 5;  // evaluator output to request register
   localparam int REV_INTERP_LAT = 3;  // footprint words to samples
-  localparam int REV_Q_LAT = 20;  // evaluator output to eye inverse depth
+  localparam int REV_Q_LAT = 22;  // evaluator output to eye inverse depth
   localparam int REV_FIFO_DEPTH = 64;
 
   // ==========================================================================

@@ -8,11 +8,12 @@ module fdb_rev_q
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_valid,
-    input code_t                      i_code,
-    input logic signed [MAP_BITS-1:0] i_w,
-    input qconst_t                    i_qc,
-    input logic        [  G_BITS-1:0] i_g,
+    input logic                                   i_valid,
+    input code_t                                  i_code,
+    input logic signed [MAP_BITS-1:0]             i_w,
+    input logic                                   i_sel,
+    input qconst_t     [         1:0]             i_qc,
+    input logic        [         1:0][G_BITS-1:0] i_g,
 
     output logic    o_valid,
     output logic    o_hole,
@@ -31,8 +32,10 @@ module fdb_rev_q
   localparam int MUL_LAT = 3;
   localparam int DEN_LO_BITS = DEN_BITS / 2;
   localparam int DEN_HI_BITS = DEN_BITS - DEN_LO_BITS;
-  localparam int NW_AT = 1 + MUL_LAT;
-  localparam int RECIP_AT = MUL_LAT + 3;
+  localparam int OPERAND_AT = 2;
+  localparam int NW_AT = OPERAND_AT + MUL_LAT;
+  localparam int RECIP_AT = OPERAND_AT + MUL_LAT + 3;
+  localparam int BAD_WAIT = RECIP_AT - OPERAND_AT;
   localparam int PROD_AT = RECIP_AT + RECIP_LAT + MUL_LAT;
   localparam int NW_WAIT = RECIP_AT + RECIP_LAT - NW_AT;
   localparam int LAT = PROD_AT + 3;
@@ -51,13 +54,35 @@ module fdb_rev_q
   end
 
   // ==========================================================================
+  // Operands
+  // ==========================================================================
+  // The bank bit is copied once per constant before the selects, so that no
+  // register drives the select of all 124 constant bits. The multipliers then
+  // start from registers and not from the table bank.
+  (* keep *) logic [2:0] sel_r;
+  code_t code_r[OPERAND_AT];
+  logic signed [MAP_BITS-1:0] w_r;
+  logic signed [MAP_BITS-1:0] c1_r;
+  logic signed [MAP_BITS-1:0] c0_r[MUL_LAT+1];
+  logic signed [GD_BITS-1:0] gd_r;
+  logic signed [WQ_BITS-1:0] wq_r;
+
+  always_ff @(posedge i_clk) begin
+    sel_r     <= {3{i_sel}};
+    code_r[0] <= i_code;
+    code_r[1] <= code_r[0];
+    w_r       <= i_w;
+    c1_r      <= i_qc[sel_r[0]].c1;
+    c0_r[0]   <= i_qc[sel_r[1]].c0;
+    gd_r      <= $signed(GD_BITS'(i_g[sel_r[2]]) + (GD_BITS'(code_r[0]) << 8));
+    wq_r      <= WQ_BITS'(w_r >>> 24);
+  end
+
+  // ==========================================================================
   // Denominator c0 + d * c1 and numerator (g + d * 2^8) * (W >>> 24)
   // ==========================================================================
   logic signed [DEN_BITS-1:0] den_prod;
-  logic signed [MAP_BITS-1:0] c0_r[MUL_LAT];
-  logic signed [GD_BITS-1:0] gd_r;
-  logic signed [WQ_BITS-1:0] wq_r;
-  logic signed [NW_BITS-1:0] nw;
+  logic signed [ NW_BITS-1:0] nw;
 
   fdb_mul #(
       .A_BITS(MAP_BITS),
@@ -66,17 +91,15 @@ module fdb_rev_q
       .LAT   (MUL_LAT)
   ) u_den_mul (
       .i_clk(i_clk),
-      .i_a  (i_qc.c1),
-      .i_b  ($signed({1'b0, i_code})),
+      .i_a  (c1_r),
+      .i_b  ($signed({1'b0, code_r[OPERAND_AT-1]})),
       .o_p  (den_prod)
   );
 
   always_ff @(posedge i_clk) begin
-    c0_r[0] <= i_qc.c0;
     c0_r[1] <= c0_r[0];
     c0_r[2] <= c0_r[1];
-    gd_r    <= $signed(GD_BITS'(i_g) + (GD_BITS'(i_code) << 8));
-    wq_r    <= WQ_BITS'(i_w >>> 24);
+    c0_r[3] <= c0_r[2];
   end
 
   fdb_mul #(
@@ -102,10 +125,10 @@ module fdb_rev_q
   logic                            den_bad_r;
   logic                            den_low;
   logic                            den_high;
-  logic                            wq_bad_r   [RECIP_AT-1];
+  logic                            wq_bad_r   [BAD_WAIT];
   logic        [    DEN_LO_BITS:0] den_lo;
 
-  assign den_c0 = DEN_BITS'(c0_r[MUL_LAT-1]);
+  assign den_c0 = DEN_BITS'(c0_r[MUL_LAT]);
 
   fdb_add #(
       .WIDTH(DEN_LO_BITS + 1)
@@ -136,7 +159,7 @@ module fdb_rev_q
     den_bad_r <= den_low || den_high;
     den_r <= den_low ? RECIP_IN_BITS'(1) : RECIP_IN_BITS'(den_sum_r);
     wq_bad_r[0] <= (wq_r <= 0);
-    for (int stage = 1; stage < RECIP_AT - 1; stage++) begin
+    for (int stage = 1; stage < BAD_WAIT; stage++) begin
       wq_bad_r[stage] <= wq_bad_r[stage-1];
     end
   end
@@ -167,7 +190,7 @@ module fdb_rev_q
     for (int stage = 1; stage < NW_WAIT; stage++) begin
       nw_r[stage] <= nw_r[stage-1];
     end
-    bad_r[1] <= den_bad_r || wq_bad_r[RECIP_AT-2];
+    bad_r[1] <= den_bad_r || wq_bad_r[BAD_WAIT-1];
     for (int stage = 2; stage <= RECIP_LAT; stage++) begin
       bad_r[stage] <= bad_r[stage-1];
     end
