@@ -301,6 +301,8 @@ module fdb_rev
   logic out_valid;
   logic fifo_ready;
   logic fifo_valid;
+  logic fifo_pop;
+  epix_t fifo_pix;
   logic [$clog2(REV_FIFO_DEPTH + 1)-1:0] fifo_level;
 
   assign out_side  = side_r[SIDE_LAT-1];
@@ -329,13 +331,37 @@ module fdb_rev
       .o_ready(fifo_ready),
       .i_data (out_pix),
       .o_valid(fifo_valid),
-      .i_ready(i_pix_ready),
-      .o_data (o_pix),
+      .i_ready(fifo_pop),
+      .o_data (fifo_pix),
       .o_level(fifo_level)
   );
 
-  assign o_pix_valid = fifo_valid && i_rst_n;
-  assign pop         = o_pix_valid && i_pix_ready;
+  // Output register
+  // The pixel leaves from a register that the FIFO refills in the cycle it is
+  // taken, so the output still moves one pixel a clock. Credits follow the
+  // FIFO alone.
+  logic  pix_valid_r;
+  epix_t pix_r;
+
+  assign fifo_pop = !pix_valid_r || i_pix_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pix_valid_r <= 1'b0;
+    end else if (fifo_pop) begin
+      pix_valid_r <= fifo_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_valid && fifo_pop) begin
+      pix_r <= fifo_pix;
+    end
+  end
+
+  assign o_pix_valid = pix_valid_r && i_rst_n;
+  assign o_pix       = pix_r;
+  assign pop         = fifo_valid && fifo_pop;
 
   // ==========================================================================
   // Texture rows still needed
