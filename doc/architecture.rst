@@ -464,12 +464,19 @@ is admitted once the texture band reports luma rows through
 min(H − 1, t + BAND + 1) and CbCr rows through
 min(H/2 − 1, ⌊(t + BAND + 1)/2⌋ + 1) complete. The CbCr condition is applied to
 odd rows too. Rows follow each other without a bubble, and a frame start costs
-PROJ_ROW_SETUP + 1 cycles. Counted from the post-filter transfer, the
-evaluator output comes 16 cycles later, the window-drop pulse and the band
-request 21 cycles later, and the pixel at the output 37 cycles later when the
-output FIFO is empty. The FIFO holds 64 pixels, and pixels are admitted only
-against credits for free entries. The warper reports the oldest texture rows
-it still needs once the band read of the last pixel of each row has issued.
+PROJ_ROW_SETUP + 2 cycles. The row announcement reaches the evaluator from a
+register, a cycle after the row check, because it enables every row register
+there, and each map entry is selected by its own copy of the bank bit. A row
+is announced only while the current row is not the frame's last, so a
+2048-row frame ends after row 2047. Counted from the post-filter transfer,
+the evaluator output comes 16 cycles later, the window-drop pulse and the band
+request 21 cycles later, and the pixel at the output 40 cycles later when the
+output FIFO is empty. The inverse-depth path registers its bank constants
+before the multipliers, and the pixel leaves the warper from a register that
+the FIFO refills in the cycle it is taken. The FIFO holds 64 pixels, and
+pixels are admitted only against credits for free entries. The warper reports
+the oldest texture rows it still needs once the band read of the last pixel of
+each row has issued.
 Only the luma window check is built, because the CbCr check cannot fail when
 the luma check passes (accuracy document, section 5.4).
 
