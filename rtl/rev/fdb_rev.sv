@@ -169,9 +169,14 @@ module fdb_rev
   // ==========================================================================
   // Eye inverse depth
   // ==========================================================================
-  logic    q_valid;
-  logic    q_hole;
-  qdepth_t q;
+  logic                      q_valid;
+  logic                      q_hole;
+  qdepth_t                   q;
+  qconst_t [1:0]             bank_qc;
+  logic    [1:0][G_BITS-1:0] bank_g;
+
+  assign bank_qc = {i_bank[1].qc[INDEX], i_bank[0].qc[INDEX]};
+  assign bank_g  = {i_bank[1].g, i_bank[0].g};
 
   fdb_rev_q u_q (
       .i_clk  (i_clk),
@@ -179,8 +184,9 @@ module fdb_rev
       .i_valid(ev_valid),
       .i_code (ev_code),
       .i_w    (ev_w),
-      .i_qc   (i_bank[ev_tag.sel].qc[INDEX]),
-      .i_g    (i_bank[ev_tag.sel].g),
+      .i_sel  (ev_tag.sel),
+      .i_qc   (bank_qc),
+      .i_g    (bank_g),
       .o_valid(q_valid),
       .o_hole (q_hole),
       .o_q    (q)
@@ -295,6 +301,8 @@ module fdb_rev
   logic out_valid;
   logic fifo_ready;
   logic fifo_valid;
+  logic fifo_pop;
+  epix_t fifo_pix;
   logic [$clog2(REV_FIFO_DEPTH + 1)-1:0] fifo_level;
 
   assign out_side  = side_r[SIDE_LAT-1];
@@ -323,13 +331,37 @@ module fdb_rev
       .o_ready(fifo_ready),
       .i_data (out_pix),
       .o_valid(fifo_valid),
-      .i_ready(i_pix_ready),
-      .o_data (o_pix),
+      .i_ready(fifo_pop),
+      .o_data (fifo_pix),
       .o_level(fifo_level)
   );
 
-  assign o_pix_valid = fifo_valid && i_rst_n;
-  assign pop         = o_pix_valid && i_pix_ready;
+  // Output register
+  // The pixel leaves from a register that the FIFO refills in the cycle it is
+  // taken, so the output still moves one pixel a clock. Credits follow the
+  // FIFO alone.
+  logic  pix_valid_r;
+  epix_t pix_r;
+
+  assign fifo_pop = !pix_valid_r || i_pix_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pix_valid_r <= 1'b0;
+    end else if (fifo_pop) begin
+      pix_valid_r <= fifo_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_valid && fifo_pop) begin
+      pix_r <= fifo_pix;
+    end
+  end
+
+  assign o_pix_valid = pix_valid_r && i_rst_n;
+  assign o_pix       = pix_r;
+  assign pop         = fifo_valid && fifo_pop;
 
   // ==========================================================================
   // Texture rows still needed

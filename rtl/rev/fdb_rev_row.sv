@@ -194,7 +194,7 @@ module fdb_rev_row
       crel_r     <= '0;
     end else begin
       if (start || announce_next) begin
-        setup_r <= SETUP_BITS'(1);
+        setup_r <= '0;
       end else if (setup_r < SETUP_BITS'(PROJ_ROW_SETUP)) begin
         setup_r <= setup_r + 1'b1;
       end
@@ -241,13 +241,14 @@ module fdb_rev_row
   end
 
   // The row check is registered, because the announcement fans out to every
-  // row register of the evaluator. It is a cycle late after t_r or height_r
-  // changes, which is harmless because x_r is zero for that cycle.
+  // row register of the evaluator. It is a cycle late after t_r or last_t_r
+  // changes, which is harmless because x_r is zero for that cycle. The check
+  // compares t_r itself, because t_next wraps to 0 after row 2047.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       more_rows_r <= 1'b0;
     end else begin
-      more_rows_r <= (DIM_BITS'(t_next) < height_r);
+      more_rows_r <= (DIM_BITS'(t_r) < last_t_r);
     end
   end
 
@@ -265,9 +266,42 @@ module fdb_rev_row
   // ==========================================================================
   // Evaluator inputs
   // ==========================================================================
-  assign o_row_valid = start || announce_next;
-  assign o_row_y     = start ? '0 : t_next;
-  assign o_map       = i_bank[frame_r[0]].rev[INDEX];
+  // The announcement reaches the evaluator a cycle after the row check, from
+  // its own register, because it enables every row register there. The setup
+  // count starts at zero to cover the extra cycle. Each map entry is selected
+  // by its own copy of the frame bank bit, to keep one register from driving
+  // the select of all 864 map bits.
+  localparam int MAP_ENTRIES = 9;
+
+  logic                     row_valid_r;
+  logic [       Y_BITS-1:0] row_y_r;
+
+  (* keep *)logic [2*MAP_ENTRIES-1:0] map_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= 1'b0;
+    end else begin
+      row_valid_r <= start || announce_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start || announce_next) begin
+      row_y_r <= start ? '0 : t_next;
+    end
+    map_bank_r <= {(2 * MAP_ENTRIES) {frame_r[0]}};
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
+      o_map.h0[entry] = i_bank[map_bank_r[entry]].rev[INDEX].h0[entry];
+      o_map.h1[entry] = i_bank[map_bank_r[MAP_ENTRIES+entry]].rev[INDEX].h1[entry];
+    end
+  end
+
+  assign o_row_valid = row_valid_r;
+  assign o_row_y     = row_y_r;
   assign o_valid     = take;
   assign o_x         = x_r;
   assign o_code      = i_med_code;
@@ -285,6 +319,18 @@ module fdb_rev_row
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic [DIM_BITS-1:0] announced_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      announced_r <= '0;
+    end else if (start) begin
+      announced_r <= DIM_BITS'(1);
+    end else if (announce_next) begin
+      announced_r <= announced_r + 1'b1;
+    end
+  end
+
   initial begin
     assert (PROJ_ROW_SETUP >= 2)
     else $error("row setup must cover the refresh of the texture row counts");
@@ -307,7 +353,7 @@ module fdb_rev_row
   else $error("credit count out of range");
   a_more_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_next) < height_r)))
+    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_r) < last_t_r)))
   else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -316,6 +362,14 @@ module fdb_rev_row
                && (start_height >= DIM_BITS'(2))
                && !start_height[0]))
   else $error("frame size outside the supported range");
+  a_row_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce_next |-> (announced_r < height_r))
+  else $error("rev %0d: row announced past the last row of the frame", INDEX);
+  a_map_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_valid_r |-> (map_bank_r == {(2 * MAP_ENTRIES) {frame_r[0]}}))
+  else $error("rev %0d: map bank changed before the evaluator took the row", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && (x_r == '0)) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))
