@@ -45,11 +45,17 @@ module fdb_ram_1r1w #(
   // ==========================================================================
   // Macro tiling
   // ==========================================================================
-  // Register file macros of the ASAP7 platform, area in 0.001 um2
-  localparam int MACRO_KINDS = 3;
-  localparam int MACRO_DEPTH [MACRO_KINDS] = '{128, 64, 32};
-  localparam int MACRO_WIDTH [MACRO_KINDS] = '{64, 64, 46};
-  localparam int MACRO_AREA  [MACRO_KINDS] = '{275188, 229324, 82413};
+  // Register file macros of the ASAP7 platform. The 128x64 register file is
+  // left out because its M4 power shapes end 0.024 um from its pins, where
+  // wide M4 needs 0.072 um, so the router cannot reach a third of its pins
+  // without a spacing violation.
+  //
+  // The floor area counts the 6 um placement halo around each macro, in
+  // 0.001 um2, because the halos and not the macros fill a macro-heavy die.
+  localparam int MACRO_KINDS = 2;
+  localparam int MACRO_DEPTH [MACRO_KINDS] = '{64, 32};
+  localparam int MACRO_WIDTH [MACRO_KINDS] = '{64, 46};
+  localparam int MACRO_FLOOR [MACRO_KINDS] = '{814400, 520704};
 
   function automatic int smallest_kind();
     int     best;
@@ -62,7 +68,7 @@ module fdb_ram_1r1w #(
     for (int kind = 0; kind < MACRO_KINDS; kind++) begin
       rows = (DEPTH + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
       cols = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
-      area = longint'(rows * cols) * longint'(MACRO_AREA[kind]);
+      area = longint'(rows * cols) * longint'(MACRO_FLOOR[kind]);
       if (kind == 0 || area < best_area) begin
         best      = kind;
         best_area = area;
@@ -185,19 +191,7 @@ module fdb_ram_1r1w #(
         assign row_wen = pend_valid_r && (write_row == ROW_BITS'(row));
 
         for (genvar col = 0; col < COLS; col++) begin : g_col
-          if (KIND == 0) begin : g_128x64
-            fakeregfile_128x64 u_macro (
-              .rdata_out(row_rdata[row][col*MW+:MW]),
-              .raddr_in (macro_raddr),
-              .ren_in   (row_ren),
-              .wdata_in (macro_wdata[col*MW+:MW]),
-              .waddr_in (macro_waddr),
-              .wen_in   (row_wen),
-              .wmask_in ({MW{1'b1}}),
-              .rclk     (i_clk),
-              .wclk     (i_clk)
-            );
-          end else if (KIND == 1) begin : g_64x64
+          if (KIND == 0) begin : g_64x64
             fakeregfile_64x64 u_macro (
               .rdata_out(row_rdata[row][col*MW+:MW]),
               .raddr_in (macro_raddr),

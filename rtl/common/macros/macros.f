@@ -1,5 +1,4 @@
 rtl/common/macros/fdb_regfile_model.sv
-rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fdb_ram_box.sv
