@@ -17,14 +17,15 @@ export SDC_FILE             = $(PNR_SDC)
 # ----------------------------------------------------------------------------
 # Register file macros
 # ----------------------------------------------------------------------------
-PNR_MACROS                  = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+PNR_MACROS                  = fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS      = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY      = fake.*
 
-# With 2 um halos the channels between the macros of fdb_rd kept 1,183 router
-# violations, and with 6 um 277 remain.
+# The halo was widened to 6 um against violations at the pins of the 128x64
+# register files, which the RAM wrapper no longer uses. Its tiling choice
+# counts this halo, so the two must change together.
 export MACRO_PLACE_HALO     = 6 6
 
 # ----------------------------------------------------------------------------
@@ -46,6 +47,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # they left 6,000 violations in one corner).
 export PLACE_DENSITY        ?= 0.35
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired with 20 ps to spare, because routing took a hold path into
+# a macro write pin of fdb_rd from met to -0.1 ps at BC.
+export HOLD_SLACK_MARGIN    = 20
 
 # ----------------------------------------------------------------------------
 # Reports

@@ -11,7 +11,7 @@ PNR_CONFIG      := $(ROOT)/pnr/config.mk
 PNR_SDC         := $(ROOT)/syn/fdb.sdc
 PNR_SYN         := $(PNR_DIR)/syn/layout
 PNR_FLOW        := $(PNR_DIR)/flow
-PNR_MACRO_LIBS  := $(filter %/fakeregfile_128x64.lib %/fakeregfile_64x64.lib %/fakeregfile_32x46.lib,$(SYN_LIBS))
+PNR_MACRO_LIBS  := $(filter %/fakeregfile_64x64.lib %/fakeregfile_32x46.lib,$(SYN_LIBS))
 
 # Die sizing: core utilization, and pin positions per um of die edge with a
 # pin on every track of M4 and M5. The latter is 20.5 on ASAP7, taken lower
