@@ -21,11 +21,12 @@ GATE_SOURCES  := $(PNR_SYN)/fdb_top/netlist.v $(GATE_CELLS) -f $(ROOT)/rtl/commo
 pnr-gate: pnr-gate-general pnr-gate-xstart
 
 # ----------------------------------------------------------------------------
-# General scene through the top-level harness
+# Scenes through the top-level harness
 # ----------------------------------------------------------------------------
+# Besides the samples, the harness checks every write address against the eye
+# planes, the eye row counters with their latency, and each DONE_INFO entry.
 # The position monitor is bound into the projective evaluator, which the flat
-# netlist no longer has, so positions are not checked here (--pos-mask 0). The
-# eye-row latency is left to the RTL tests.
+# netlist no longer has, so positions are not checked (--pos-mask 0).
 $(GATE_OUT)/obj/Vfdb_top: $(GATE_SYNTH) $(TOP_CPP) $(TOP_MODEL) $(wildcard $(TOP_DV)/*.h) $(GATE_DV)/gate.mk
 	@mkdir -p $(GATE_OUT)
 	@echo "pnr-gate: build the harness around the netlist"
@@ -34,15 +35,43 @@ $(GATE_OUT)/obj/Vfdb_top: $(GATE_SYNTH) $(TOP_CPP) $(TOP_MODEL) $(wildcard $(TOP
 	  $(TOP_CPP) $(TOP_MODEL)) > $(GATE_OUT)/build.log 2>&1 || { tail -n 40 $(GATE_OUT)/build.log; exit 1; }
 	@touch $@
 
+# $(call gate_scene,TEST,SCENE) renders SCENE into TEST's folder
+gate_scene = rm -rf $(GATE_OUT)/$(1) && mkdir -p $(GATE_OUT)/$(1) && \
+	$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(GATE_OUT)/$(1) --scene $(2) \
+	  --depth-bits 12 --band 8 > $(GATE_OUT)/$(1)/scene.log 2>&1 \
+	  || { cat $(GATE_OUT)/$(1)/scene.log; exit 1; }
+
+# $(call gate_model,CASE,LOG) runs the reference model on CASE
+gate_model = $(TOP_OUT)/fdb_ref $(GATE_MODEL) $(1) > $(2) 2>&1 || { cat $(2); exit 1; }
+
+# $(call gate_counts,TEST,CASE) fails unless the harness compared every frame,
+# DONE_INFO entry and eye row of CASE, and saw write bursts
+gate_counts = jobs=$$(ls $(2)/job*.txt | wc -l); \
+	awk -v jobs=$$jobs '{ value[$$1] = $$2 } END { \
+	  ok = value["frames_compared"] == jobs && value["done_info_compared"] == jobs && \
+	       value["eye_rows_checked"] > 0 && value["write_bursts"] > 0 && value["bytes_written_outside"] == 0; \
+	  printf "pnr-gate: $(1) compared %d frames, %d DONE_INFO entries, %d eye rows and %d write bursts\n", \
+	    value["frames_compared"], value["done_info_compared"], value["eye_rows_checked"], value["write_bursts"]; \
+	  exit !ok }' $(GATE_OUT)/$(1)/report.txt \
+	|| { echo "pnr-gate: $(1) FAIL, the harness did not check every frame, DONE_INFO entry and eye row"; exit 1; }
+
 pnr-gate-general: $(GATE_OUT)/obj/Vfdb_top $(TOP_OUT)/fdb_ref
-	@rm -rf $(GATE_OUT)/general && mkdir -p $(GATE_OUT)/general
 	@echo "pnr-gate: general scene on the netlist"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(GATE_OUT)/general --scene general \
-	  --depth-bits 12 --band 8 > $(GATE_OUT)/general/scene.log 2>&1 \
-	  || { cat $(GATE_OUT)/general/scene.log; exit 1; }
-	@$(TOP_OUT)/fdb_ref $(GATE_MODEL) $(GATE_OUT)/general/general > $(GATE_OUT)/general/model.log 2>&1 \
-	  || { cat $(GATE_OUT)/general/model.log; exit 1; }
-	@$(call top_run,$(GATE_OUT)/obj,$(GATE_OUT)/general,--case $(GATE_OUT)/general/general --isp paced --pos-mask 0)
+	@$(call gate_scene,general,general)
+	@$(call gate_model,$(GATE_OUT)/general/general,$(GATE_OUT)/general/model.log)
+	@$(call top_run,$(GATE_OUT)/obj,$(GATE_OUT)/general,--case $(GATE_OUT)/general/general --isp paced \
+	  --check-latency --pos-mask 0)
+	@$(call gate_counts,general,$(GATE_OUT)/general/general)
+	@echo "pnr-gate: read and write errors on the netlist"
+	@$(call gate_scene,errors,invalid_row)
+	@mkdir -p $(GATE_OUT)/errors/zeroed
+	@cp $(GATE_OUT)/errors/invalid_row/job*.txt $(GATE_OUT)/errors/invalid_row/t*.raw $(GATE_OUT)/errors/zeroed/
+	@$(GATE_OUT)/obj/Vfdb_top --case $(GATE_OUT)/errors/invalid_row --prepare-error-case $(GATE_OUT)/errors/zeroed \
+	  $(TOP_RD_ERRORS)
+	@$(call gate_model,$(GATE_OUT)/errors/zeroed,$(GATE_OUT)/errors/model.log)
+	@$(call top_run,$(GATE_OUT)/obj,$(GATE_OUT)/errors,--case $(GATE_OUT)/errors/invalid_row \
+	  --expect $(GATE_OUT)/errors/zeroed $(TOP_RD_ERRORS) --pos-mask 0)
+	@$(call gate_counts,errors,$(GATE_OUT)/errors/invalid_row)
 
 # ----------------------------------------------------------------------------
 # Reset from X in the simulator

@@ -240,6 +240,7 @@ private:
   int pushed = 0;         // jobs pushed since reset
   int done = 0;           // frames done since reset
   int done_checked = 0;   // DONE_INFO entries read
+  int done_info_compared = 0;
   bool busy_sequence = false;
   std::vector<uint64_t> done_cycles;
   std::vector<uint64_t> push_cycles;  // per slot, cycle in which the push took effect
@@ -248,6 +249,7 @@ private:
 
   uint32_t eye_rows[2] = {0, 0}, eye_seq[2] = {0xFFFF, 0xFFFF};
   bool eye_seen = false;
+  uint64_t eye_rows_checked = 0;
   double row_time = 0;
   double worst_latency = 0;
   uint64_t frame_time_max = 0;
@@ -487,6 +489,7 @@ void Harness::watch_eye_rows() {
           continue;
         }
         ready = std::max(ready, push_cycles[slot]);
+        eye_rows_checked++;
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
         if (opt.check_latency && latency > 48.0)
@@ -683,6 +686,7 @@ void Harness::read_done_info() {
   busy_sequence = true;
   csr.read(REG_DONE_INFO, [this, slot](uint32_t info, uint32_t resp) {
     uint32_t want = 0x80000000u | (expected_flags(slot) << 16) | job_seq(slot);
+    done_info_compared++;
     if (resp || info != want)
       TB_ERROR("DONE_INFO of job %d: 0x%08x, expected 0x%08x (valid, flags, seq)", slot, info, want);
     csr.write(REG_CTRL, CTRL_DONE_POP, [this](uint32_t, uint32_t) { busy_sequence = false; });
@@ -828,14 +832,16 @@ void Harness::summary() {
                 "positions_checked %llu\nposition_error_max_px %.5f\npsnr_margin_min_db %s\n"
                 "read_bursts %llu\nwrite_bursts %llu\nread_errors %llu\nwrite_errors %llu\n"
                 "early_read_bursts %llu\nbytes_read_outside %llu\nbytes_written_outside %llu\n"
-                "frames_compared %llu\nsample_mismatches %llu\nerrors %d\n",
+                "frames_compared %llu\nsample_mismatches %llu\ndone_info_compared %d\neye_rows_checked %llu\n"
+                "errors %d\n",
                 (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
                 double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
                 (unsigned long long)checked, max_pos, margin, (unsigned long long)mem.stats.read_bursts,
                 (unsigned long long)mem.stats.write_bursts, (unsigned long long)mem.stats.read_errors,
                 (unsigned long long)mem.stats.write_errors, (unsigned long long)mem.stats.early_reads,
                 (unsigned long long)mem.stats.read_bytes_outside, (unsigned long long)mem.stats.write_bytes_outside,
-                (unsigned long long)frames_compared, (unsigned long long)mismatches, Log::get().errors);
+                (unsigned long long)frames_compared, (unsigned long long)mismatches, done_info_compared,
+                (unsigned long long)eye_rows_checked, Log::get().errors);
   std::fputs(text, stdout);
   if (!opt.report.empty()) {
     std::ofstream out(opt.report);
