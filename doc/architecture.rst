@@ -520,10 +520,12 @@ Chroma is handled the same way at chroma resolution with a 5 × 3 window.
 
 The filler holds four line buffers, so its input may run three rows ahead of
 the row being emitted. Row t is emitted once row min(H − 1, t + 2) has been
-taken in full. Its first pixel leaves 14 cycles after the last pixel of that
-row was taken, and the rest follow at one per clock. The input of frame n + 1
-may start while frame n is still being emitted, and the emission of frame
-n + 1 starts once the pipeline of frame n has drained, about 13 cycles. The
+taken in full. Its first pixel leaves 15 cycles after the last pixel of that
+row was taken, and the rest follow at one per clock. The line buffer and
+filled-row reads are registered as they leave the RAMs, before the run
+tracking uses them. The input of frame n + 1 may start while frame n is still
+being emitted, and the emission of frame n + 1 starts once the pipeline of
+frame n has drained, about 14 cycles. The
 reciprocal table of the weight sums holds only the 32 sums that four
 candidates with weights 256, 128, 85 and 64 can form. ``make test-hfill``
 measured 0.996 pixels per clock on 256 × 10 frames with no input gaps and the

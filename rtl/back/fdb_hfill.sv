@@ -276,6 +276,47 @@ module fdb_hfill
     end
   end
 
+  // RAM read data are registered before any use, because a macro read
+  // followed by the run check does not fit in one clock.
+  logic                                         d1_valid_r;
+  logic [    FILL_SLOTS-1:0][$bits(epix_t)-1:0] d1_line_r;
+  logic [$bits(yfill_t)-1:0]                    d1_yfill_r;
+  logic [$bits(cfill_t)-1:0]                    d1_cfill_r;
+  logic [        X_BITS-1:0]                    d1_x_r;
+  logic [FILL_SLOT_BITS-1:0]                    d1_slot_r;
+  logic [FILL_SLOT_BITS-1:0]                    d1_slot1_r;
+  logic [FILL_SLOT_BITS-1:0]                    d1_slot2_r;
+  logic                                         d1_first_r;
+  logic                                         d1_up_r;
+  logic                                         d1_down1_r;
+  logic                                         d1_down2_r;
+  logic                                         d1_site_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= e1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e1_valid_r) begin
+      d1_line_r  <= line_rdata;
+      d1_yfill_r <= yfill_rdata;
+      d1_cfill_r <= cfill_rdata;
+      d1_x_r     <= e1_x_r;
+      d1_slot_r  <= e1_slot_r;
+      d1_slot1_r <= e1_slot1_r;
+      d1_slot2_r <= e1_slot2_r;
+      d1_first_r <= e1_first_r;
+      d1_up_r    <= e1_up_r;
+      d1_down1_r <= e1_down1_r;
+      d1_down2_r <= e1_down2_r;
+      d1_site_r  <= e1_site_r;
+    end
+  end
+
   epix_t  centre;
   // Chroma of the row below the centre is never a candidate.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -285,11 +326,11 @@ module fdb_hfill
   yfill_t up;
   cfill_t cup;
 
-  assign centre = epix_t'(line_rdata[e1_slot_r]);
-  assign down1  = epix_t'(line_rdata[e1_slot1_r]);
-  assign down2  = epix_t'(line_rdata[e1_slot2_r]);
-  assign up     = yfill_t'(yfill_rdata);
-  assign cup    = cfill_t'(cfill_rdata);
+  assign centre = epix_t'(d1_line_r[d1_slot_r]);
+  assign down1  = epix_t'(d1_line_r[d1_slot1_r]);
+  assign down2  = epix_t'(d1_line_r[d1_slot2_r]);
+  assign up     = yfill_t'(d1_yfill_r);
+  assign cup    = cfill_t'(d1_cfill_r);
 
   // Luma run
   logic              hole;
@@ -312,8 +353,8 @@ module fdb_hfill
   ) u_track_y (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_step         (e1_valid_r),
-      .i_first        (e1_first_r),
+      .i_step         (d1_valid_r),
+      .i_first        (d1_first_r),
       .i_hole         (hole),
       .i_data         ({centre.y, centre.q}),
       .i_rec_has_right(yrun.has_right),
@@ -341,7 +382,7 @@ module fdb_hfill
   cfill_t              cleft_now;
   cfill_t              cright;
 
-  assign site = e1_valid_r && e1_site_r;
+  assign site = d1_valid_r && d1_site_r;
 
   fdb_hfill_track #(
       .LEN_BITS (X_BITS),
@@ -350,7 +391,7 @@ module fdb_hfill
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_step         (site),
-      .i_first        (e1_first_r),
+      .i_first        (d1_first_r),
       .i_hole         (hole),
       .i_data         ({centre.cb, centre.cr, centre.q}),
       .i_rec_has_right(crun.has_right),
@@ -411,7 +452,7 @@ module fdb_hfill
     if (!i_rst_n) begin
       e2_valid_r <= 1'b0;
     end else begin
-      e2_valid_r <= e1_valid_r;
+      e2_valid_r <= d1_valid_r;
     end
   end
 
@@ -420,15 +461,15 @@ module fdb_hfill
     logic   down2_ok;
     yfill_t below;
 
-    down1_ok = e1_down1_r && down1.valid;
-    down2_ok = e1_down2_r && down2.valid;
+    down1_ok = d1_down1_r && down1.valid;
+    down2_ok = d1_down2_r && down2.valid;
     below.y  = down1_ok ? down1.y : down2.y;
     below.q  = down1_ok ? down1.q : down2.q;
 
-    e2_x_r <= e1_x_r;
-    e2_site_r <= e1_site_r;
+    e2_x_r <= d1_x_r;
+    e2_site_r <= d1_site_r;
     e2_centre_r <= centre;
-    e2_up_r <= e1_up_r;
+    e2_up_r <= d1_up_r;
     e2_above_r <= up;
     e2_cabove_cb_r <= cup.cb;
     e2_cabove_cr_r <= cup.cr;
@@ -439,7 +480,7 @@ module fdb_hfill
     e2_left_r <= left_now;
     e2_right_r <= right;
 
-    e2_present_r <= {down1_ok || down2_ok, e1_up_r, 1'b1, 1'b1};
+    e2_present_r <= {down1_ok || down2_ok, d1_up_r, 1'b1, 1'b1};
     e2_dist_r[0] <= FILL_DIST_BITS'(dist_left);
     e2_dist_r[1] <= FILL_DIST_BITS'(dist_right);
     e2_dist_r[2] <= FILL_DIST_BITS'(1);
@@ -448,11 +489,11 @@ module fdb_hfill
     // weighted sums, where a zero weight would not mask it in simulation.
     e2_q_r[0] <= left_now.q;
     e2_q_r[1] <= right.q;
-    e2_q_r[2] <= e1_up_r ? up.q : '0;
+    e2_q_r[2] <= d1_up_r ? up.q : '0;
     e2_q_r[3] <= (down1_ok || down2_ok) ? below.q : '0;
     e2_val_r[0] <= left_now.y;
     e2_val_r[1] <= right.y;
-    e2_val_r[2] <= e1_up_r ? up.y : '0;
+    e2_val_r[2] <= d1_up_r ? up.y : '0;
     e2_val_r[3] <= (down1_ok || down2_ok) ? below.y : '0;
 
     // Chroma
@@ -460,7 +501,7 @@ module fdb_hfill
     e2_cwide_r <= wide_class(chas_left, chas_right);
     e2_cleft_r <= cleft_now;
     e2_cright_r <= cright;
-    e2_cpresent_r <= {down2_ok, e1_up_r, 1'b1, 1'b1};
+    e2_cpresent_r <= {down2_ok, d1_up_r, 1'b1, 1'b1};
     e2_cdist_r <= {
       FILL_DIST_BITS'(1),
       FILL_DIST_BITS'(1),
@@ -469,11 +510,11 @@ module fdb_hfill
     };
     e2_cq_r[0] <= cleft_now.q;
     e2_cq_r[1] <= cright.q;
-    e2_cq_r[2] <= e1_up_r ? cup.q : '0;
+    e2_cq_r[2] <= d1_up_r ? cup.q : '0;
     e2_cq_r[3] <= down2_ok ? down2.q : '0;
     e2_cval_r[0] <= {cleft_now.cr, cleft_now.cb};
     e2_cval_r[1] <= {cright.cr, cright.cb};
-    e2_cval_r[2] <= e1_up_r ? {cup.cr, cup.cb} : '0;
+    e2_cval_r[2] <= d1_up_r ? {cup.cr, cup.cb} : '0;
     e2_cval_r[3] <= down2_ok ? {down2.cr, down2.cb} : '0;
   end
 
