@@ -300,21 +300,20 @@ module fdb_hfill
     end
   end
 
+  // No enable, so that the valid bit does not fan out to every data bit
   always_ff @(posedge i_clk) begin
-    if (e1_valid_r) begin
-      d1_line_r  <= line_rdata;
-      d1_yfill_r <= yfill_rdata;
-      d1_cfill_r <= cfill_rdata;
-      d1_x_r     <= e1_x_r;
-      d1_slot_r  <= e1_slot_r;
-      d1_slot1_r <= e1_slot1_r;
-      d1_slot2_r <= e1_slot2_r;
-      d1_first_r <= e1_first_r;
-      d1_up_r    <= e1_up_r;
-      d1_down1_r <= e1_down1_r;
-      d1_down2_r <= e1_down2_r;
-      d1_site_r  <= e1_site_r;
-    end
+    d1_line_r  <= line_rdata;
+    d1_yfill_r <= yfill_rdata;
+    d1_cfill_r <= cfill_rdata;
+    d1_x_r     <= e1_x_r;
+    d1_slot_r  <= e1_slot_r;
+    d1_slot1_r <= e1_slot1_r;
+    d1_slot2_r <= e1_slot2_r;
+    d1_first_r <= e1_first_r;
+    d1_up_r    <= e1_up_r;
+    d1_down1_r <= e1_down1_r;
+    d1_down2_r <= e1_down2_r;
+    d1_site_r  <= e1_site_r;
   end
 
   epix_t  centre;
