@@ -356,14 +356,19 @@ to signed 52 bits, and a pixel with W ≥ 2^47 is not mapped because W must fit
 the 48-bit reciprocal input. The reciprocal accepts one operand per clock
 and answers RECIP_LAT (8) cycles later.
 
+The evaluator samples its map in the cycle of the row announcement. The map
+is registered in every cycle, and the 18 entries of the announced row are
+loaded from that register one cycle later by 36 copies of the announcement,
+one per half entry, so that no single net enables every entry. The setup job
+reads its first entry two cycles after the announcement.
+
 The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
 DBAND_ROWS. The count is registered on arrival and the check is registered
 too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
 rows are announced while the previous one is fed. The announcement is
-registered once more on its way to the evaluator, because it enables every row
-register there, and it still arrives at least 17 cycles ahead of the row's
-first pixel. The evaluator input is throttled by a credit of PROJ_LAT + 4,
+registered once more on its way to the evaluator, and it still arrives at
+least 17 cycles ahead of the row's first pixel. The evaluator input is throttled by a credit of PROJ_LAT + 4,
 the size of the z-test queue. A pixel
 is checked in this order: invalid code or failed evaluation (skipped), target
 outside the frame (skipped), target row beyond the band (dropped and

@@ -81,13 +81,58 @@ module fdb_proj
     return (term < 3) ? map.h0[3*term+column] : map.h1[3*(term-3)+column];
   endfunction
 
+  // The map is taken into map_r in every cycle, and the announced entries
+  // are loaded from there a cycle later by copies of the announcement, one
+  // per half entry, so that no net enables the whole map. The setup job reads
+  // its first entry no earlier than that.
+  localparam int HALF = MAP_BITS / 2;
+  localparam int LOAD_COPIES = 6 * TERMS;
+
+  map_t                   map_r;
+  map_entry_t [TERMS-1:0] col_map;
+  map_entry_t [TERMS-1:0] row_map;
+  map_entry_t [TERMS-1:0] const_map;
+
+  always_ff @(posedge i_clk) begin
+    map_r <= i_map;
+  end
+
+  always_comb begin
+    for (int j = 0; j < TERMS; j++) begin
+      col_map[j]   = map_entry(map_r, j, 0);
+      row_map[j]   = map_entry(map_r, j, 1);
+      const_map[j] = map_entry(map_r, j, 2);
+    end
+  end
+
+  (* keep *) logic [LOAD_COPIES-1:0] row_load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_load_r <= '0;
+    end else begin
+      row_load_r <= {LOAD_COPIES{i_row_valid}};
+    end
+  end
+
+  for (genvar j = 0; j < TERMS; j++) begin : g_row_load
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      always_ff @(posedge i_clk) begin
+        if (row_load_r[6*j+h]) begin
+          col_next_r[j][h*HALF+:HALF] <= col_map[j][h*HALF+:HALF];
+        end
+        if (row_load_r[6*j+2+h]) begin
+          row_next_r[j][h*HALF+:HALF] <= row_map[j][h*HALF+:HALF];
+        end
+        if (row_load_r[6*j+4+h]) begin
+          const_next_r[j][h*HALF+:HALF] <= const_map[j][h*HALF+:HALF];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_row_valid) begin
-      for (int j = 0; j < TERMS; j++) begin
-        col_next_r[j]   <= map_entry(i_map, j, 0);
-        row_next_r[j]   <= map_entry(i_map, j, 1);
-        const_next_r[j] <= map_entry(i_map, j, 2);
-      end
       y_next_r <= i_row_y;
     end
   end
