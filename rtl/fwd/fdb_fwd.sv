@@ -163,13 +163,37 @@ module fdb_fwd
 
   // Evaluator announcement
   // The announcement reaches the evaluator a cycle late from its own
-  // registers, to keep the row check off the load enables of every evaluator
-  // row register. The row setup window has room for the extra cycle.
+  // registers, to keep the row check off the evaluator's row logic. The row
+  // setup window has room for the extra cycle.
   logic              proj_row_valid_r;
   logic [Y_BITS-1:0] proj_row_y_r;
   map_t              proj_map;
 
-  assign proj_map = i_bank[frame_bank_r].fwd[INDEX];
+  // The map's bank select is copied once per half map entry, so that no
+  // register drives the whole map multiplexer. Each copy follows frame_bank_r.
+  localparam int MAP_HALF = MAP_BITS / 2;
+  localparam int MAP_SELECTS = 36;
+
+  (* keep *) logic [MAP_SELECTS-1:0] map_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_bank_r <= '0;
+    end else if (frame_start) begin
+      map_bank_r <= {MAP_SELECTS{frame_r[0]}};
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 9; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        proj_map.h0[k][h*MAP_HALF+:MAP_HALF] =
+            i_bank[map_bank_r[2*k+h]].fwd[INDEX].h0[k][h*MAP_HALF+:MAP_HALF];
+        proj_map.h1[k][h*MAP_HALF+:MAP_HALF] =
+            i_bank[map_bank_r[18+2*k+h]].fwd[INDEX].h1[k][h*MAP_HALF+:MAP_HALF];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -620,6 +644,9 @@ module fdb_fwd
   a_map_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) proj_row_valid_r |-> $stable(proj_map))
   else $error("fwd %0d: map changed before the evaluator took the row", INDEX);
+  a_map_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_bank_r == {MAP_SELECTS{frame_bank_r}})
+  else $error("forward warper %0d: map bank copies differ", INDEX);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
