@@ -94,8 +94,12 @@ module fdb_dband
   logic                       clear_r;
   bank_idx_t                  clear_bank_r;
   bank_addr_t                 clear_addr_r;
-  bank_idx_t                  pf_bank_r;
-  bank_idx_t                  fwd_bank_r;
+  // The read selects are kept in one copy per 64 data bits, to bound their
+  // fan-out into the read data multiplexers.
+  localparam int SEL_COPIES = (DWORD_BITS + 63) / 64;
+
+  (* keep *)bank_idx_t [SEL_COPIES-1:0] pf_bank_r;
+  (* keep *)bank_idx_t [SEL_COPIES-1:0] fwd_bank_r;
 
   assign pf_free = !(i_fwd_ren && bank_of(
       i_fwd_rword
@@ -129,8 +133,8 @@ module fdb_dband
   always_ff @(posedge i_clk) begin
     clear_bank_r <= bank_of(i_pf_word);
     clear_addr_r <= addr_of(i_pf_slot, i_pf_word);
-    pf_bank_r    <= bank_of(i_pf_word);
-    fwd_bank_r   <= bank_of(i_fwd_rword);
+    pf_bank_r    <= {SEL_COPIES{bank_of(i_pf_word)}};
+    fwd_bank_r   <= {SEL_COPIES{bank_of(i_fwd_rword)}};
   end
 
   assign o_pf_gnt   = pf_gnt;
@@ -196,8 +200,12 @@ module fdb_dband
 `endif
   end
 
-  assign o_fwd_rdata = rdata[fwd_bank_r];
-  assign o_pf_rdata  = rdata[pf_bank_r];
+  always_comb begin
+    for (int i = 0; i < DWORD_BITS; i++) begin
+      o_fwd_rdata[i] = rdata[fwd_bank_r[i/64]][i];
+      o_pf_rdata[i]  = rdata[pf_bank_r[i/64]][i];
+    end
+  end
 
   // ==========================================================================
   // Assertions
