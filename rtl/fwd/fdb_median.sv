@@ -221,15 +221,20 @@ module fdb_median
   logic                 step_emit;
   word_t                lb_addr;
   logic   [        1:0] lb_wen;
-  dword_t               lb_rdata             [2];
+  dword_t               lb_rdata       [2];
   logic                 t_valid_r;
   logic                 t_first_word_r;
   logic                 t_last_word_r;
-  logic                 t_top_is_center_r;
-  logic                 t_bottom_is_center_r;
-  logic                 t_odd_r;
   dword_t               t_new_r;
   logic                 tq_pop;
+
+  // The row selects of the triple are kept in one copy per 16 data bits, to
+  // bound their fan-out into the word multiplexers.
+  localparam int SEL_COPIES = (DWORD_BITS + 15) / 16;
+
+  (* keep *)logic [SEL_COPIES-1:0] t_top_is_center_r;
+  (* keep *)logic [SEL_COPIES-1:0] t_bottom_is_center_r;
+  (* keep *)logic [SEL_COPIES-1:0] t_odd_r;
 
   assign tq_room    = int'(tq_used_r) < TQ_DEPTH;
   assign step_queue = !final_pass_r && wq_valid && (wq_meta.pass == PASS_FIRST || tq_room);
@@ -279,9 +284,9 @@ module fdb_median
   always_ff @(posedge i_clk) begin
     t_first_word_r       <= (lb_addr == '0);
     t_last_word_r        <= final_pass_r ? (final_word_r == final_last_r) : wq_meta.word_last;
-    t_top_is_center_r    <= !final_pass_r && wq_meta.pass == PASS_SECOND;
-    t_bottom_is_center_r <= final_pass_r;
-    t_odd_r              <= !final_pass_r && wq_meta.odd;
+    t_top_is_center_r    <= {SEL_COPIES{!final_pass_r && wq_meta.pass == PASS_SECOND}};
+    t_bottom_is_center_r <= {SEL_COPIES{final_pass_r}};
+    t_odd_r              <= {SEL_COPIES{!final_pass_r && wq_meta.odd}};
     t_new_r              <= wq_data;
   end
 
@@ -308,9 +313,12 @@ module fdb_median
   always_comb begin
     t_in.first_word = t_first_word_r;
     t_in.last_word  = t_last_word_r;
-    t_in.center     = t_odd_r ? lb_rdata[0] : lb_rdata[1];
-    t_in.top        = t_top_is_center_r ? t_in.center : (t_odd_r ? lb_rdata[1] : lb_rdata[0]);
-    t_in.bottom     = t_bottom_is_center_r ? t_in.center : t_new_r;
+    for (int i = 0; i < DWORD_BITS; i++) begin
+      t_in.center[i] = t_odd_r[i/16] ? lb_rdata[0][i] : lb_rdata[1][i];
+      t_in.top[i]    = t_top_is_center_r[i/16] ? t_in.center[i]
+                     : (t_odd_r[i/16] ? lb_rdata[1][i] : lb_rdata[0][i]);
+      t_in.bottom[i] = t_bottom_is_center_r[i/16] ? t_in.center[i] : t_new_r[i];
+    end
   end
 
   fdb_fifo #(
