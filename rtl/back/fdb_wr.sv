@@ -155,7 +155,6 @@ module fdb_wr
   logic                              beat_issue;
   logic                              beat_last;
   logic                              read_r;
-  logic                              read_eye_r;
   logic                              read_last_r;
   logic   [$clog2(WOUT_DEPTH+1)-1:0] wout_level;
   logic                              wout_ready;
@@ -198,8 +197,27 @@ module fdb_wr
 
   always_ff @(posedge i_clk) begin
     if (beat_issue) begin
-      read_eye_r  <= wq_head.eye;
       read_last_r <= beat_last;
+    end
+  end
+
+  // The eye select of the beat takes its own copies, one per 32 bits, to
+  // bound its fan-out into the multiplexer.
+  localparam int EYE_COPIES = AXI_DATA_BITS / 32;
+
+  (* keep *) logic [EYE_COPIES-1:0] read_eye_r;
+
+  logic [AXI_DATA_BITS-1:0] read_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_issue) begin
+      read_eye_r <= {EYE_COPIES{wq_head.eye}};
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < AXI_DATA_BITS; i++) begin
+      read_beat[i] = beat_data[read_eye_r[i/32]][i];
     end
   end
 
@@ -211,7 +229,7 @@ module fdb_wr
       .i_rst_n(i_rst_n),
       .i_valid(read_r),
       .o_ready(wout_ready),
-      .i_data ({read_last_r, beat_data[read_eye_r]}),
+      .i_data ({read_last_r, read_beat}),
       .o_valid(o_wr_wvalid),
       .i_ready(i_wr_wready),
       .o_data (wout_data),
