@@ -200,6 +200,127 @@ for frame n + 1 while frame n runs. A bank is released when the write engine
 completes its frame, and errors are collected per bank so that each frame's
 completion entry carries only its own flags.
 
+3.5 Signals between units
+-------------------------
+
+Every data, valid and event signal that passes from one unit to another is
+driven by a register of the sending unit, or by the head of one of its FIFOs
+selected by the unit's own read pointer. No input of the sending unit reaches
+such a signal in the same cycle, so the receiving unit has the whole period
+for the logic behind its port. A ready, or a grant that answers a request,
+may be formed combinationally.
+
+A register must not drive more than about 64 loads, counted as cell input
+pins through buffers and inverters. A register that would drive more is
+replicated, one copy per slice of the word that it selects, gates or
+enables. The copies carry the ``keep`` attribute, so that synthesis does not
+merge them back into one register. The registers that still exceed the limit
+are listed in the known issues.
+
+The depth band is the RAM of its forward warper and post-filter, and its ports
+are timed as RAM ports. The warper's read request and write announcement and
+the post-filter's request are formed in the requester's cycle, and the band's
+read data leave the bank multiplexer behind the RAM outputs.
+
+The signals that cross units combinationally are listed below. The depth is
+the longest chain of cells, buffers excluded, from a register of the sending
+unit to its output port in the unit's own netlist at the layout build
+(``make synth-unit``). A signal that the sending unit also forms from one of
+its inputs gives that depth in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Formed from
+     - Depth
+   * - ``o_dep_ready``
+     - fdb_fwd
+     - fdb_rd
+     - Beat register state and the z-test credit count
+     - 6 (1)
+   * - ``o_band_ren``, ``o_band_wnext``
+     - fdb_fwd
+     - fdb_dband
+     - Z-test op register, write-back register and band hold
+     - 9 (2)
+   * - ``o_pf_req``
+     - fdb_median
+     - fdb_dband
+     - Row state and read queue count
+     - 2
+   * - ``o_pf_gnt``
+     - fdb_dband
+     - fdb_median
+     - Warper read and write announcement against the post-filter word
+     - 7 (7)
+   * - ``o_med_ready``
+     - fdb_rev
+     - fdb_median
+     - Row state, texture row check and credit count
+     - 14 (3)
+   * - ``o_pix_ready``
+     - fdb_blend
+     - fdb_rev
+     - Window space and the other reference's valid
+     - 3 (1)
+   * - ``o_ready``
+     - fdb_hfill
+     - fdb_blend
+     - Free line buffer slot and run table space
+     - 2
+   * - ``o_ready``
+     - fdb_wr
+     - fdb_hfill
+     - Pixel register, ring space and descriptor queue space
+     - 3 (3)
+   * - ``o_job_take``
+     - fdb_xfm
+     - fdb_ctrl
+     - Generator state and the valid bit of the job's bank
+     - 3 (3)
+   * - ``o_busy``
+     - fdb_fwd, fdb_median, fdb_xfm
+     - fdb_ctrl, through the OR in fdb_top
+     - Frame, queue and pipeline state
+     - 4
+
+The registers replicated under the load limit are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Copies
+     - Loads of one copy
+   * - ``row_load_r``
+     - fdb_proj
+     - 36
+     - Half of one map entry
+   * - ``map_bank_r``
+     - fdb_fwd
+     - 36
+     - Half of one map entry in the bank multiplexer
+   * - ``fwd_bank_r``, ``pf_bank_r``
+     - fdb_dband
+     - DWORD_BITS / 64, rounded up
+     - 64 bits of the read data multiplexer
+   * - ``t_odd_r``, ``t_top_is_center_r``, ``t_bottom_is_center_r``
+     - fdb_median
+     - DWORD_BITS / 16, rounded up
+     - 16 bits of the triple multiplexers
+   * - ``read_eye_r``
+     - fdb_wr
+     - 8
+     - 32 bits of the beat multiplexer
+   * - ``code_r``
+     - fdb_proj
+     - 3
+     - One code multiplier
+
 4 Units
 =======
 
