@@ -184,13 +184,19 @@ module fdb_fwd
     end
   end
 
+  map_t bank0_map;
+  map_t bank1_map;
+
+  assign bank0_map = i_bank[0].fwd[INDEX];
+  assign bank1_map = i_bank[1].fwd[INDEX];
+
   always_comb begin
     for (int k = 0; k < 9; k++) begin
       for (int h = 0; h < 2; h++) begin
-        proj_map.h0[k][h*MAP_HALF+:MAP_HALF] =
-            i_bank[map_bank_r[2*k+h]].fwd[INDEX].h0[k][h*MAP_HALF+:MAP_HALF];
-        proj_map.h1[k][h*MAP_HALF+:MAP_HALF] =
-            i_bank[map_bank_r[18+2*k+h]].fwd[INDEX].h1[k][h*MAP_HALF+:MAP_HALF];
+        proj_map.h0[k][h*MAP_HALF+:MAP_HALF] = map_bank_r[2*k+h] ?
+            bank1_map.h0[k][h*MAP_HALF+:MAP_HALF] : bank0_map.h0[k][h*MAP_HALF+:MAP_HALF];
+        proj_map.h1[k][h*MAP_HALF+:MAP_HALF] = map_bank_r[18+2*k+h] ?
+            bank1_map.h1[k][h*MAP_HALF+:MAP_HALF] : bank0_map.h1[k][h*MAP_HALF+:MAP_HALF];
       end
     end
   end
