@@ -18,6 +18,7 @@ BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
 
 TEST_TARGETS :=
 
+include dv/unit/rules.mk
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk)
 include $(wildcard dv/top/top.mk)
 include dv/mutants/mutants.mk

@@ -56,6 +56,12 @@ test-fwd-recip:
 	@echo "fwd: run recip"
 	@$(FWD_OUT)/recip/recip +verilator+seed+7 $(call cov_file,$(FWD_OUT)/recip/coverage.dat) > $(FWD_OUT)/recip/run.log 2>&1; \
 	  status=$$?; grep "fwd recip" $(FWD_OUT)/recip/run.log || status=1; exit $$status
+
+# The same testbench in the team simulator
+.PHONY: test-fwd-recip-sim
+test-fwd-recip: test-fwd-recip-sim
+test-fwd-recip-sim:
+	@mkdir -p $(FWD_OUT)/recip
 	@printf '%s\n' $(FWD_RECIP_SRC) > $(FWD_OUT)/recip/files.f
 	@echo "fwd: run recip in the team simulator"
 	@$(call team_sim_run,$(FWD_OUT)/recip/files.f,tb_fwd_recip,7,) > $(FWD_OUT)/recip/sim.log 2>&1; \

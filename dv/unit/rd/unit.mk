@@ -13,24 +13,25 @@ RD_BUILDS  := default:2048:32:12 small:256:8:8
 .PHONY: test-rd test-rd-verilator test-rd-sim
 test-rd: test-rd-verilator test-rd-sim
 
-test-rd-verilator:
-	@set -e; cd $(ROOT); for b in $(RD_BUILDS); do \
-	  IFS=: read -r n w band d <<< "$$b"; \
-	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
-	  mkdir -p $(RD_OUT)/$$n; \
-	  ( $(VERILATOR) --binary --timing --assert -Wall $$defs -j $(JOBS) $(COV_VFLAGS) \
-	    dv/unit/rd/tb_rd.vlt $(RD_RTL) $(RD_TB) --top-module tb_fdb_rd \
-	    -Mdir $(RD_OUT)/$$n/obj -o tb_fdb_rd > $(RD_OUT)/$$n/build.log 2>&1 ) & \
-	done; \
-	status=0; for job in $$(jobs -p); do wait $$job || status=1; done; \
-	for b in $(RD_BUILDS); do \
-	  n=$${b%%:*}; \
-	  [ $$status -eq 0 ] || { cat $(RD_OUT)/$$n/build.log; exit 1; }; \
-	  echo "rd: build $$n"; \
-	  $(RD_OUT)/$$n/obj/tb_fdb_rd +seed=$(RD_SEED) $(call cov_file,$(RD_OUT)/$$n/coverage.dat) > $(RD_OUT)/$$n/run.log 2>&1 \
-	    || { cat $(RD_OUT)/$$n/run.log; exit 1; }; \
-	  grep '^rd:' $(RD_OUT)/$$n/run.log; \
-	done
+# $(call rd_rule,NAME,MAX_WIDTH,BAND,DEPTH_BITS) builds and runs one build as test-rd-NAME
+define rd_rule
+.PHONY: test-rd-$(1)
+test-rd-verilator: test-rd-$(1)
+test-rd-$(1):
+	@mkdir -p $(RD_OUT)/$(1)
+	@cd $(ROOT) && $(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $$(COV_VFLAGS) \
+	  -DFDB_MAX_WIDTH=$(2) -DFDB_BAND=$(3) -DFDB_DEPTH_BITS=$(4) \
+	  dv/unit/rd/tb_rd.vlt $(RD_RTL) $(RD_TB) --top-module tb_fdb_rd \
+	  -Mdir $(RD_OUT)/$(1)/obj -o tb_fdb_rd > $(RD_OUT)/$(1)/build.log 2>&1 \
+	  || { cat $(RD_OUT)/$(1)/build.log; exit 1; }
+	@echo "rd: build $(1)"
+	@$(RD_OUT)/$(1)/obj/tb_fdb_rd +seed=$(RD_SEED) $$(call cov_file,$(RD_OUT)/$(1)/coverage.dat) > $(RD_OUT)/$(1)/run.log 2>&1 \
+	  || { cat $(RD_OUT)/$(1)/run.log; exit 1; }
+	@grep '^rd:' $(RD_OUT)/$(1)/run.log
+endef
+
+rd_field = $(word $(2),$(subst :, ,$(1)))
+$(foreach b,$(RD_BUILDS),$(eval $(call rd_rule,$(call rd_field,$(b),1),$(call rd_field,$(b),2),$(call rd_field,$(b),3),$(call rd_field,$(b),4))))
 
 # Same testbench in the team simulator, default build
 test-rd-sim:
