@@ -7,7 +7,20 @@ ROOT         := $(abspath .)
 BUILD        ?= $(ROOT)/build
 VERILATOR    ?= verilator
 SLANG        ?= slang
-JOBS         ?= $(shell nproc)
+
+# Verilator builds take no job count of their own. The C++ compile of each
+# build joins the job slots of this make, so make -j$(nproc) spreads every
+# build over the machine without running nproc compilers per build. The
+# generated code is compiled at -O1, and its one-time set-up code at -O0,
+# because -O2 made the compile of a top-level harness about four times longer
+# for tests that ran about a third faster.
+VERILATOR_CC ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# A compiler cache, where installed, serves the rebuilds of the mutation
+# campaign. Verilator's precompiled headers need the sloppiness below.
+OBJCACHE     ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_SLOPPINESS := pch_defines,time_macros
 
 include tools/tools.mk
 include syn/syn.mk

@@ -12,11 +12,11 @@ PYTHON       ?= python3
 
 TOP_CPP      := $(wildcard $(TOP_DV)/*.cpp)
 TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
-TOP_CXXFLAGS := -std=c++17 -O2 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
+TOP_CXXFLAGS := -std=c++17 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
 # Coverage builds split the registration of the points, which otherwise is one
 # function that the C++ compiler spends tens of minutes on.
-TOP_VFLAGS   := --cc --exe --build --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-                -Wno-fatal --top-module fdb_top -o Vfdb_top \
+TOP_VFLAGS   := --cc --exe --build --assert -O2 --x-assign unique --x-initial unique \
+                -Wno-fatal --top-module fdb_top -o Vfdb_top $(VERILATOR_CC) \
                 $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
@@ -51,7 +51,7 @@ top-rtl-present:
 
 $(TOP_OUT)/fdb_ref: $(wildcard $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
 	@mkdir -p $(TOP_OUT)
-	@g++ $(TOP_CXXFLAGS) -o $@ $(ROOT)/dv/model/fdb_ref.cpp $(TOP_MODEL) \
+	@g++ $(TOP_CXXFLAGS) -O2 -o $@ $(ROOT)/dv/model/fdb_ref.cpp $(TOP_MODEL) \
 	  > $(TOP_OUT)/fdb_ref.log 2>&1 || { cat $(TOP_OUT)/fdb_ref.log; exit 1; }
 
 # Any change to the RTL, the harness or the model rebuilds every harness.

@@ -8,7 +8,7 @@ CTRL_LIST    := dv/unit/ctrl/tb_fdb_ctrl.f
 CTRL_SOURCES := $(shell cat rtl/common.f rtl/ctrl/fdb_ctrl.f) dv/unit/ctrl/tb_fdb_ctrl.sv \
                 dv/unit/ctrl/fdb_regs_check.c sw/fdb_regs.h
 CTRL_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --top-module tb_fdb_ctrl \
-                -j $(JOBS) --Mdir $(CTRL_BUILD)/obj -o Vtb_fdb_ctrl \
+                $(VERILATOR_CC) --Mdir $(CTRL_BUILD)/obj -o Vtb_fdb_ctrl \
                 rtl/lint/waivers.vlt dv/unit/ctrl/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-ctrl test-ctrl-sim

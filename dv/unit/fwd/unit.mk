@@ -6,8 +6,8 @@ FWD_DV       := $(ROOT)/dv/unit/fwd
 FWD_OUT      := $(BUILD)/fwd
 FWD_COMMON   := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f))
 FWD_RTL      := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/fwd/fwd.f))
-FWD_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) -O2 \
-                -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique \
+FWD_VFLAGS   := --cc --exe --build --assert -Wall -O2 $(VERILATOR_CC) \
+                -CFLAGS "-std=c++17" --x-assign unique --x-initial unique \
                 $(FWD_DV)/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-fwd test-fwd-recip test-fwd-proj test-fwd-band
@@ -50,7 +50,7 @@ FWD_RECIP_SRC := $(ROOT)/rtl/common/fdb_pkg.sv $(ROOT)/rtl/common/fdb_add.sv \
 test-fwd-recip:
 	@mkdir -p $(FWD_OUT)/recip
 	@echo "fwd: build recip"
-	@$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(FWD_DV)/waivers.vlt $(COV_VFLAGS) \
+	@$(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $(FWD_DV)/waivers.vlt $(COV_VFLAGS) \
 	  -Mdir $(FWD_OUT)/recip --top-module tb_fwd_recip -o recip $(FWD_RECIP_SRC) \
 	  > $(FWD_OUT)/recip/build.log 2>&1 || { cat $(FWD_OUT)/recip/build.log; exit 1; }
 	@echo "fwd: run recip"

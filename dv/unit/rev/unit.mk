@@ -7,8 +7,8 @@ REV_OUT      := $(BUILD)/rev
 REV_EVAL     := $(filter %/fdb_recip.sv %/fdb_proj.sv,$(shell cat $(ROOT)/rtl/fwd/fwd.f))
 REV_FILES    := $(shell cat $(ROOT)/rtl/common.f) $(REV_EVAL) $(shell cat $(ROOT)/rtl/rev/rev.f)
 REV_SRC      := $(addprefix $(ROOT)/,$(REV_FILES)) $(REV_DV)/tb_rev_top.sv $(REV_DV)/tb_rev.cpp
-REV_VFLAGS   := --cc --exe --build --assert -Wall -j $(JOBS) \
-                -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique \
+REV_VFLAGS   := --cc --exe --build --assert -Wall $(VERILATOR_CC) \
+                -CFLAGS "-std=c++17" --x-assign unique --x-initial unique \
                 $(ROOT)/rtl/lint/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-rev
