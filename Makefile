@@ -44,24 +44,27 @@ all: lint test elab
 LINT_TOP     ?= fdb_top
 LINT_FILES   := rtl/fdb.f
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  IFS=: read -r n w band d <<< "$$b"; \
-	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
-	  echo "lint $$n: verilator"; \
-	  $(VERILATOR) --lint-only -Wall $$defs rtl/lint/waivers.vlt -f $(LINT_FILES) --top-module $(LINT_TOP); \
-	  echo "lint $$n: slang"; \
-	  $(SLANG) --quiet $$defs -f $(LINT_FILES) --top $(LINT_TOP); \
-	done
+BUILD_NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
+build_defines = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS)))) $(word 3,$(subst :, ,$(filter $(1):%,$(BUILDS)))) \
+                $(word 4,$(subst :, ,$(filter $(1):%,$(BUILDS))))
+build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS=,$(call build_defines,$(1)))
 
-elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
-	  IFS=: read -r n w band d <<< "$$b"; \
-	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
-	  echo "elab $$n"; \
-	  $(call team_elab,$(LINT_FILES),$(LINT_TOP),$$defs) > $(BUILD)/elab/$$n.log 2>&1 || { cat $(BUILD)/elab/$$n.log; exit 1; }; \
-	  tail -n 3 $(BUILD)/elab/$$n.log; \
-	done
+.PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
+lint: $(addprefix lint-,$(BUILD_NAMES))
+elab: $(addprefix elab-,$(BUILD_NAMES))
+
+$(addprefix lint-,$(BUILD_NAMES)): lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --lint-only -Wall $(call build_flags,$*) rtl/lint/waivers.vlt -f $(LINT_FILES) --top-module $(LINT_TOP)
+	@echo "lint $*: slang"
+	@$(SLANG) --quiet $(call build_flags,$*) -f $(LINT_FILES) --top $(LINT_TOP)
+
+$(addprefix elab-,$(BUILD_NAMES)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*"
+	@$(call team_elab,$(LINT_FILES),$(LINT_TOP),$(call build_flags,$*)) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/$*.log
 
 test: $(TEST_TARGETS)
 	@echo "test: targets $(TEST_TARGETS)"
