@@ -194,15 +194,26 @@ def main():
     root = os.path.abspath(args.root)
     os.makedirs(args.out, exist_ok=True)
 
-    # Merge
-    inputs = sorted(glob.glob(os.path.join(args.data, "**", "coverage.dat"), recursive=True))
-    inputs = [name for name in inputs if not name.startswith(os.path.abspath(args.out))]
+    # Merge the data of the expected runs only, so that copies and runs of
+    # other builds under the same folder are never counted
+    expected = args.expect.split()
+    if expected:
+        inputs = [os.path.join(args.data, folder, "coverage.dat") for folder in expected]
+    else:
+        inputs = sorted(glob.glob(os.path.join(args.data, "**", "coverage.dat"), recursive=True))
+        inputs = [name for name in inputs if not name.startswith(os.path.abspath(args.out))]
     if not inputs:
         fail(f"no coverage.dat under {args.data}")
-    missing = [folder for folder in args.expect.split()
-               if not os.path.exists(os.path.join(args.data, folder, "coverage.dat"))]
+    missing = [folder for folder in expected if not os.path.exists(os.path.join(args.data, folder, "coverage.dat"))]
     if missing:
         fail("no coverage data from " + ", ".join(missing))
+
+    # Data older than the RTL comes from an earlier design
+    sources = [path for path in glob.glob(os.path.join(root, "rtl", "**", "*"), recursive=True) if os.path.isfile(path)]
+    newest = max((os.path.getmtime(path) for path in sources), default=0.0)
+    stale = [os.path.relpath(name, args.data) for name in inputs if os.path.getmtime(name) < newest]
+    if stale:
+        fail("coverage data older than the RTL: " + ", ".join(stale[:5]) + (" and more" if len(stale) > 5 else ""))
     merged = os.path.join(args.out, "merged.dat")
     result = subprocess.run(["verilator_coverage", "--write", merged] + inputs,
                             capture_output=True, text=True)

@@ -46,6 +46,7 @@ endef
 define top_random_test
 .PHONY: test-top-random$(1)
 test-top-random: test-top-random$(1)
+TOP_TESTS_$(2) += random$(1)
 test-top-random$(1): TOP_SEED := $(1)
 test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/random$(1) && mkdir -p $(TOP_OUT)/random$(1)
@@ -69,6 +70,7 @@ $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :
 define top_window_test
 .PHONY: test-top-$(1)
 test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1)
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) (window scene, build $(2))"

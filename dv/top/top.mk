@@ -6,18 +6,21 @@ TOP_DV       := $(ROOT)/dv/top
 TOP_OUT      := $(BUILD)/harness
 TOP_SEED     ?= 1
 TOP_SIM      ?= verilator
-TOP_COVERAGE ?= 0
 TOP_INIT     ?= 2
 PYTHON       ?= python3
 
 TOP_CPP      := $(wildcard $(TOP_DV)/*.cpp)
 TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
 TOP_CXXFLAGS := -std=c++17 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
-# Coverage builds split the registration of the points, which otherwise is one
-# function that the C++ compiler spends tens of minutes on.
 TOP_VFLAGS   := --cc --exe --build --assert -O2 --x-assign unique --x-initial unique \
-                -Wno-fatal --top-module fdb_top -o Vfdb_top $(VERILATOR_CC) \
-                $(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
+                -Wno-fatal --top-module fdb_top -o Vfdb_top $(VERILATOR_CC)
+
+# Builds whose tests also leave line, branch and cover point data. Coverage
+# builds split the registration of the points, which otherwise is one function
+# that the C++ compiler spends tens of minutes on.
+TOP_COV_CONFIGS := b32d12 b8d8
+top_cov_flags = $(if $(and $(filter 1,$(COVERAGE)),$(filter $(1),$(TOP_COV_CONFIGS))),\
+                  --coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
 
 # Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
 TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8 default:2048:32:12 layout:512:8:12 \
@@ -29,11 +32,11 @@ top_defines   = -DFDB_MAX_WIDTH=$(call top_field,$(1),2) -DFDB_BAND=$(call top_f
 top_model_opt = --max-width $(call top_field,$(1),2) --band $(call top_field,$(1),3) \
                 --depth-bits $(call top_field,$(1),4)
 
-# $(call top_verilate,OUTDIR,DEFINES,SOURCES) builds the harness with the chosen simulator
+# $(call top_verilate,OUTDIR,DEFINES,SOURCES[,FLAGS]) builds the harness with the chosen simulator
 ifeq ($(TOP_SIM),verilator)
-top_verilate = $(VERILATOR) $(TOP_VFLAGS) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)
+top_verilate = $(VERILATOR) $(TOP_VFLAGS) $(4) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)
 else ifeq ($(TOP_SIM),team)
-top_verilate = $(if $(team_verilate),$(call team_verilate,$(TOP_VFLAGS) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)),\
+top_verilate = $(if $(team_verilate),$(call team_verilate,$(TOP_VFLAGS) $(4) -Mdir $(1) $(2) -CFLAGS "$(TOP_CXXFLAGS) $(2)" $(3)),\
                $(error TOP_SIM=team needs the make function team_verilate))
 else
 $(error TOP_SIM must be verilator or team)
@@ -67,7 +70,7 @@ $(TOP_OUT)/$(1)/obj/Vfdb_top: $(TOP_DEPS) $(TOP_DV)/top.mk | top-rtl-present
 	@mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: build $(1)"
 	@cd $(ROOT) && $(call top_verilate,$(TOP_OUT)/$(1)/obj,$(call top_defines,$(1)),\
-	  rtl/lint/waivers.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL)) \
+	  rtl/lint/waivers.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL),$(call top_cov_flags,$(1))) \
 	  > $(TOP_OUT)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_OUT)/$(1)/build.log; exit 1; }
 	@touch $$@
 endef
@@ -95,9 +98,7 @@ TOP_ST_FAULTS := 1:"samples differ from the model" 2:"read before its row is rea
                  10:"DONE_INFO of job 1" 11:"frame done with no job outstanding" \
                  12:"CNT_RD_ERR" 13:"watchdog"
 
-# Coverage builds skip the self-test, which runs the harness on a stand-in
-# for the RTL and adds no coverage data.
-test-top: $(if $(filter 1,$(TOP_COVERAGE)),,test-top-selftest)
+test-top: test-top-selftest
 test-top-selftest:
 	@rm -rf $(TOP_ST) && mkdir -p $(TOP_ST)/zeroed
 	@echo "test-top: harness self-test"
@@ -126,7 +127,8 @@ test-top-selftest:
 # and the harness. Tests named in TOP_OUTSIDE_CI are left out of test-top.
 define top_test
 .PHONY: test-top-$(1)
-$(if $(filter $(1),$(TOP_OUTSIDE_CI)),,test-top: test-top-$(1))
+$(if $(filter $(1),$(TOP_OUTSIDE_CI)),,test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1))
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
@@ -147,6 +149,7 @@ TOP_RD_ERRORS := --rd-err 0:2:40:0 --rd-err 0:3:7:0 --rd-err 0:4:20:0 --wr-err 0
 define top_error_test
 .PHONY: test-top-$(1)
 test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1)
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
