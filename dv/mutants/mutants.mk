@@ -8,9 +8,11 @@ MUTANTS_COUNT  ?= 30
 MUTANTS_FLAGS  ?=
 
 # Warnings stay non-fatal in a mutant's build, because a fault that only draws
-# a lint warning still has to be caught by the test.
+# a lint warning still has to be caught by the test. Mutant builds carry no
+# coverage counters, which change no check.
+MUTANTS_MAKE    = --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' --make-var COVERAGE=0
 MUTANTS_RUN     = python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT) \
-                  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS)
+                  $(MUTANTS_MAKE) $(MUTANTS_FLAGS)
 
 .PHONY: mutants mutants-unit mutants-draw
 
@@ -24,13 +26,14 @@ mutants-unit:
 mutants-draw:
 	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT)
 
-# Every unit's rows at once, in groups of at most MUTANTS_GROUP rows, so that a
-# unit with many rows and a slow test does not run them all one after another.
-# Each group runs its unit's test once without a mutant first.
+# Rows that name one test target form groups of at most MUTANTS_GROUP rows, and
+# the groups run side by side under make -j. Each group runs its target once
+# without a mutant first, and then its rows one after another in one folder,
+# where the compiler cache rebuilds only what a mutant changes.
 MUTANTS_GROUP  ?= 4
 comma          := ,
 MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) '!/^\#/ && $$1 ~ /^m[0-9]+$$/ { \
-                    count = seen[$$4]++; key = $$4 "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
+                    count = seen[$$7]++; key = $$7 "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
                     END { for (key in ids) print key ":" ids[key] }' $(MUTANTS_TABLE) 2>/dev/null)
 MUTANTS_GROUPS := $(sort $(foreach set,$(MUTANTS_SETS),$(firstword $(subst :, ,$(set)))))
 mutants_ids     = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(MUTANTS_SETS)))))
@@ -41,8 +44,7 @@ mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_GROUPS))
 
 $(addprefix mutants-of-,$(MUTANTS_GROUPS)): mutants-of-%:
 	cd $(ROOT) && python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/$* \
-	  --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' $(MUTANTS_FLAGS) --unit $(basename $*) \
-	  $(addprefix --id ,$(call mutants_ids,$*))
+	  $(MUTANTS_MAKE) $(MUTANTS_FLAGS) $(addprefix --id ,$(call mutants_ids,$*))
 
 # ----------------------------------------------------------------------------
 # Equivalent mutants

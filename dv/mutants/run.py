@@ -112,17 +112,21 @@ def module_of(path):
 # ============================================================================
 # Rows
 # ============================================================================
+def work_folder(args):
+    """Every copy of one run is made in the same folder, so that the compiler
+    cache finds the unchanged files of a build under the same paths."""
+    return os.path.join(args.out, "work")
+
+
 def make_command(args, target):
     return ["make", "--no-print-directory", target] + args.make_var
 
 
 def run_baseline(args, files, target):
-    folder = os.path.join(args.out, f"baseline-{target}")
+    folder = work_folder(args)
     log_path = os.path.join(args.out, "logs", f"baseline-{target}.log")
     make_copy(files, folder)
     status, seconds, timed_out = run_limited(make_command(args, target), folder, log_path, args.baseline_limit)
-    if not args.keep:
-        shutil.rmtree(folder, ignore_errors=True)
     passed = status == 0 and not timed_out
     print(f"baseline {target}: {'passed' if passed else 'FAILED'} in {seconds:.0f} s", flush=True)
     return passed, seconds
@@ -170,7 +174,7 @@ def apply_row(row, path):
 
 def run_equivalence_only(args, files, row):
     """Prove one row equivalent without running its test."""
-    folder = os.path.join(args.out, row["id"])
+    folder = work_folder(args)
     make_copy(files, folder)
     applied = apply_row(row, os.path.join(folder, row["file"]))
     if applied is None:
@@ -178,13 +182,11 @@ def run_equivalence_only(args, files, row):
     start = time.monotonic()
     proved = run_equivalence(args, folder, row, applied[1])
     seconds = time.monotonic() - start
-    if not args.keep:
-        shutil.rmtree(folder, ignore_errors=True)
     return ("equivalent" if proved else "FAIL"), seconds
 
 
 def run_row(args, files, row, limit):
-    folder = os.path.join(args.out, row["id"])
+    folder = work_folder(args)
     logs = os.path.join(args.out, "logs")
     test_log = os.path.join(logs, f"{row['id']}.test.log")
     make_copy(files, folder)
@@ -234,8 +236,8 @@ def run_row(args, files, row, limit):
     elif result in ("no-build", "line-gone"):
         verdict = "remove"
 
-    if not args.keep:
-        shutil.rmtree(folder, ignore_errors=True)
+    if args.keep:
+        shutil.copytree(folder, os.path.join(args.out, row["id"]), symlinks=True, dirs_exist_ok=True)
     return {
         "id": row["id"],
         "unit": row["unit"],
@@ -347,6 +349,8 @@ def main():
     print(f"mutants: summary in {os.path.relpath(summary_path)}")
     for text in failures:
         print(f"mutants: FAIL {text}")
+    if not args.keep:
+        shutil.rmtree(work_folder(args), ignore_errors=True)
     return 1 if failures else 0
 
 
