@@ -184,7 +184,11 @@ $(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
 # ----------------------------------------------------------------------------
 # Frames keep the full width of each build, with reduced heights to hold CI
 # time. The general scene of the default and layout builds is the multiframe
-# scene, whose three poses also give the steady-state frame time.
+# scene, whose three poses also give the steady-state frame time, because the
+# frame time is taken between frame-done pulses after the first frame's fill.
+# At 128 rows the default build already shows the eye-row latency of a full
+# frame (40.85 against 40.88 row times in measure-full). layout-tall is the one
+# test at the largest height, 2048 rows, on frames 128 pixels wide.
 TOP_W2048    := --width 2048 --height 128 --frames 3
 TOP_W1024    := --width 1024 --height 256
 TOP_W512     := --width 512 --height 256 --frames 3
