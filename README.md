@@ -49,9 +49,17 @@ make lint test elab
 `lint` runs Verilator and slang on the three shipped builds, `test` runs the
 unit testbenches and the top-level tests at five builds (MAX_WIDTH 256 to
 2048, BAND 8 to 32, DEPTH_BITS 8 to 12) with a random regression on fixed
-seeds, and `elab` runs the synthesis tool's structural checks. CI also runs
-`make formal` (proofs at small sizes), `make coverage` (line, branch and cover
-point coverage) and `make mutants-parallel` (the mutation campaign).
+seeds, and `elab` runs the synthesis tool's structural checks. Give make
+`-j$(nproc)`, because every Verilator build compiles in make's own job slots.
+The unit tests and the top-level tests of the two 256-wide builds run with
+coverage counters (`COVERAGE=0` leaves them out).
+
+CI (`.ci/run`) runs the three targets of the test command one after another,
+then `make formal` (proofs at small sizes), `make coverage` (the line, branch
+and cover point report of the data that `make test` left) and
+`make -j$(nproc) mutants-parallel` (the mutation campaign), and prints the
+start and end of each part. Their times are listed in the verification plan
+(section 11).
 
 These targets run outside CI: `make measure-full` (two full 2048 x 2048
 frames), `make synth` and `make synth-unit UNIT=<module>` (synthesis at the
