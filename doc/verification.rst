@@ -343,17 +343,19 @@ document.
 Thirty one-line faults are drawn once with ``shuf`` over the units' RTL, half
 in control logic, each with an operator from a fixed list. The table
 ``dv/mutants/mutants.tsv`` holds the old and new text of each line and the unit
-test expected to catch it. These are deliberate test bugs, applied only to a
-copy of the tree. ``make mutants`` runs each against its test, and a survivor
+test target expected to catch it, which is one build of a unit test or its
+team simulator run. These are deliberate test bugs, applied only to a copy of
+the tree. ``make mutants`` runs each against its target, and a survivor
 fails the target unless it is proved equivalent or waived with a reason (at
 most two waivers).
 
 9 Coverage and proofs
 =====================
 
-``make coverage`` builds every unit testbench and the top-level harness with
-Verilator line and branch coverage, merges the data and reports it per unit
-for the RTL alone. The branch points are the arms of every ``if`` (both arms,
+The unit testbenches and the top-level harness of the two builds at MAX_WIDTH
+256 run with Verilator line and branch coverage in ``make test``, and
+``make coverage`` merges the data of those runs and reports it per unit for
+the RTL alone. The branch points are the arms of every ``if`` (both arms,
 also without an ``else``), both arms of ``?:`` and every case item. The
 exclusions, each with its reason, are listed in
 ``dv/coverage/exclusions.txt``: the assertion blocks, the simulation models of
@@ -452,3 +454,45 @@ every eye row. Each throughput test makes every reference row ready at once,
 pushes its jobs back to back and checks the interval between consecutive
 frame-done pulses, which leaves out the first frame's fill.
 
+11 Run time
+===========
+
+Every Verilator build is made once per make call and compiles in the job
+slots of that make, at -O1 for the generated code and -O0 for its set-up
+code. The tests of the builds that coverage counts run instrumented in
+``make test``, so ``make coverage`` only merges and checks their data. Each
+mutation row runs the one build of its unit test, or the team simulator run,
+that is seen to kill it, and rows of one target share a folder in which the
+compiler cache rebuilds only what the mutant changes.
+
+The times below were measured by ``.ci/run`` on a clean clone with an empty
+home folder, so the compiler cache started empty, on 2 cores while the rest
+of the machine ran other work and its memory was nearly full. The run did not
+finish in the time available, so the later parts have no figure from it. The
+mutation campaign was timed on its own, with the same table and runner, in a
+working copy while a unit test build shared its 2 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Make target
+     - Time on 2 cores (min)
+   * - Lint
+     - ``lint``
+     - 13.0
+   * - Tests
+     - ``test``
+     - more than 66, not finished
+   * - Structural checks
+     - ``elab``
+     - not measured
+   * - Proofs
+     - ``formal``
+     - not measured
+   * - Coverage report
+     - ``coverage``
+     - not measured
+   * - Mutation campaign
+     - ``mutants-parallel``
+     - 27.6 (working copy, cores shared)
