@@ -7,7 +7,20 @@ ROOT         := $(abspath .)
 BUILD        ?= $(ROOT)/build
 VERILATOR    ?= verilator
 SLANG        ?= slang
-JOBS         ?= $(shell nproc)
+
+# Verilator builds take no job count of their own. The C++ compile of each
+# build joins the job slots of this make, so make -j$(nproc) spreads every
+# build over the machine without running nproc compilers per build. The
+# generated code is compiled at -O1, and its one-time set-up code at -O0,
+# because -O2 made the compile of a top-level harness about four times longer
+# for tests that ran about a third faster.
+VERILATOR_CC ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# A compiler cache, where installed, serves the rebuilds of the mutation
+# campaign. Verilator's precompiled headers need the sloppiness below.
+OBJCACHE     ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_SLOPPINESS := pch_defines,time_macros
 
 include tools/tools.mk
 include syn/syn.mk
@@ -18,6 +31,7 @@ BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
 
 TEST_TARGETS :=
 
+include dv/unit/rules.mk
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk)
 include $(wildcard dv/top/top.mk)
 include dv/mutants/mutants.mk
@@ -30,29 +44,32 @@ all: lint test elab
 LINT_TOP     ?= fdb_top
 LINT_FILES   := rtl/fdb.f
 
-lint: lint-regs
-	@set -e; for b in $(BUILDS); do \
-	  IFS=: read -r n w band d <<< "$$b"; \
-	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
-	  echo "lint $$n: verilator"; \
-	  $(VERILATOR) --lint-only -Wall $$defs rtl/lint/waivers.vlt -f $(LINT_FILES) --top-module $(LINT_TOP); \
-	  echo "lint $$n: slang"; \
-	  $(SLANG) --quiet $$defs -f $(LINT_FILES) --top $(LINT_TOP); \
-	done
+BUILD_NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
+build_defines = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS)))) $(word 3,$(subst :, ,$(filter $(1):%,$(BUILDS)))) \
+                $(word 4,$(subst :, ,$(filter $(1):%,$(BUILDS))))
+build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS=,$(call build_defines,$(1)))
+
+.PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
+lint: lint-regs $(addprefix lint-,$(BUILD_NAMES))
+elab: $(addprefix elab-,$(BUILD_NAMES))
+
+$(addprefix lint-,$(BUILD_NAMES)): lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --lint-only -Wall $(call build_flags,$*) rtl/lint/waivers.vlt -f $(LINT_FILES) --top-module $(LINT_TOP)
+	@echo "lint $*: slang"
+	@$(SLANG) --quiet $(call build_flags,$*) -f $(LINT_FILES) --top $(LINT_TOP)
+
+$(addprefix elab-,$(BUILD_NAMES)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*"
+	@$(call team_elab,$(LINT_FILES),$(LINT_TOP),$(call build_flags,$*)) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/$*.log
 
 # Register header against the register map of the interface document
 .PHONY: lint-regs
 lint-regs:
 	@python3 sw/check_regs.py doc/interface.rst sw/fdb_regs.h
-
-elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
-	  IFS=: read -r n w band d <<< "$$b"; \
-	  defs="-DFDB_MAX_WIDTH=$$w -DFDB_BAND=$$band -DFDB_DEPTH_BITS=$$d"; \
-	  echo "elab $$n"; \
-	  $(call team_elab,$(LINT_FILES),$(LINT_TOP),$$defs) > $(BUILD)/elab/$$n.log 2>&1 || { cat $(BUILD)/elab/$$n.log; exit 1; }; \
-	  tail -n 3 $(BUILD)/elab/$$n.log; \
-	done
 
 test: $(TEST_TARGETS)
 	@echo "test: targets $(TEST_TARGETS)"
