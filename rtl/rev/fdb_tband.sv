@@ -232,6 +232,11 @@ module fdb_tband
       i_req[reader].lvalid |-> ((i_req[reader].lslot0 == i_req[reader].lslot1)
                                 || (i_req[reader].lslot0[0] != i_req[reader].lslot1[0])))
     else $error("luma footprint rows of equal parity");
+    a_crows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[reader].cvalid |-> ((i_req[reader].cslot0 == i_req[reader].cslot1)
+                                || (i_req[reader].cslot0[0] != i_req[reader].cslot1[0])))
+    else $error("CbCr footprint rows of equal parity");
     a_need_lmono :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n
