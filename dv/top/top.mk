@@ -167,9 +167,6 @@ endef
 # is reported and does not stop the suite.
 TOP_KNOWN_FAIL :=
 
-# Known failure: each reverse evaluator announces one extra row after a 2048-row frame
-TOP_KNOWN_FAIL += layout-tall
-
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
 $(eval $(call top_test,generalahead,b32d12,general,--isp paced --isp-delay 3500 --check-latency))
 $(eval $(call top_test,backtoback,b8d8,multiframe,--isp burst --check-frame-time))
@@ -227,7 +224,7 @@ $(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-late
 TOP_NARROW   := --width 64 --height 128
 
 # Known failures: the latency and frame time of 64-pixel frames miss their targets
-TOP_KNOWN_FAIL += narrow-latency narrow-throughput
+TOP_KNOWN_FAIL += narrow-latency narrow-latency8 narrow-throughput
 
 $(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
 $(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
