@@ -93,6 +93,7 @@ module fdb_xfm_cvt
   // ==========================================================================
   // Half away from zero adds the half bit. A ceiling adds one for any
   // positive fraction and truncates a negative value.
+  logic [INT_BITS-1:0] rounded3;
   logic [INT_BITS-1:0] magnitude3_r;
   logic                sign3_r;
   logic                huge3_r;
@@ -101,8 +102,20 @@ module fdb_xfm_cvt
 
   assign round_up3 = ceil2_r ? (!sign2_r && (twice2_r[0] || sticky2_r)) : twice2_r[0];
 
+  // The round and the negate go through the prefix adder, because a plain
+  // increment or minus of this width was built as a ripple chain in the
+  // whole-block netlist.
+  fdb_add #(
+      .WIDTH(INT_BITS)
+  ) u_add_round (
+      .i_a  (twice2_r >> 1),
+      .i_b  ('0),
+      .i_cin(round_up3),
+      .o_sum(rounded3)
+  );
+
   always_ff @(posedge i_clk) begin
-    magnitude3_r <= (twice2_r >> 1) + INT_BITS'(round_up3);
+    magnitude3_r <= rounded3;
     sign3_r      <= sign2_r;
     huge3_r      <= huge2_r;
     negative3_r  <= negative2_r;
@@ -113,15 +126,25 @@ module fdb_xfm_cvt
   // ==========================================================================
   localparam logic [INT_BITS-1:0] LIMIT = INT_BITS'(1) << (MAP_BITS - 1);
 
+  logic [MAP_BITS-1:0] negated4;
   logic [MAP_BITS-1:0] magnitude4_r;
   logic [MAP_BITS-1:0] negated4_r;
   logic                saturate4_r;
   logic                sign4_r;
   logic                negative4_r;
 
+  fdb_add #(
+      .WIDTH(MAP_BITS)
+  ) u_add_negate (
+      .i_a  (~magnitude3_r[MAP_BITS-1:0]),
+      .i_b  ('0),
+      .i_cin(1'b1),
+      .o_sum(negated4)
+  );
+
   always_ff @(posedge i_clk) begin
     magnitude4_r <= MAP_BITS'(magnitude3_r);
-    negated4_r   <= MAP_BITS'(-magnitude3_r);
+    negated4_r   <= negated4;
     saturate4_r  <= huge3_r || (sign3_r ? (magnitude3_r > LIMIT) : (magnitude3_r >= LIMIT));
     sign4_r      <= sign3_r;
     negative4_r  <= negative3_r;
