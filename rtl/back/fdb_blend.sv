@@ -335,12 +335,30 @@ module fdb_blend
   // ==========================================================================
   // Selection
   // ==========================================================================
+  logic  [QPROD_BITS-1:0] q_save;
+  logic  [QPROD_BITS-1:0] q_carry;
   logic  [QPROD_BITS-1:0] q_sum;
   logic  [           1:0] cand;
   epix_t                  mixed;
   epix_t                  result;
 
-  assign q_sum = QPROD_BITS'(q_prod[0]) + QPROD_BITS'(q_prod[1]) + QPROD_BITS'(ROUND);
+  // Rounded depth sum
+  // The rounding constant is folded in by one carry-save row, and the two
+  // words go through the prefix adder. A plain three-input add was built as
+  // a ripple chain in the whole-block netlist.
+  localparam logic [QPROD_BITS-1:0] Q_ROUND = QPROD_BITS'(ROUND);
+
+  assign q_save  = q_prod[0] ^ q_prod[1] ^ Q_ROUND;
+  assign q_carry = ((q_prod[0] & q_prod[1]) | ((q_prod[0] ^ q_prod[1]) & Q_ROUND)) << 1;
+
+  fdb_add #(
+      .WIDTH(QPROD_BITS)
+  ) u_add_q_sum (
+      .i_a  (q_save),
+      .i_b  (q_carry),
+      .i_cin(1'b0),
+      .o_sum(q_sum)
+  );
 
   always_comb begin
     mixed       = '0;
