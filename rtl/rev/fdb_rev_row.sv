@@ -268,15 +268,18 @@ module fdb_rev_row
   // ==========================================================================
   // The announcement reaches the evaluator a cycle after the row check, from
   // its own register, because it enables every row register there. The setup
-  // count starts at zero to cover the extra cycle. Each map entry is selected
-  // by its own copy of the frame bank bit, to keep one register from driving
-  // the select of all 864 map bits.
+  // count starts at zero to cover the extra cycle. Each half of a map entry
+  // is selected by its own kept copy of the frame bank bit, because the
+  // evaluator registers the map every cycle and a single select would drive
+  // all 864 map bits.
   localparam int MAP_ENTRIES = 9;
+  localparam int MAP_HALF = MAP_BITS / 2;
+  localparam int MAP_SELECTS = 4 * MAP_ENTRIES;
 
-  logic                     row_valid_r;
-  logic [       Y_BITS-1:0] row_y_r;
+  logic                   row_valid_r;
+  logic [     Y_BITS-1:0] row_y_r;
 
-  (* keep *)logic [2*MAP_ENTRIES-1:0] map_bank_r;
+  (* keep *)logic [MAP_SELECTS-1:0] map_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,13 +293,17 @@ module fdb_rev_row
     if (start || announce_next) begin
       row_y_r <= start ? '0 : t_next;
     end
-    map_bank_r <= {(2 * MAP_ENTRIES) {frame_r[0]}};
+    map_bank_r <= {MAP_SELECTS{frame_r[0]}};
   end
 
   always_comb begin
     for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
-      o_map.h0[entry] = i_bank[map_bank_r[entry]].rev[INDEX].h0[entry];
-      o_map.h1[entry] = i_bank[map_bank_r[MAP_ENTRIES+entry]].rev[INDEX].h1[entry];
+      for (int half = 0; half < 2; half++) begin
+        o_map.h0[entry][half*MAP_HALF+:MAP_HALF] =
+            i_bank[map_bank_r[2*entry+half]].rev[INDEX].h0[entry][half*MAP_HALF+:MAP_HALF];
+        o_map.h1[entry][half*MAP_HALF+:MAP_HALF] =
+            i_bank[map_bank_r[2*MAP_ENTRIES+2*entry+half]].rev[INDEX].h1[entry][half*MAP_HALF+:MAP_HALF];
+      end
     end
   end
 
@@ -368,7 +375,7 @@ module fdb_rev_row
   else $error("rev %0d: row announced past the last row of the frame", INDEX);
   a_map_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_valid_r |-> (map_bank_r == {(2 * MAP_ENTRIES) {frame_r[0]}}))
+    row_valid_r |-> (map_bank_r == {MAP_SELECTS{frame_r[0]}}))
   else $error("rev %0d: map bank changed before the evaluator took the row", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
