@@ -65,14 +65,22 @@ module fdb_rev_row
   // ==========================================================================
   // Frame start
   // ==========================================================================
-  logic                        start;
-  logic   [      DIM_BITS-1:0] start_width;
-  logic   [      DIM_BITS-1:0] start_height;
+  // The bank bit of frame_r has kept copies, one for the job check and one
+  // for each job field, to keep its load within the limit. While a frame
+  // runs they hold the bank of the next frame, which is the bank of frame_r
+  // by the time start can be asserted. They are loaded in ST_RUN rather than
+  // at the frame end to keep them off the take path.
+  localparam int START_SELECTS = 3;
 
-  assign start_width = i_bank[frame_r[0]].job.width;
-  assign start_height = i_bank[frame_r[0]].job.height;
-  assign start        = (state_r == ST_IDLE) && i_bank[frame_r[0]].valid
-                        && (i_bank[frame_r[0]].job.seq == frame_r);
+  (* keep *)logic [START_SELECTS-1:0] start_bank_r;
+  logic                     start;
+  logic [     DIM_BITS-1:0] start_width;
+  logic [     DIM_BITS-1:0] start_height;
+
+  assign start_width = i_bank[start_bank_r[1]].job.width;
+  assign start_height = i_bank[start_bank_r[2]].job.height;
+  assign start        = (state_r == ST_IDLE) && i_bank[start_bank_r[0]].valid
+                        && (i_bank[start_bank_r[0]].job.seq == frame_r);
 
   // ==========================================================================
   // Texture rows needed by a row
@@ -240,6 +248,14 @@ module fdb_rev_row
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_bank_r <= '0;
+    end else if (state_r == ST_RUN) begin
+      start_bank_r <= {START_SELECTS{~frame_r[0]}};
+    end
+  end
+
   // The row check is registered, because the announcement fans out to every
   // row register of the evaluator. It is a cycle late after t_r or last_t_r
   // changes, which is harmless because x_r is zero for that cycle. The check
@@ -373,6 +389,10 @@ module fdb_rev_row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     announce_next |-> (announced_r < height_r))
   else $error("rev %0d: row announced past the last row of the frame", INDEX);
+  a_start_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_IDLE) |-> (start_bank_r == {START_SELECTS{frame_r[0]}}))
+  else $error("rev %0d: frame start bank copy differs from the frame", INDEX);
   a_map_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_valid_r |-> (map_bank_r == {MAP_SELECTS{frame_r[0]}}))
