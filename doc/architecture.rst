@@ -301,9 +301,13 @@ The registers replicated under the load limit are listed below.
      - 36
      - Half of one map entry
    * - ``map_bank_r``
-     - fdb_fwd
+     - fdb_fwd, fdb_rev
      - 36
      - Half of one map entry in the bank multiplexer
+   * - ``start_bank_r``
+     - fdb_rev
+     - 3
+     - Frame width, frame height, or the bank valid and sequence check
    * - ``fwd_bank_r``, ``pf_bank_r``
      - fdb_dband
      - DWORD_BITS / 64, rounded up
@@ -474,9 +478,10 @@ more multiplies. Every multiplier wider than 18 bits has at least two pipeline
 stages, and no divide is used. The first stage of a multiplier forms the Booth
 rows and half of the carry-save tree, and the next ends the tree in front of
 the final add. That add and the other wide adds on late paths of the
-evaluator, the reverse warper and the blender are Brent-Kung prefix adders
-(fdb_add) whose steps are kept through synthesis, because synthesis built a
-plain ``+`` of that width as a ripple chain that missed the clock.
+evaluator, the reverse warper, the blender and the table conversion of the
+transform generator are Brent-Kung prefix adders (fdb_add) whose steps are
+kept through synthesis, because synthesis built a plain ``+`` of that width
+as a ripple chain that missed the clock.
 
 The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
 nearest target pixel and writes the source code there. A target outside the
