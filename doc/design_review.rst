@@ -9,9 +9,10 @@ The plan of the block was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. Each fault was
 shown with a concrete case worked through the plan step by step. A second
 reading of the revised plan added three cases on frame bookkeeping, and the
-random top-level regression found one on reset. The table
-below records each fault, its severity, the change made and the test or run
-that covers it.
+random top-level regression found one on reset. Later changes for timing,
+layout and latency were reviewed the same way, and the cases they raised are
+rows L1 to L7. The table below records each fault, its severity, the change
+made and the test or run that covers it.
 
 2 Findings
 ==========
@@ -97,3 +98,38 @@ The findings and their resolution are listed below.
      - Low
      - The texture band's RAM write enables also take the reset, as its read enables do.
      - Random top-level seeds 101 and 104, whose start states hit it (``test-top-random101``, ``test-top-random104``)
+   * - L1
+     - A 2048-row frame's next-row check compared the row plus one with the height on 11 bits. After row 2047 the sum wrapped to 0, so every reverse evaluator announced a row 0 that still held the finished frame's map.
+     - Low
+     - The evaluator compares the row with the frame's last row, and an assertion counts each frame's announcements against its height.
+     - Reverse warper unit test with a 64 × 2048 frame (``test-rev``, assertion ``a_row_in_frame``); the harness checks that every evaluator announces each row of every frame once (``test-top-layout-tall``)
+   * - L2
+     - With a valid bit per reverse map, a reverse warper could start while its inverse-depth constants and g were still being written, because those stores followed the map's last entry in the microcode.
+     - Medium
+     - Each map's publish step issues after its entries, its constants and g. The blenders, hole fillers and write engine keep the whole-bank valid.
+     - Assertions in the generator (``a_reverse_final``, ``a_reverse_g``, ``a_reverse_hold``) and in ``fdb_top`` (``a_reverse_held``, ``a_reverse_before_bank``); the generator testbench copies each map when it is published and compares it with the bank at bank valid (``test-xfm``)
+   * - L3
+     - Loading the evaluator's map entries one cycle after the row announcement, to cut the announcement's fan-out, took a map that had changed in that cycle.
+     - High
+     - The map is registered every cycle, and the announced row's entries are loaded from that register by copies of the announcement.
+     - Evaluator unit test, which changes the map in the announcement cycle (``test-fwd``, proj builds)
+   * - L4
+     - The router could not reach the 128x64 register file pins that lie in line with the macro's M4 power shapes, which end 0.024 um from the pins where 0.072 um is needed. Every unit that used the macro kept router DRC violations.
+     - High
+     - The RAM wrapper no longer maps to the 128x64 macro and picks, among the 64x64 and 32x46 register files, the one with the least floor area including halos.
+     - ``make pnr-layout-fdb_rd``, ``-fdb_dband``, ``-fdb_tband`` and ``-fdb_hfill``, each with no router DRC violation
+   * - L5
+     - The texture band serves a CbCr footprint from two RAM halves chosen by row parity, but only the luma footprint had an assertion that its two rows differ in parity.
+     - Low
+     - An assertion on the CbCr rows was added beside the luma one.
+     - Assertion ``a_crows`` in every test that builds the texture band; the texture band proof assumes it (``make formal``)
+   * - L6
+     - On 64-pixel frames each row carries about 21 cycles of turnaround, so a frame takes 1.33 × W × H cycles, and the eye rows miss 48 row times.
+     - Medium
+     - None yet (known issue).
+     - ``test-top-narrow-throughput`` and ``test-top-narrow-latency``, listed as known failures
+   * - L7
+     - Random seed 109 misses the Y-PSNR margin by 0.007 dB. A wide hole at the right frame edge starts one pixel apart in the fixed-point and double paths, because one source pixel maps to u = 39.5 exactly in fixed point and rounds to the next column, so each path copies a different border.
+     - Low
+     - None. The border rule agrees with the double path wherever the run extents agree (accuracy document, section 8.4).
+     - Model self-test ``wide_border_choice`` (``test-model``) and the edge seeds 114 to 119 (``test-top-random``)
