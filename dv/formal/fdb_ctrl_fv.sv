@@ -92,6 +92,8 @@ module fdb_ctrl_fv
   logic                  refuse;
   logic [LEVEL_BITS-1:0] held_r;
   logic [  CNT_BITS-1:0] refused_r;
+  logic                  refuse_r;
+  logic                  clear_r;
 
   assign push   = u_dut.push_req;
   assign clear  = u_dut.clr_cnt;
@@ -109,10 +111,21 @@ module fdb_ctrl_fv
     end
   end
 
+  // Counter events and the clear are registered before the count
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!i_rst_n) begin
+      refuse_r <= 1'b0;
+      clear_r  <= 1'b0;
+    end else begin
+      refuse_r <= refuse;
+      clear_r  <= clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) begin
       refused_r <= '0;
-    end else if (refuse && refused_r != '1) begin
+    end else if (refuse_r && refused_r != '1) begin
       refused_r <= refused_r + 1'b1;
     end
   end
@@ -132,6 +145,7 @@ module fdb_ctrl_fv
       l_held : assert (int'(held_r) <= JOB_QUEUE_DEPTH);
 
       p_level : assert (u_dut.queue_level == held_r);
+      l_refuse_event : assert (u_dut.refused_r == refuse_r);
       p_counted : assert (u_dut.count_r[REFUSED] == refused_r);
       p_full_refused : assert (!push || int'(held_r) < JOB_QUEUE_DEPTH || !u_dut.push_accept);
     end

@@ -107,13 +107,15 @@ module fdb_wr_fv
   logic   [1:0]                    beat_read;
   logic                            beat_plane;
   logic                            read_r;
-  logic                            read_eye_r;
-  tag_t                            read_tag_r;
-  logic   [1:0]                    offered_r;
-  burst_t [1:0]                    offer_r;
-  logic                            accept;
-  logic                            accept_eye;
-  burst_t                          accepted;
+  localparam int EYE_COPIES = AXI_DATA_BITS / 32;
+
+  logic         read_eye_r;
+  tag_t         read_tag_r;
+  logic   [1:0] offered_r;
+  burst_t [1:0] offer_r;
+  logic         accept;
+  logic         accept_eye;
+  burst_t       accepted;
 
   assign offered    = u_dut.burst_valid;
   assign offer      = u_dut.burst;
@@ -318,7 +320,7 @@ module fdb_wr_fv
       && u_dut.u_bq.wr_ptr_r == BQ_PTR_BITS'(u_dut.u_bq.rd_ptr_r + u_dut.u_bq.level_r)
       && u_dut.u_wout.wr_ptr_r == WOUT_PTR_BITS'(u_dut.u_wout.rd_ptr_r + u_dut.u_wout.level_r);
 
-  assign engine_ok = read_r == u_dut.read_r && (!read_r || read_eye_r == u_dut.read_eye_r)
+  assign engine_ok = read_r == u_dut.read_r && (!read_r || u_dut.read_eye_r == {EYE_COPIES{read_eye_r}})
                   && aw_owed_r == owed_t'(awvalid)
                   && int'(w_owed_r) == int'(u_dut.u_wq.level_r) + lasts
                   && b_owed_r == owed_t'(u_dut.u_bq.level_r)
