@@ -45,8 +45,8 @@ The open items that miss a stated target are listed below.
      - At BAND 8, frame 64 × 114, eye 1 is 0.107 dB below the double-precision path, with the RTL equal to the model. In row 0 a wide hole at the right frame edge starts at x 42 in the fixed-point path and at x 41 in the double path, so each copies a different left border (Y 585 against 423) whose depths are 0.02 code apart. Source pixel (39, 0) of reference 1 maps to u = 39.5 exactly in fixed point (39.4987 in double), within the position bound, and rounds to the next column, and the median's clamped edge window keeps (41, 0) valid. The border rule itself agrees with the double path (accuracy document, section 8.4), so no rule change closes the gap.
    * - Y-PSNR margin and latency missed on random seed 201 (``test-top-random201``, known failure)
      - At the layout build with 64 × 84 frames and a focal length of 64 pixels, eye 0 of job 0 is 0.205 dB below the double-precision path, with the RTL equal to the model, and the eye rows miss 48 row times as on every 64-pixel frame (104 row times worst). The cause of the Y-PSNR gap has not been analysed.
-   * - CI time on 2 cores above the one-hour aim
-     - ``.ci/run`` on 2 cores: ``lint`` 5.4 min, and ``test`` not finished within the time measured. The Verilator front end of the full design (lint and every top-level build), the counter-instrumented unit builds and the five top-level builds dominate. Section 11 of the verification plan gives each part's figure.
+   * - CI time above its aims (one hour on 2 cores, half an hour on 8)
+     - Measured on clean clones side by side (verification plan, section 11): on 6 cores ``lint`` 2.9, ``test`` 22.4, ``elab`` 0.1, ``formal`` 2.5, ``coverage`` 0.1 and ``mutants-parallel`` 8.1 min, about 36 min in all. On 2 cores ``lint`` took 5.7 min and ``test`` had not finished after 35 min. The Verilator front end of the full design, in lint and in each of the five top-level builds, and the counter-instrumented unit builds dominate.
 
 3 Weaknesses and limits
 =======================
@@ -78,6 +78,8 @@ verification.
      - Verilator 5.052 places the counter after the jump, so a reachable ``if`` arm that ends in ``return`` inside a function (the reverse warper's ``clamp`` and ``wrap``) is reported as missed. These arms are not excluded.
    * - Proofs cover parts of the block only
      - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's retire order and the data of a watched beat, the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
+   * - Mutant m027 not proved equivalent on the current RTL
+     - m027 survives its test and is named equivalent. Its proof by the equivalence checker (``make mutants-equiv``) ran on an earlier RTL of the post-filter, before its row selects were copied, and has not been rerun.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
    * - Gate-level top-level test checks no positions

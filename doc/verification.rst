@@ -637,34 +637,43 @@ mutation row runs the one build of its unit test, or the team simulator run,
 that is seen to kill it, and rows of one target share a folder in which the
 compiler cache rebuilds only what the mutant changes.
 
-The times below were measured by ``.ci/run`` on a clean clone with an empty
-home folder, so the compiler cache started empty, on 2 cores while the rest
-of the machine ran other work and its memory was nearly full. The run did not
-finish in the time available, so the later parts have no figure from it. The
-mutation campaign was timed on its own, with the same table and runner, in a
-working copy while a unit test build shared its 2 cores.
+The times below were measured by ``.ci/run`` on two clean clones of the same
+commit, each with an empty home folder so that the compiler cache started
+empty, run side by side on one 8-core machine: one pinned to 2 cores and one
+to the other 6. The 6-core run stopped at ``formal`` on a proof harness that
+had not followed a register change of the RTL. After the harness was fixed,
+``make -j6 formal`` was timed in a working copy, and ``make coverage`` and
+``make -j6 mutants-parallel`` were run in the 6-core clone. The 2-core run had
+not finished ``test`` when this table was written.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Make target
-     - Time on 2 cores (min)
+     - 6 cores (min)
+     - 2 cores (min)
    * - Lint
      - ``lint``
-     - 13.0
+     - 2.9
+     - 5.7
    * - Tests
      - ``test``
-     - more than 66, not finished
+     - 22.4
+     - more than 35, not finished
    * - Structural checks
      - ``elab``
+     - 0.1
      - not measured
    * - Proofs
      - ``formal``
+     - 2.5
      - not measured
    * - Coverage report
      - ``coverage``
+     - 0.1
      - not measured
    * - Mutation campaign
      - ``mutants-parallel``
-     - 27.6 (working copy, cores shared)
+     - 8.1
+     - not measured

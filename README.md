@@ -72,57 +72,57 @@ in `tools/README.rst`.
 ## Measured results
 
 The figures below were measured on the scenes of the test suite. Each names
-the make target that produced it. Open items are listed in
-`doc/known_issues.rst`.
+the make target that produced it. Open items, including every listed known
+failure, are in `doc/known_issues.rst`. Release 1.0 is not declared, because
+whole-block timing and layout sign-off are not met.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | Eye planes against the bit-exact model | equal | equal in every top-level test and random seed | `test-top` |
-| Mapped position error against double precision | 1/32 px | 0.00245 px worst | `test-top`, `measure-full` |
-| Y-PSNR below the double-precision path | at most 0.1 dB | 0.076 dB worst; 0.107 dB on random seed 109 (known issue) | `test-top` |
-| Frame time, 2 x 2048 x 2048, default build | 1.1 x W x H | 1.0099 x W x H | `measure-full` |
-| Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0050 x W x H | `test-top-default-throughput` |
+| Mapped position error against double precision | 1/32 px | 0.00268 px worst, full pose range at the default build included | `test-top` |
+| Y-PSNR below the double-precision path | at most 0.1 dB | 0.076 dB worst; 0.107 dB on seed 109 and 0.205 dB on seed 201 (known issues) | `test-top` |
+| Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0068 x W x H | `test-top-default-throughput` |
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0021 x W x H | `test-top-layout-throughput` |
-| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 0.9992 x W x H | `test-top-backtoback` |
-| Eye-row latency, 2048 x 2048, default build | 48 row times | 40.88 row times | `measure-full` |
-| Eye-row latency, 2048 x 128, default build | 48 row times | 40.85 row times | `test-top-default-latency` |
-| Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.18 row times | `test-top-middle-general` |
-| Eye-row latency, 512 x 256, layout build | 48 row times | 19.75 row times | `test-top-layout-latency` |
-| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.11 row times | `test-top-general` |
-| Transform generator, take to forward maps and to the whole bank | | 680 and 2911 cycles | `test-xfm` |
-| Forward warper and post-filter rate, 2048 x 104 | 1 px/clk | 0.9995 and 0.9997 px/clk | `test-fwd` |
-| Reverse warper rate, 256 x 64 | 1 px/clk | 0.9984 px/clk | `test-rev` |
-| Blender and hole filler rate, 256-wide frames | 1 px/clk | 0.997 and 0.996 px/clk | `test-blend`, `test-hfill` |
-| Write engine with 30% backpressure on AW, W and B | 1 px/clk per eye | 1.000 px/clk per eye | `test-wr` |
-| RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.4%, 34 of 34 cover points hit | `coverage` |
-| Mutation campaign, 30 deliberate one-line faults | all caught | 29 killed and 1 (m027) proved equivalent by the equivalence checker, no waiver | `mutants-parallel`, `mutants-equiv` |
-| Proofs at small sizes: z-test, depth band grant and row window, job and completion queues, read engine retire order | proved | all proved by k-induction (depth 1 to 3) | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | worst +70.6 ps (`fdb_tband`, default build), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 785,265 cells, 899,791 um2, worst slack −182.2 ps (known issue) | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 891,030 cells, 231,248 um2, worst slack −195.7 ps (known issue) | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 12 of 12 | 8 of 12 (four with router DRC violations), worst setup +14.8 ps, worst hold +1.6 ps, on the RTL before the last timing changes (known issues) | `pnr` |
-| Routed unit netlists equal to their RTL | 12 of 12 | 12 of 12 | `pnr` |
-| Gate-level netlist of the layout build, general scene | pass | pass, 0 sample mismatches | `pnr-gate-general` |
-| Control outputs known after reset from X, gate level | all | all | `pnr-gate-xstart` |
+| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0029 x W x H | `test-top-backtoback` |
+| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.32 x W x H (known issue) | `test-top-narrow-throughput` |
+| Eye-row latency, 2048 x 128, default build | 48 row times | 40.84 row times | `test-top-default-latency` |
+| Eye-row latency, 2048 x 48, full pose range, default build | 48 row times | 40.83 row times | `test-top-default-fullpose` |
+| Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.19 row times | `test-top-middle-general` |
+| Eye-row latency, 512 x 256, layout build | 48 row times | 17.62 row times | `test-top-layout-latency` |
+| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.18 row times | `test-top-general` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 91.3 (BAND 32) and 67.5 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
+| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0099 x W x H and 40.88 row times, measured on an earlier RTL and not rerun | `measure-full` |
+| Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
+| Reverse warper rate, 256 x 64 | 1 px/clk | 0.9983 px/clk end to end | `test-rev` |
+| Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
+| RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.5%, 34 of 34 cover points hit | `coverage` |
+| Mutation campaign, 30 deliberate one-line faults | all caught | 28 killed and m033 (drawn in place of m023, whose line is gone) killed; m027 survives as named equivalent, proved by the equivalence checker on an earlier RTL and not rerun | `mutants-parallel` |
+| Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer | proved | 13 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit but `fdb_tband` and `fdb_hfill` at the layout build (known issue), table below | `synth-unit` |
+| Synthesis of the default build at 2222 ps | no negative slack | 802,743 cells, 903,300 um2, worst slack −64.9 ps (known issue) | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 915,177 cells, 285,609 um2, worst slack −814.4 ps (known issue) | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 12 of 12 | every unit routed with no router DRC violation; `fdb_rd` 0.1 ps short of hold at BC; not rerun on the current RTL (known issue, `pnr/README.rst`) | `pnr-layout-<unit>` |
+| Routed unit netlists equal to their RTL | 12 of 12 | 11 of 12 proved on the runs of the table, `fdb_tband` not finished | `pnr-layout-<unit>` |
+| Gate-level netlist of the layout build | pass | not run on the current RTL (known issue) | `pnr-gate` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
 (`make synth-unit UNIT=<module>`, with `SYN_BUILD=layout` for the layout
 build). RAMs over 4,096 bits are black boxes at the default build and
-register file macros at the layout build.
+register file macros (64x64 and 32x46) at the layout build.
 
 | Unit | Default build | Layout build |
 |---|---|---|
-| `fdb_ctrl` | +74.0, 18,716, 2,890 | +101.6, 39,799, 11,073 |
-| `fdb_xfm` | +198.7, 100,207, 15,510 | +173.2, 100,869, 15,640 |
-| `fdb_rd` | +247.0, 20,810, 6,326 | +203.6, 25,728, 8,207 |
-| `fdb_proj` | +293.4, 39,675, 5,690 | +269.9, 38,742, 5,606 |
+| `fdb_ctrl` | +242.6, 18,745, 2,904 | +376.1, 39,863, 11,085 |
+| `fdb_xfm` | +238.1, 99,750, 15,468 | +6.9, 100,680, 16,359 |
+| `fdb_rd` | +247.0, 20,810, 6,326 | +207.3, 26,193, 9,329 |
+| `fdb_proj` | +297.9, 40,887, 5,958 | +233.4, 39,771, 5,870 |
 | `fdb_recip` | +173.1, 4,844, 647 | +173.1, 4,844, 647 |
-| `fdb_fwd` (with its evaluator) | +268.2, 46,186, 6,746 | +179.8, 46,634, 6,696 |
-| `fdb_dband` | +355.7, 1,825, 79,475 | +135.0, 6,679, 7,584 |
-| `fdb_median` | +473.3, 12,127, 3,460 | +217.5, 14,871, 3,046 |
-| `fdb_tband` | +70.6, 11,865, 199,865 | +97.0, 29,408, 23,791 |
-| `fdb_rev` | +137.0, 78,263, 11,506 | +97.2, 77,863, 11,406 |
-| `fdb_blend` | +123.6, 9,546, 1,382 | +153.3, 9,491, 1,378 |
-| `fdb_hfill` | +223.7, 16,945, 31,839 | +219.9, 20,683, 12,420 |
-| `fdb_wr` | +394.2, 24,426, 4,630 | +191.3, 26,831, 5,769 |
+| `fdb_fwd` (with its evaluator) | +335.6, 47,444, 7,073 | +225.6, 48,038, 7,029 |
+| `fdb_dband` | +594.8, 1,866, 79,479 | +248.2, 7,422, 9,313 |
+| `fdb_median` | +394.2, 11,854, 3,477 | +164.3, 14,573, 3,601 |
+| `fdb_tband` | +79.9, 11,867, 199,865 | −523.0, 30,358, 37,275 (known issue) |
+| `fdb_rev` | +147.6, 80,427, 11,973 | +125.7, 79,912, 11,863 |
+| `fdb_blend` | +39.1, 9,828, 1,399 | +121.3, 9,831, 1,398 |
+| `fdb_hfill` | +313.6, 17,363, 31,940 | −541.3, 22,475, 18,911 (known issue) |
+| `fdb_wr` | +371.3, 24,361, 4,627 | +355.0, 26,866, 5,781 |
