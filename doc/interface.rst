@@ -420,12 +420,12 @@ and reset value of a register apply to each of its fields.
      - CNT_BAND
      - RO
      - 0
-     - Source pixels dropped beyond the band, one per pixel
+     - Source pixels dropped beyond the band, one per source pixel and eye
    * - 0x024
      - CNT_WIN
      - RO
      - 0
-     - Eye pixels made holes by the reverse window check
+     - Eye pixels made holes by the reverse window check, one per eye pixel and reference
    * - 0x028
      - CNT_RD_ERR
      - RO
@@ -645,7 +645,11 @@ finds the queue full sets both flags.
      - PUSH_BAD
 
 The principal points, rotations, translations, thresholds, expansion width and
-ISP frame numbers are not checked.
+ISP frame numbers are not checked, and neither is an overlap between planes.
+The accuracy figures hold only inside the operating range of the arithmetic and
+accuracy document (section 2), which the checks do not enforce. A near plane of
+1 mm is accepted, for example. The thresholds and the HOLE fields act as that
+document describes in sections 8.2 and 8.3, with depths in units of Δw.
 
 The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
@@ -951,7 +955,7 @@ push matters only for rows that were ready before it.
    * - Item
      - Definition
    * - Start
-     - The later of the row-done pulse that completes row t of frame n on the later of the two references, and the cycle in which the CTRL write that pushed job n takes effect
+     - The later of the row-done pulse that completes row t (the pulse that brings the row count to t + 1) of the ISP frame that job n names in ISP_FRAME, on the later of the two references, and the cycle in which the CTRL write that pushed job n takes effect
    * - End
      - The first cycle in which the eye row counters show row t of frame n as written (section 6.3)
    * - Row time
@@ -971,7 +975,8 @@ A driver brings the block up and runs frames as follows.
 
 1. Reset the block together with its AXI interconnect (section 8). Read ID,
    which must be 0x46444230, and read MAX_WIDTH, BAND and DEPTH_BITS from
-   BUILD.
+   BUILD. A job can be pushed before STATUS.idle is first set, because the
+   first frame waits until the depth bands are cleared.
 2. Write IRQ_ENABLE with the interrupt causes to be signaled on ``o_irq``.
 3. Write the staging set: CAMc for the four cameras, NEAR, FAR, SIZE,
    BLEND_THR, BG_THR, HOLE and PLANEp for the ten planes. For later jobs only
@@ -980,21 +985,32 @@ A driver brings the block up and runs frames as follows.
    images for each reference. ISP0 and ISP1 show the frame the ISP is writing,
    and the first frame start after reset is frame 0.
 5. Read JOB_SEQ, write CTRL.PUSH, and after its write response read JOB_SEQ
-   again. If it advanced by one, the job was queued with the first value as
-   its sequence number. Otherwise ERR_FLAGS gives the reason (section 4.2).
-6. Repeat steps 3 to 5 for the next frames. If STATUS[3] shows the queue full,
-   write one to IRQ_STATUS.QUEUE_SPACE, read STATUS again, and wait for
-   QUEUE_SPACE if the queue is still full.
+   again. If it advanced by one (modulo 2^16), the job was queued with the
+   first value as its sequence number. Otherwise the push was refused, and
+   PUSH_FULL or PUSH_BAD in ERR_FLAGS gives the reason (section 4.2). These
+   flags also raise ERROR, and step 9 clears them.
+6. Repeat steps 3 to 5 for the next frames, and read STATUS before each push.
+   If STATUS[3] shows the queue full, write one to IRQ_STATUS.QUEUE_SPACE,
+   read STATUS again after the write response, and wait for QUEUE_SPACE if
+   the queue is still full.
 7. Read the eye rows of each frame as they become ready (section 6.3).
-8. On FRAME_DONE, write one to IRQ_STATUS.FRAME_DONE. Then read DONE_INFO
-   and, while its valid bit is set, record the sequence number and frame flags
-   and write CTRL.DONE_POP. The overflow bit shows that completions were lost,
-   but CNT_FRAMES still counts them.
+8. On FRAME_DONE, write one to IRQ_STATUS.FRAME_DONE and wait for its write
+   response. Then read DONE_INFO and, while its valid bit is set, record the
+   sequence number and frame flags, write CTRL.DONE_POP, and read DONE_INFO
+   again after the write response. The overflow bit shows that completions
+   were lost, but CNT_FRAMES still counts them.
 9. On ERROR, read ERR_FLAGS, act on each bit set (section 4.3), write the
    value read back to ERR_FLAGS, and then write one to IRQ_STATUS.ERROR.
+10. On POSE, write one to IRQ_STATUS.POSE. The frame runs, and the same event
+    sets ERR_FLAGS.POSE, so ERROR is raised as well.
 
 FRAME_DONE is cleared before the completion queue is read, so a frame that
 completes during the read raises the interrupt again.
+
+The read and write channels of the register slave are independent (section
+2.2), so a read issued before the response of an earlier write can return the
+value from before that write. The sequence therefore waits for the write
+response wherever a read depends on a write.
 
 7 Errors and limits
 ===================
