@@ -160,6 +160,44 @@ module fdb_tband_fv
   end
 
   // ==========================================================================
+  // Bank addresses
+  // ==========================================================================
+  // Each bank of a reader is read at the footprint row of its row parity, or
+  // at row 1 when both rows name one slot, and at whichever of the left word
+  // and the word after it has its word parity.
+  typedef logic [1:0][1:0][TEX_LADDR_BITS-1:0] laddr_t;
+  typedef logic [1:0][1:0][TEX_CADDR_BITS-1:0] caddr_t;
+
+  function automatic logic [TEX_HALF_BITS-1:0] bank_half(input logic [WORD_IDX_BITS-1:0] left,
+                                                         input int word_par);
+    logic [WORD_IDX_BITS-1:0] word;
+    word = (int'(left[0]) == word_par) ? left : left + 1'b1;
+    return word[WORD_IDX_BITS-1:1];
+  endfunction
+
+  laddr_t [1:0] laddr_exp;
+  caddr_t [1:0] caddr_exp;
+
+  always_comb begin
+    for (int reader = 0; reader < 2; reader++) begin
+      for (int row_par = 0; row_par < 2; row_par++) begin
+        for (int word_par = 0; word_par < 2; word_par++) begin
+          laddr_exp[reader][row_par][word_par] = {
+            (int'(i_req[reader].lslot0[0]) == row_par) ?
+                i_req[reader].lslot0[TEX_SLOT_BITS-1:1] : i_req[reader].lslot1[TEX_SLOT_BITS-1:1],
+            bank_half(i_req[reader].lword, word_par)
+          };
+          caddr_exp[reader][row_par][word_par] = {
+            (int'(i_req[reader].cslot0[0]) == row_par) ?
+                i_req[reader].cslot0[TEX_CSLOT_BITS-1:1] : i_req[reader].cslot1[TEX_CSLOT_BITS-1:1],
+            bank_half(i_req[reader].cword, word_par)
+          };
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 `ifdef FORMAL
@@ -168,14 +206,17 @@ module fdb_tband_fv
       .i_rst_n(i_rst_n)
   );
 
-  // Requests and writes stay in the rings, and the two rows of a footprint
-  // are one row or two rows of opposite parity.
+  // Requests and writes stay in the rings, the two rows of a footprint are
+  // one row or two rows of opposite parity, and the bank fields follow the
+  // footprint.
   always_comb begin
     assume (int'(lslot_r) < TEX_ROWS && int'(cslot_r) < TEX_CROWS);
     if (i_rst_n && i_tex_wvalid) begin
       assume (int'(i_tex_wr.slot) < (i_tex_wr.chroma ? TEX_CROWS : TEX_ROWS));
     end
     for (int reader = 0; reader < 2; reader++) begin
+      assume (i_req[reader].lren == {4{i_req[reader].lvalid}});
+      assume (i_req[reader].cren == {4{i_req[reader].cvalid}});
       if (i_rst_n && i_req[reader].lvalid) begin
         assume (int'(i_req[reader].lslot0) < TEX_ROWS && int'(i_req[reader].lslot1) < TEX_ROWS);
         assume (i_req[reader].lslot0 == i_req[reader].lslot1
@@ -185,6 +226,34 @@ module fdb_tband_fv
         assume (int'(i_req[reader].cslot0) < TEX_CROWS && int'(i_req[reader].cslot1) < TEX_CROWS);
         assume (i_req[reader].cslot0 == i_req[reader].cslot1
                 || i_req[reader].cslot0[0] != i_req[reader].cslot1[0]);
+      end
+      assume (i_req[reader].laddr == laddr_exp[reader]);
+      assume (i_req[reader].caddr == caddr_exp[reader]);
+    end
+  end
+
+  // The reverse warper forms the bank fields with the package functions
+  for (genvar reader = 0; reader < 2; reader++) begin : g_addr
+    for (genvar row_par = 0; row_par < 2; row_par++) begin : g_row
+      for (genvar word_par = 0; word_par < 2; word_par++) begin : g_word
+        always_comb begin
+          p_luma_addr :
+          assert (tex_laddr(
+              i_req[reader].lslot0,
+              i_req[reader].lslot1,
+              i_req[reader].lword,
+              1'(row_par),
+              1'(word_par)
+          ) == laddr_exp[reader][row_par][word_par]);
+          p_chroma_addr :
+          assert (tex_caddr(
+              i_req[reader].cslot0,
+              i_req[reader].cslot1,
+              i_req[reader].cword,
+              1'(row_par),
+              1'(word_par)
+          ) == caddr_exp[reader][row_par][word_par]);
+        end
       end
     end
   end
@@ -256,6 +325,17 @@ module fdb_tband_fv
     end
   end
 `else
+  for (genvar reader = 0; reader < 2; reader++) begin : g_addr
+    p_luma_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[reader].lvalid |-> i_req[reader].laddr == laddr_exp[reader])
+    else $error("texture band: reader %0d luma bank addresses wrong", reader);
+    p_chroma_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[reader].cvalid |-> i_req[reader].caddr == caddr_exp[reader])
+    else $error("texture band: reader %0d CbCr bank addresses wrong", reader);
+  end
+
   for (genvar reader = 0; reader < 2; reader++) begin : g_check
     for (genvar row = 0; row < 2; row++) begin : g_row
       for (genvar column = 0; column < 2; column++) begin : g_column

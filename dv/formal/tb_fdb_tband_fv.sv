@@ -71,6 +71,16 @@ module tb_fdb_tband_fv;
     result.cslot0 = TEX_CSLOT_BITS'(row);
     result.cslot1 = TEX_CSLOT_BITS'($urandom_range(0, 3) == 0 ? row : (row + 1) % TEX_CROWS);
     result.cword  = WORD_IDX_BITS'(near(int'(u_fv.cword_r), WORDS_PER_ROW));
+    result.lren   = {4{result.lvalid}};
+    result.cren   = {4{result.cvalid}};
+    for (int row_par = 0; row_par < 2; row_par++) begin
+      for (int word_par = 0; word_par < 2; word_par++) begin
+        result.laddr[row_par][word_par] =
+            tex_laddr(result.lslot0, result.lslot1, result.lword, 1'(row_par), 1'(word_par));
+        result.caddr[row_par][word_par] =
+            tex_caddr(result.cslot0, result.cslot1, result.cword, 1'(row_par), 1'(word_par));
+      end
+    end
     return result;
   endfunction
 

@@ -302,15 +302,51 @@ module fdb_rev_addr
   logic [ WORD_IDX_BITS-1:0] cword5_r;
   logic                      win_drop_r;
 
+  logic [ TEX_SLOT_BITS-1:0] lslot0_nxt;
+  logic [ TEX_SLOT_BITS-1:0] lslot1_nxt;
+  logic [TEX_CSLOT_BITS-1:0] cslot0_nxt;
+  logic [TEX_CSLOT_BITS-1:0] cslot1_nxt;
+
+  assign lslot0_nxt = lwrap(ls0_r);
+  assign lslot1_nxt = lwrap(ls1_r);
+  assign cslot0_nxt = cwrap(cs0_r);
+  assign cslot1_nxt = cwrap(cs1_r);
+
+  // Bank copies of the request
+  // Every bank of the texture band gets its own kept enable and address
+  // register. One shared register drove the macro pins of all four luma
+  // banks of a reader and missed the clock at the layout build.
+  (* keep *)tex_banks_t                                lren_r;
+  (* keep *)tex_banks_t                                cren_r;
+  (* keep *)logic       [1:0][1:0][TEX_LADDR_BITS-1:0] laddr_r;
+  (* keep *)logic       [1:0][1:0][TEX_CADDR_BITS-1:0] caddr_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lvalid_r   <= 1'b0;
       cvalid_r   <= 1'b0;
+      lren_r     <= '0;
+      cren_r     <= '0;
       win_drop_r <= 1'b0;
     end else begin
       lvalid_r   <= lread;
       cvalid_r   <= lread && s4_r.csite;
+      lren_r     <= {4{lread}};
+      cren_r     <= {4{lread && s4_r.csite}};
       win_drop_r <= valid_r[4] && drop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int row_par = 0; row_par < 2; row_par++) begin
+      for (int word_par = 0; word_par < 2; word_par++) begin
+        laddr_r[row_par][word_par] <= tex_laddr(
+            lslot0_nxt, lslot1_nxt, lword4_r, 1'(row_par), 1'(word_par)
+        );
+        caddr_r[row_par][word_par] <= tex_caddr(
+            cslot0_nxt, cslot1_nxt, cword4_r, 1'(row_par), 1'(word_par)
+        );
+      end
     end
   end
 
@@ -324,11 +360,11 @@ module fdb_rev_addr
     s5_r.lfy        <= s4_r.lfy;
     s5_r.cfx        <= s4_r.cfx;
     s5_r.cfy        <= s4_r.cfy;
-    lslot0_r        <= lwrap(ls0_r);
-    lslot1_r        <= lwrap(ls1_r);
+    lslot0_r        <= lslot0_nxt;
+    lslot1_r        <= lslot1_nxt;
     lword5_r        <= lword4_r;
-    cslot0_r        <= cwrap(cs0_r);
-    cslot1_r        <= cwrap(cs1_r);
+    cslot0_r        <= cslot0_nxt;
+    cslot1_r        <= cslot1_nxt;
     cword5_r        <= cword4_r;
     o_lcol0         <= lcol0_4_r;
     o_lcol1         <= lcol1_4_r;
@@ -348,6 +384,10 @@ module fdb_rev_addr
     o_req.cslot0 = cslot0_r;
     o_req.cslot1 = cslot1_r;
     o_req.cword  = cword5_r;
+    o_req.lren   = lren_r;
+    o_req.laddr  = laddr_r;
+    o_req.cren   = cren_r;
+    o_req.caddr  = caddr_r;
   end
 
   assign o_win_drop   = win_drop_r && i_rst_n;

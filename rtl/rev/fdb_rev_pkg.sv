@@ -20,18 +20,32 @@ package fdb_rev_pkg;
   // ==========================================================================
   // Reader port of the texture band
   // ==========================================================================
+  localparam int TEX_HALF_BITS = WORD_IDX_BITS - 1;
+  localparam int TEX_LADDR_BITS = TEX_SLOT_BITS - 1 + TEX_HALF_BITS;
+  localparam int TEX_CADDR_BITS = TEX_CSLOT_BITS - 1 + TEX_HALF_BITS;
+
+  typedef logic [1:0][1:0] tex_banks_t;  // [row parity][word parity]
+
   // Row 0 and word 0 of a footprint are the top row and the word of the left
   // column. Row 1 may name the same slot as row 0, and the word after the
   // left column is always fetched, whether the right column uses it or not.
+  //
+  // The bank fields repeat the footprint as one read enable and address per
+  // bank. Each is a register of its own in the sender, so that no register
+  // drives the address pins of more than one bank.
   typedef struct packed {
-    logic                      lvalid;
-    logic [TEX_SLOT_BITS-1:0]  lslot0;
-    logic [TEX_SLOT_BITS-1:0]  lslot1;
-    logic [WORD_IDX_BITS-1:0]  lword;
-    logic                      cvalid;
-    logic [TEX_CSLOT_BITS-1:0] cslot0;
-    logic [TEX_CSLOT_BITS-1:0] cslot1;
-    logic [WORD_IDX_BITS-1:0]  cword;
+    logic                                lvalid;
+    logic [TEX_SLOT_BITS-1:0]            lslot0;
+    logic [TEX_SLOT_BITS-1:0]            lslot1;
+    logic [WORD_IDX_BITS-1:0]            lword;
+    logic                                cvalid;
+    logic [TEX_CSLOT_BITS-1:0]           cslot0;
+    logic [TEX_CSLOT_BITS-1:0]           cslot1;
+    logic [WORD_IDX_BITS-1:0]            cword;
+    tex_banks_t                          lren;
+    logic [1:0][1:0][TEX_LADDR_BITS-1:0] laddr;
+    tex_banks_t                          cren;
+    logic [1:0][1:0][TEX_CADDR_BITS-1:0] caddr;
   } tex_req_t;
 
   typedef struct packed {
@@ -57,6 +71,36 @@ package fdb_rev_pkg;
   } rev_tag_t;
 
   localparam int REV_TAG_BITS = $bits(rev_tag_t);
+
+  // ==========================================================================
+  // Bank addresses of a footprint
+  // ==========================================================================
+  // The bank of even words serves the left word or the word after it, and
+  // past the last word of a row its index wraps to 0, which no column uses.
+  // A bank holds the slot pair of its row parity. The parity of the second
+  // slot is not read, because it is the other parity or the same slot.
+  function automatic logic [TEX_HALF_BITS-1:0] tex_half(input logic [WORD_IDX_BITS-1:0] word,
+                                                        input logic word_par);
+    return word[WORD_IDX_BITS-1:1] + TEX_HALF_BITS'(!word_par && word[0]);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TEX_LADDR_BITS-1:0] tex_laddr(
+      input logic [TEX_SLOT_BITS-1:0] slot0, input logic [TEX_SLOT_BITS-1:0] slot1,
+      input logic [WORD_IDX_BITS-1:0] word, input logic row_par, input logic word_par);
+    logic [TEX_SLOT_BITS-2:0] pair;
+    pair = (slot0[0] == row_par) ? slot0[TEX_SLOT_BITS-1:1] : slot1[TEX_SLOT_BITS-1:1];
+    return {pair, tex_half(word, word_par)};
+  endfunction
+
+  function automatic logic [TEX_CADDR_BITS-1:0] tex_caddr(
+      input logic [TEX_CSLOT_BITS-1:0] slot0, input logic [TEX_CSLOT_BITS-1:0] slot1,
+      input logic [WORD_IDX_BITS-1:0] word, input logic row_par, input logic word_par);
+    logic [TEX_CSLOT_BITS-2:0] pair;
+    pair = (slot0[0] == row_par) ? slot0[TEX_CSLOT_BITS-1:1] : slot1[TEX_CSLOT_BITS-1:1];
+    return {pair, tex_half(word, word_par)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

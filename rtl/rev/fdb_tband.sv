@@ -23,11 +23,8 @@ module fdb_tband
     input  tex_need_t [         1:0] i_need
 );
 
-  localparam int HALF_WORD_BITS = WORD_IDX_BITS - 1;
-  localparam int LADDR_BITS = TEX_SLOT_BITS - 1 + HALF_WORD_BITS;
-  localparam int CADDR_BITS = TEX_CSLOT_BITS - 1 + HALF_WORD_BITS;
-  localparam int LDEPTH = (TEX_ROWS / 2) << HALF_WORD_BITS;
-  localparam int CDEPTH = (TEX_CROWS / 2) << HALF_WORD_BITS;
+  localparam int LDEPTH = (TEX_ROWS / 2) << TEX_HALF_BITS;
+  localparam int CDEPTH = (TEX_CROWS / 2) << TEX_HALF_BITS;
 
   // ==========================================================================
   // Write port
@@ -52,8 +49,8 @@ module fdb_tband
     end
   end
 
-  logic [LADDR_BITS-1:0] lwaddr;
-  logic [CADDR_BITS-1:0] cwaddr;
+  logic [TEX_LADDR_BITS-1:0] lwaddr;
+  logic [TEX_CADDR_BITS-1:0] cwaddr;
 
   assign lwaddr = {wr_r.slot[TEX_SLOT_BITS-1:1], wr_r.word[WORD_IDX_BITS-1:1]};
   assign cwaddr = {wr_r.slot[TEX_CSLOT_BITS-1:1], wr_r.word[WORD_IDX_BITS-1:1]};
@@ -88,29 +85,12 @@ module fdb_tband
   // ==========================================================================
   // Banks, one copy per reader
   // ==========================================================================
+  // Every bank takes its read enable and address from the bank fields of the
+  // request, which the reader registers once per bank. The slot and word
+  // fields only order the footprint.
   for (genvar reader = 0; reader < 2; reader++) begin : g_reader
     logic [1:0][1:0][TWORD_BITS-1:0] ldata;
     logic [1:0][1:0][TWORD_BITS-1:0] cdata;
-    logic [1:0][HALF_WORD_BITS-1:0] lhalf;
-    logic [1:0][HALF_WORD_BITS-1:0] chalf;
-    logic [1:0][TEX_SLOT_BITS-1:0] lslot;
-    logic [1:0][TEX_CSLOT_BITS-1:0] cslot;
-
-    // Bank addresses
-    // The even bank serves the left word or the one after it
-    assign lhalf[0] = HALF_WORD_BITS'((i_req[reader].lword + 1'b1) >> 1);
-    assign lhalf[1] = i_req[reader].lword[WORD_IDX_BITS-1:1];
-    assign chalf[0] = HALF_WORD_BITS'((i_req[reader].cword + 1'b1) >> 1);
-    assign chalf[1] = i_req[reader].cword[WORD_IDX_BITS-1:1];
-
-    always_comb begin
-      for (int parity = 0; parity < 2; parity++) begin
-        lslot[parity] = (i_req[reader].lslot0[0] == 1'(parity)) ?
-                        i_req[reader].lslot0 : i_req[reader].lslot1;
-        cslot[parity] = (i_req[reader].cslot0[0] == 1'(parity)) ?
-                        i_req[reader].cslot0 : i_req[reader].cslot1;
-      end
-    end
 
     for (genvar row_par = 0; row_par < 2; row_par++) begin : g_row
       for (genvar word_par = 0; word_par < 2; word_par++) begin : g_word
@@ -123,8 +103,8 @@ module fdb_tband
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(lwaddr),
             .i_wdata(wr_r.data),
-            .i_ren(i_rst_n && i_req[reader].lvalid),
-            .i_raddr({lslot[row_par][TEX_SLOT_BITS-1:1], lhalf[word_par]}),
+            .i_ren(i_rst_n && i_req[reader].lren[row_par][word_par]),
+            .i_raddr(i_req[reader].laddr[row_par][word_par]),
             .o_rdata(ldata[row_par][word_par])
         );
 
@@ -137,8 +117,8 @@ module fdb_tband
                     && (wr_r.word[0] == 1'(word_par))),
             .i_waddr(cwaddr),
             .i_wdata(wr_r.data),
-            .i_ren(i_rst_n && i_req[reader].cvalid),
-            .i_raddr({cslot[row_par][TEX_CSLOT_BITS-1:1], chalf[word_par]}),
+            .i_ren(i_rst_n && i_req[reader].cren[row_par][word_par]),
+            .i_raddr(i_req[reader].caddr[row_par][word_par]),
             .o_rdata(cdata[row_par][word_par])
         );
       end
@@ -237,6 +217,41 @@ module fdb_tband
       i_req[reader].cvalid |-> ((i_req[reader].cslot0 == i_req[reader].cslot1)
                                 || (i_req[reader].cslot0[0] != i_req[reader].cslot1[0])))
     else $error("CbCr footprint rows of equal parity");
+
+    // Bank fields against the footprint
+    a_lren :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[reader].lren == {4{i_req[reader].lvalid}})
+    else $error("luma bank enables differ from lvalid");
+    a_cren :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[reader].cren == {4{i_req[reader].cvalid}})
+    else $error("CbCr bank enables differ from cvalid");
+    for (genvar row_par = 0; row_par < 2; row_par++) begin : g_row
+      for (genvar word_par = 0; word_par < 2; word_par++) begin : g_word
+        a_laddr :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_req[reader].lvalid |-> (i_req[reader].laddr[row_par][word_par] == tex_laddr(
+            i_req[reader].lslot0,
+            i_req[reader].lslot1,
+            i_req[reader].lword,
+            1'(row_par),
+            1'(word_par)
+        )))
+        else $error("luma bank address differs from the footprint");
+        a_caddr :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_req[reader].cvalid |-> (i_req[reader].caddr[row_par][word_par] == tex_caddr(
+            i_req[reader].cslot0,
+            i_req[reader].cslot1,
+            i_req[reader].cword,
+            1'(row_par),
+            1'(word_par)
+        )))
+        else $error("CbCr bank address differs from the footprint");
+      end
+    end
+
     a_need_lmono :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n
