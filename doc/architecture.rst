@@ -602,6 +602,13 @@ limits follow the readers' oldest needed rows two cycles late and are TEX_ROWS
 and TEX_CROWS after reset. A read and a write of one slot in the same cycle
 cannot occur while the read engine obeys the free limits.
 
+Besides its slots and left word, a request carries a read enable and an
+address for each bank of its reader. The reverse warper registers them once
+per bank, and the band forms no read address of its own. Each bank's address
+and enable pins are then driven by one register, which the rule of section
+3.5 requires at the layout build, where a luma bank is twelve register file
+macros.
+
 4.6 Reverse texture warper
 --------------------------
 
