@@ -324,6 +324,10 @@ The registers replicated under the load limit are listed below.
      - fdb_proj
      - 3
      - One code multiplier
+   * - ``m_hit_copy_r``
+     - fdb_fwd
+     - WORD_PIX / 2
+     - Two lanes of the write-back forwarding multiplexer
 
 4 Units
 =======

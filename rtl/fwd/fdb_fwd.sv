@@ -474,10 +474,18 @@ module fdb_fwd
   // ==========================================================================
   // The write-back register holds the newest word. An op that hits the word
   // it will hold next cycle reads nothing from the band.
+  //
+  // The hit selects the forwarded word for every data bit, so it is copied
+  // once per pair of lanes. m_hit_r itself only steers the write-back.
+  localparam int HIT_LANES = 2;
+  localparam int HIT_COPIES = WORD_PIX / HIT_LANES;
+  localparam int HIT_SLICE = HIT_LANES * DEPTH_BITS;
+
   op_t                    m_r;
   logic                   m_pix_r;
   logic                   m_flush_r;
   logic                   m_hit_r;
+  (* keep *)logic  [HIT_COPIES-1:0] m_hit_copy_r;
   logic                   wb_valid_r;
   slot_t                  wb_slot_r;
   word_t                  wb_word_r;
@@ -532,6 +540,10 @@ module fdb_fwd
     m_hit_r  <= hit_nxt;
   end
 
+  always_ff @(posedge i_clk) begin
+    m_hit_copy_r <= {HIT_COPIES{hit_nxt}};
+  end
+
   // ==========================================================================
   // Merge and write-back
   // ==========================================================================
@@ -544,16 +556,21 @@ module fdb_fwd
   logic  [DWORD_BITS-1:0] base;
   logic  [DWORD_BITS-1:0] merged;
   code_t                  old_code;
+  logic                   ev_hit;
   logic                   evict;
   logic  [  ROW_BITS-1:0] done_rows_r;
 
+  assign ev_hit = ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word;
+
   always_comb begin
-    if (m_hit_r) begin
-      base = wb_data_r;
-    end else if (ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word) begin
-      base = ev_data_r;
-    end else begin
-      base = i_band_rdata;
+    for (int s = 0; s < HIT_COPIES; s++) begin
+      if (m_hit_copy_r[s]) begin
+        base[s*HIT_SLICE+:HIT_SLICE] = wb_data_r[s*HIT_SLICE+:HIT_SLICE];
+      end else if (ev_hit) begin
+        base[s*HIT_SLICE+:HIT_SLICE] = ev_data_r[s*HIT_SLICE+:HIT_SLICE];
+      end else begin
+        base[s*HIT_SLICE+:HIT_SLICE] = i_band_rdata[s*HIT_SLICE+:HIT_SLICE];
+      end
     end
     old_code = base[m_r.lane*DEPTH_BITS+:DEPTH_BITS];
     merged   = base;
@@ -650,6 +667,9 @@ module fdb_fwd
   a_map_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) proj_row_valid_r |-> $stable(proj_map))
   else $error("fwd %0d: map changed before the evaluator took the row", INDEX);
+  a_hit_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_hit_copy_r == {HIT_COPIES{m_hit_r}})
+  else $error("fwd %0d: write-back hit copies differ", INDEX);
   a_map_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_bank_r == {MAP_SELECTS{frame_bank_r}})
   else $error("forward warper %0d: map bank copies differ", INDEX);
