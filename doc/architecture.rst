@@ -328,6 +328,14 @@ The registers replicated under the load limit are listed below.
      - fdb_fwd
      - WORD_PIX / 2
      - Two lanes of the write-back forwarding multiplexer
+   * - ``line_raddr_r``, ``yfill_raddr_r``, ``cfill_raddr_r``
+     - fdb_hfill
+     - One per line buffer and filled row
+     - Read address of one RAM wrapper (8 macros at the layout build)
+   * - ``d1_slot_r``
+     - fdb_hfill
+     - 4
+     - Centre valid bit, Y, Cb and Cr, or q of the line buffer multiplexer
 
 4 Units
 =======

@@ -116,6 +116,7 @@ module fdb_hfill
   logic    [           2:0] cnarrow_r;
   qdepth_t                  bg_thr_r;
   logic    [    X_BITS-1:0] x_r;
+  logic    [    X_BITS-1:0] x_nxt;
   logic    [  DIM_BITS-1:0] t_r;
   logic    [           1:0] need_r;
   logic    [  DIM_BITS-1:0] rows_left;
@@ -140,6 +141,15 @@ module fdb_hfill
   assign issue      = active_r && rows_ready && credit_ok;
   assign row_end    = (x_r == last_x_r);
 
+  always_comb begin
+    x_nxt = x_r;
+    if (start || (issue && row_end)) begin
+      x_nxt = '0;
+    end else if (issue) begin
+      x_nxt = x_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_r     <= '0;
@@ -154,14 +164,13 @@ module fdb_hfill
       inflight_r <= inflight_r + LEVEL_BITS'(issue) - LEVEL_BITS'(push);
       ahead_r    <= ahead_r + (FILL_SLOT_BITS + 1)'(row_entered)
                   - (FILL_SLOT_BITS + 1)'(issue && row_end);
+      x_r <= x_nxt;
       if (start) begin
         active_r <= 1'b1;
-        x_r      <= '0;
         t_r      <= '0;
         need_r   <= (bank.job.height > DIM_BITS'(2)) ? 2'd3 : 2'd2;
       end else if (issue) begin
         if (row_end) begin
-          x_r         <= '0;
           t_r         <= t_r + 1'b1;
           emit_slot_r <= emit_slot_r + 1'b1;
           need_r      <= (rows_left > DIM_BITS'(3)) ? 2'd3 : 2'(rows_left);
@@ -169,8 +178,6 @@ module fdb_hfill
             active_r <= 1'b0;
             frame_r  <= frame_r + 1'b1;
           end
-        end else begin
-          x_r <= x_r + 1'b1;
         end
       end
     end
@@ -189,6 +196,24 @@ module fdb_hfill
   // ==========================================================================
   // Line buffers and filled rows
   // ==========================================================================
+  // Each buffer reads at its own kept copy of the column, because at the
+  // layout build one register would drive the address pins of every macro.
+  (* keep *) logic [FILL_SLOTS-1:0][X_BITS-1:0] line_raddr_r;
+  (* keep *) logic [X_BITS-1:0] yfill_raddr_r;
+  (* keep *) logic [X_BITS-2:0] cfill_raddr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_raddr_r  <= '0;
+      yfill_raddr_r <= '0;
+      cfill_raddr_r <= '0;
+    end else begin
+      line_raddr_r  <= {FILL_SLOTS{x_nxt}};
+      yfill_raddr_r <= x_nxt;
+      cfill_raddr_r <= x_nxt[X_BITS-1:1];
+    end
+  end
+
   logic   [    FILL_SLOTS-1:0][$bits(epix_t)-1:0] line_rdata;
   logic   [$bits(yfill_t)-1:0]                    yfill_rdata;
   logic   [$bits(cfill_t)-1:0]                    cfill_rdata;
@@ -209,7 +234,7 @@ module fdb_hfill
         .i_waddr(line_waddr),
         .i_wdata(line_wdata),
         .i_ren  (issue),
-        .i_raddr(x_r),
+        .i_raddr(line_raddr_r[k]),
         .o_rdata(line_rdata[k])
     );
   end
@@ -223,7 +248,7 @@ module fdb_hfill
       .i_waddr(yfill_waddr),
       .i_wdata(yfill_wdata),
       .i_ren  (issue),
-      .i_raddr(x_r),
+      .i_raddr(yfill_raddr_r),
       .o_rdata(yfill_rdata)
   );
 
@@ -236,7 +261,7 @@ module fdb_hfill
       .i_waddr(cfill_waddr),
       .i_wdata(cfill_wdata),
       .i_ren  (issue),
-      .i_raddr(x_r[X_BITS-1:1]),
+      .i_raddr(cfill_raddr_r),
       .o_rdata(cfill_rdata)
   );
 
@@ -283,7 +308,6 @@ module fdb_hfill
   logic [$bits(yfill_t)-1:0]                    d1_yfill_r;
   logic [$bits(cfill_t)-1:0]                    d1_cfill_r;
   logic [        X_BITS-1:0]                    d1_x_r;
-  logic [FILL_SLOT_BITS-1:0]                    d1_slot_r;
   logic [FILL_SLOT_BITS-1:0]                    d1_slot1_r;
   logic [FILL_SLOT_BITS-1:0]                    d1_slot2_r;
   logic                                         d1_first_r;
@@ -306,7 +330,6 @@ module fdb_hfill
     d1_yfill_r <= yfill_rdata;
     d1_cfill_r <= cfill_rdata;
     d1_x_r     <= e1_x_r;
-    d1_slot_r  <= e1_slot_r;
     d1_slot1_r <= e1_slot1_r;
     d1_slot2_r <= e1_slot2_r;
     d1_first_r <= e1_first_r;
@@ -315,6 +338,24 @@ module fdb_hfill
     d1_down2_r <= e1_down2_r;
     d1_site_r  <= e1_site_r;
   end
+
+  // The hole flag runs from the centre's valid bit through both run
+  // trackers to the fill class, so its select has a copy of its own. The
+  // data fields share the other copies, to keep each under 64 loads.
+  localparam int CENTRE_VALID = 0;
+  localparam int CENTRE_Y = 1;
+  localparam int CENTRE_CHROMA = 2;
+  localparam int CENTRE_Q = 3;
+  localparam int CENTRE_COPIES = 4;
+
+  (* keep *) logic [CENTRE_COPIES-1:0][FILL_SLOT_BITS-1:0] d1_slot_r;
+  epix_t [FILL_SLOTS-1:0] d1_pix;
+
+  always_ff @(posedge i_clk) begin
+    d1_slot_r <= {CENTRE_COPIES{e1_slot_r}};
+  end
+
+  assign d1_pix = d1_line_r;
 
   epix_t  centre;
   // Chroma of the row below the centre is never a candidate.
@@ -325,11 +366,16 @@ module fdb_hfill
   yfill_t up;
   cfill_t cup;
 
-  assign centre = epix_t'(d1_line_r[d1_slot_r]);
-  assign down1  = epix_t'(d1_line_r[d1_slot1_r]);
-  assign down2  = epix_t'(d1_line_r[d1_slot2_r]);
-  assign up     = yfill_t'(d1_yfill_r);
-  assign cup    = cfill_t'(d1_cfill_r);
+  assign centre.valid = d1_pix[d1_slot_r[CENTRE_VALID]].valid;
+  assign centre.y     = d1_pix[d1_slot_r[CENTRE_Y]].y;
+  assign centre.cb    = d1_pix[d1_slot_r[CENTRE_CHROMA]].cb;
+  assign centre.cr    = d1_pix[d1_slot_r[CENTRE_CHROMA]].cr;
+  assign centre.q     = d1_pix[d1_slot_r[CENTRE_Q]].q;
+
+  assign down1        = epix_t'(d1_line_r[d1_slot1_r]);
+  assign down2        = epix_t'(d1_line_r[d1_slot2_r]);
+  assign up           = yfill_t'(d1_yfill_r);
+  assign cup          = cfill_t'(d1_cfill_r);
 
   // Luma run
   logic              hole;
@@ -714,6 +760,14 @@ module fdb_hfill
     (e2_valid_r && !e2_centre_r.valid && e2_narrow_r)
     |-> (e2_dist_r[0] inside {[1:4]}) && (e2_dist_r[1] inside {[1:4]}))
   else $error("narrow fill distance out of range");
+  a_raddr_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_raddr_r == {FILL_SLOTS{x_r}} && yfill_raddr_r == x_r && cfill_raddr_r == x_r[X_BITS-1:1])
+  else $error("line buffer address copies differ from the column");
+  a_centre_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d1_valid_r |-> d1_slot_r == {CENTRE_COPIES{d1_slot_r[0]}})
+  else $error("centre select copies differ");
   a_rows_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ahead_r) <= FILL_SLOTS)
   else $error("row entered over a row still in use");
