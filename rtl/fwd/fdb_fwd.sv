@@ -258,6 +258,8 @@ module fdb_fwd
   logic                       pr_ok;
   pos_t                       pr_u;
   pos_t                       pr_v;
+  logic                       pr_u_guard;
+  logic                       pr_v_guard;
   code_t                      pr_code;
   logic        [  Y_BITS-1:0] pr_y;
   logic        [TAG_BITS-1:0] pr_tag;
@@ -285,6 +287,8 @@ module fdb_fwd
       .o_ok       (pr_ok),
       .o_u        (pr_u),
       .o_v        (pr_v),
+      .o_u_guard  (pr_u_guard),
+      .o_v_guard  (pr_v_guard),
       .o_w        (pr_w),
       .o_code     (pr_code),
       .o_x        (pr_x),
@@ -301,6 +305,8 @@ module fdb_fwd
     logic              live;
     pos_t              u;
     pos_t              v;
+    logic              u_guard;
+    logic              v_guard;
     code_t             code;
     logic [Y_BITS-1:0] row;
   } zq_t;
@@ -319,6 +325,8 @@ module fdb_fwd
           live: pr_ok && pr_code != '0,
           u: pr_u,
           v: pr_v,
+          u_guard: pr_u_guard,
+          v_guard: pr_v_guard,
           code: pr_code,
           row: pr_y
       };
@@ -353,6 +361,15 @@ module fdb_fwd
   code_t              a_code_r;
   logic  [Y_BITS-1:0] a_row_r;
 
+  // The pixel is rounded once from the evaluator's product. Taking one off
+  // the half-pixel offset when the guard bit is set undoes the half step that
+  // the rounding of u already added.
+  function automatic tpos_t target_pixel(input pos_t pos, input logic guard);
+    logic [ROUND_BITS-1:0] sum;
+    sum = ROUND_BITS'(pos) + ROUND_BITS'((1 << (POS_FRAC - 1)) - 1) + ROUND_BITS'(!guard);
+    return tpos_t'(sum >> POS_FRAC);
+  endfunction
+
   assign hold      = i_band_hold;
   assign a_advance = !hold && !flush_pend_r;
   assign zq_pop    = zq_valid && a_advance;
@@ -370,8 +387,8 @@ module fdb_fwd
       a_bank_r <= zq_out.bank;
       a_last_r <= zq_out.last;
       a_live_r <= zq_out.live;
-      a_tx_r   <= tpos_t'((ROUND_BITS'(zq_out.u) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
-      a_ty_r   <= tpos_t'((ROUND_BITS'(zq_out.v) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
+      a_tx_r   <= target_pixel(zq_out.u, zq_out.u_guard);
+      a_ty_r   <= target_pixel(zq_out.v, zq_out.v_guard);
       a_code_r <= zq_out.code;
       a_row_r  <= zq_out.row;
     end

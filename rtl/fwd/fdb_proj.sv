@@ -21,6 +21,8 @@ module fdb_proj
     output logic                       o_ok,
     output pos_t                       o_u,
     output pos_t                       o_v,
+    output logic                       o_u_guard,
+    output logic                       o_v_guard,
     output logic signed [MAP_BITS-1:0] o_w,
     output code_t                      o_code,
     output logic        [  X_BITS-1:0] o_x,
@@ -519,6 +521,8 @@ module fdb_proj
   logic                         ok_r;
   pos_t                         u_r;
   pos_t                         v_r;
+  logic                         u_guard_r;
+  logic                         v_guard_r;
 
   assign u_shift = ROUND_BITS'((u_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
   assign v_shift = ROUND_BITS'((v_prod >>> SHIFT_MIN) >>> shift_r[MUL_AT+2]);
@@ -533,15 +537,25 @@ module fdb_proj
     v_r  <= v_round;
   end
 
-  assign o_valid = valid_r[STAGES];
-  assign o_ok    = ok_r;
-  assign o_u     = ok_r ? u_r : '0;
-  assign o_v     = ok_r ? v_r : '0;
-  assign o_w     = w_d_r[STAGES];
-  assign o_code  = meta_r[STAGES].code;
-  assign o_x     = meta_r[STAGES].x;
-  assign o_y     = meta_r[STAGES].y;
-  assign o_tag   = meta_r[STAGES].tag;
+  // The guard bit is the first bit that the rounding of u drops. The forward
+  // warper needs it to round the target pixel from the product and not again
+  // from u.
+  always_ff @(posedge i_clk) begin
+    u_guard_r <= u_shift[0];
+    v_guard_r <= v_shift[0];
+  end
+
+  assign o_valid   = valid_r[STAGES];
+  assign o_ok      = ok_r;
+  assign o_u       = ok_r ? u_r : '0;
+  assign o_v       = ok_r ? v_r : '0;
+  assign o_u_guard = ok_r && u_guard_r;
+  assign o_v_guard = ok_r && v_guard_r;
+  assign o_w       = w_d_r[STAGES];
+  assign o_code    = meta_r[STAGES].code;
+  assign o_x       = meta_r[STAGES].x;
+  assign o_y       = meta_r[STAGES].y;
+  assign o_tag     = meta_r[STAGES].tag;
 
   // ==========================================================================
   // Assertions

@@ -76,6 +76,11 @@ module fdb_rev
   logic                           ev_ok;
   pos_t                           ev_u;
   pos_t                           ev_v;
+  // The guard bits serve only the forward warper's target rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           ev_u_guard;
+  logic                           ev_v_guard;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [    MAP_BITS-1:0] ev_w;
   code_t                          ev_code;
   // Only the column parity of the evaluator's x is used
@@ -103,6 +108,8 @@ module fdb_rev
       .o_ok       (ev_ok),
       .o_u        (ev_u),
       .o_v        (ev_v),
+      .o_u_guard  (ev_u_guard),
+      .o_v_guard  (ev_v_guard),
       .o_w        (ev_w),
       .o_code     (ev_code),
       .o_x        (ev_x),
