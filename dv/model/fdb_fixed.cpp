@@ -65,15 +65,21 @@ ProjFixed project_fixed(const Map& map, int x, int y, int code) {
   if (rc.p < 30) return out;
 
   const int sh = rc.p - 6;
-  const i128 u = rhu(xt * rc.r, sh);
-  const i128 v = rhu(yt * rc.r, sh);
+  const i128 product_x = xt * rc.r;
+  const i128 product_y = yt * rc.r;
+  const i128 u = rhu(product_x, sh);
+  const i128 v = rhu(product_y, sh);
   const i128 lo = -(i128(1) << (POS_BITS - 1));
   const i128 hi = (i128(1) << (POS_BITS - 1)) - 1;
   if (u < lo || u > hi || v < lo || v > hi) return out;
 
+  // The target pixel is rounded from the product and not from u, because a
+  // second rounding moves a position just below a half pixel one pixel over.
   out.ok = true;
   out.u = int32_t(u);
   out.v = int32_t(v);
+  out.tx = int32_t(rhu(product_x, sh + POS_FRAC));
+  out.ty = int32_t(rhu(product_y, sh + POS_FRAC));
   return out;
 }
 
@@ -96,8 +102,8 @@ std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& 
     const ProjFixed pos = project_fixed(map, x, s, code);
     if (!pos.ok) continue;
 
-    const int tx = (pos.u + 128) >> 8;
-    const int ty = (pos.v + 128) >> 8;
+    const int tx = pos.tx;
+    const int ty = pos.ty;
     if (tx < 0 || tx >= width || ty < 0 || ty >= height) continue;
     if (std::abs(ty - s) > band) {
       ++band_drops;

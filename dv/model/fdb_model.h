@@ -108,6 +108,8 @@ struct ProjFixed {
   bool ok = false;
   int32_t u = 0;  // POS_FRAC fraction bits
   int32_t v = 0;
+  int32_t tx = 0;  // target pixel
+  int32_t ty = 0;
   int64_t w = 0;  // exact W, MAP_W_FRAC fraction bits
 };
 

@@ -251,6 +251,48 @@ void test_positions(const fdb::BuildParams& base_build) {
         over, ok_mismatch, worst, where);
 }
 
+void test_half_pixel(const fdb::BuildParams& build) {
+  // This W entry (mantissa 0x49249224, about 8/7) has a reciprocal of exactly
+  // 7 * 2^27, so Xt = 12 puts the product exactly on 10.5 pixels, and one unit
+  // of Xt either side stays inside the rounding of u.
+  const int64_t w_entry = int64_t(0x49249224) << 14;
+  const int64_t xt_half = int64_t(3) << 18;
+  const int32_t u_half = 21 << (fdb::POS_FRAC - 1);
+  const int width = 16, height = 16, source_row = 10;
+
+  struct Tie {
+    const char* name;
+    int64_t xt;
+    int pixel;
+  };
+  const Tie ties[3] = {
+      {"below", xt_half - 1, 10}, {"exact", xt_half, 11}, {"above", xt_half + 1, 11}};
+
+  std::vector<uint16_t> depth(size_t(width) * height, 0);
+  depth[size_t(source_row) * width] = 1;
+  int wrong = 0;
+  std::string seen;
+  for (const Tie& tie : ties) {
+    fdb::Map map;
+    map.h0[2] = tie.xt << 12;
+    map.h0[5] = tie.xt << 12;
+    map.h0[8] = w_entry;
+    const fdb::ProjFixed pos = fdb::project_fixed(map, 0, source_row, 1);
+    uint64_t drops = 0;
+    const auto target = fdb::forward_warp(map, depth, width, height, build.band, drops);
+    const size_t hits = size_t(std::count(target.begin(), target.end(), uint16_t(1)));
+    const bool landed = hits == 1 && target[size_t(tie.pixel) * width + tie.pixel] == 1;
+    wrong += !(pos.ok && pos.u == u_half && pos.v == u_half && pos.tx == tie.pixel &&
+               pos.ty == tie.pixel && landed);
+
+    char text[96];
+    std::snprintf(text, sizeof text, "%s%s u %d to (%d, %d)", seen.empty() ? "" : ", ", tie.name,
+                  pos.u, pos.tx, pos.ty);
+    seen += text;
+  }
+  check(wrong == 0, "half_pixel_tie", "%s, expected 10, 11 and 11 from u %d", seen.c_str(), u_half);
+}
+
 void test_bound(const fdb::BuildParams& base_build) {
   std::mt19937_64 rng(99);
   int bad = 0, flags = 0, jobs = 0;
@@ -310,7 +352,7 @@ void test_ztest(const std::string& scenes, const fdb::BuildParams& build) {
       const int x = int(i % c.width), s = int(i / c.width);
       const fdb::ProjFixed pos = fdb::project_fixed(bank.fwd[f], x, s, code);
       if (code == 0 || !pos.ok) continue;
-      const int tx = (pos.u + 128) >> 8, ty = (pos.v + 128) >> 8;
+      const int tx = pos.tx, ty = pos.ty;
       if (tx < 0 || tx >= c.width || ty < 0 || ty >= c.height || std::abs(ty - s) > build.band)
         continue;
       lists[size_t(ty) * c.width + tx].push_back(uint16_t(code));
@@ -545,6 +587,7 @@ int main(int argc, char** argv) {
   test_identity(scenes, build);
   test_rotation(scenes, build);
   test_positions(build);
+  test_half_pixel(build);
   test_bound(build);
   test_ztest(scenes, build);
   test_band_edge(scenes, build);
