@@ -474,7 +474,10 @@ unit test runs the readers of reference 0 at two builds and those of
 reference 1 at the default build. The forward warper's band test includes a
 session in which the warper keeps two band banks busy in every cycle, so the
 post-filter's reads wait the whole five-cycle bound of the depth band
-(Farandole-DIBR architecture, section 4.4).
+(Farandole-DIBR architecture, section 4.4), and a session whose positions lie
+on half-pixel boundaries, which fails unless some source whose 8-bit position
+reads exactly half a pixel lands on the lower pixel (Farandole-DIBR arithmetic
+and accuracy, section 5.3).
 
 ``make formal`` proves the properties below at small sizes, each by
 k-induction, so every proof is unbounded. Each proved property is also a

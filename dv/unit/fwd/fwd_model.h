@@ -72,6 +72,8 @@ struct Proj {
   bool ok;
   int32_t u;
   int32_t v;
+  int32_t tx;
+  int32_t ty;
   int64_t w;
   i128 x_hom;
   i128 w_hom;
@@ -97,13 +99,18 @@ inline Proj project(const Map& map, int x, int y, int code) {
   const Recip rc = recip((uint64_t)wh);
   if (rc.p < 30) return out;
   const int sh = rc.p - 6;
-  const i128 u = rhu(xt * (i128)rc.r, sh);
-  const i128 v = rhu(yt * (i128)rc.r, sh);
+  const i128 product_x = xt * (i128)rc.r;
+  const i128 product_y = yt * (i128)rc.r;
+  const i128 u = rhu(product_x, sh);
+  const i128 v = rhu(product_y, sh);
   const i128 lim = (i128)1 << 23;
   if (u < -lim || u >= lim || v < -lim || v >= lim) return out;
   out.ok = true;
   out.u = (int32_t)u;
   out.v = (int32_t)v;
+  // target pixel, rounded once from the product
+  out.tx = (int32_t)rhu(product_x, sh + 8);
+  out.ty = (int32_t)rhu(product_y, sh + 8);
   return out;
 }
 

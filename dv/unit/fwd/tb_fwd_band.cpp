@@ -37,6 +37,7 @@ struct Job {
   std::vector<int> depth;
   std::vector<int> expect;
   long drops;
+  long half_below;  // sources at exactly half a pixel in u or v, rounded down
   int gap;          // idle cycles before its bank is loaded
   double dep_gap;   // probability of an idle cycle on the depth input
   double out_stall; // probability of a stalled output cycle
@@ -47,19 +48,22 @@ static void reference(Job& job) {
   const int w = job.width, h = job.height;
   std::vector<int> band(w * h, 0);
   job.drops = 0;
+  job.half_below = 0;
   for (int s = 0; s < h; s++)
     for (int x = 0; x < w; x++) {
       const int d = job.depth[s * w + x];
       if (d == 0) continue;
       const Proj p = project(job.map, x, s, d);
       if (!p.ok) continue;
-      const int tx = (p.u + 128) >> 8;
-      const int ty = (p.v + 128) >> 8;
+      const int tx = p.tx;
+      const int ty = p.ty;
       if (tx < 0 || tx >= w || ty < 0 || ty >= h) continue;
       if (std::abs(ty - s) > BAND) {
         job.drops++;
         continue;
       }
+      job.half_below += ((p.u & 255) == 128 && p.tx == p.u >> 8) ||
+                        ((p.v & 255) == 128 && p.ty == p.v >> 8);
       int& entry = band[ty * w + tx];
       entry = std::max(entry, d);
     }
@@ -160,6 +164,22 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
       job.kind = "two banks";
       job.map = affine(0, 0, 8, 0, 1, 0, 32.0 / codes, 0);
       break;
+    case 10: {
+      // W is about 2 and its reciprocal exactly 2^29, so a position is Xt / 2^17
+      // exactly. Every pixel sits half a pixel right of and below its source,
+      // moved by one unit of Xt and Yt per code away from the middle code.
+      job.kind = "half pixel";
+      const int64_t middle = (int64_t)1 << (DEPTH_BITS - 1);
+      job.map = Map{};
+      job.map.h0[0] = (int64_t)1 << 29;
+      job.map.h0[2] = ((int64_t)1 << 28) - (middle << 12);
+      job.map.h0[4] = (int64_t)1 << 29;
+      job.map.h0[5] = ((int64_t)1 << 28) - (middle << 12);
+      job.map.h0[8] = (int64_t)0x7fffff80 << 14;
+      job.map.h1[2] = (int64_t)1 << 24;
+      job.map.h1[5] = (int64_t)1 << 24;
+      break;
+    }
     case 6:
     default: {
       job.kind = "camera";
@@ -264,14 +284,26 @@ int main(int argc, char** argv) {
 
   {
     // A slightly slow depth input keeps the post-filter waiting on each row,
-    // so its first words meet the warper's busy banks. The session runs last
-    // on a generator of its own, to leave the earlier sessions unchanged.
+    // so its first words meet the warper's busy banks. The session runs on a
+    // generator of its own, to leave the earlier sessions unchanged.
     std::mt19937_64 streak_rng(0x5feaull);
     Session s{"bank streak", {}, -1};
     for (int k = 0; k < 2; k++) {
       Job job = make_job(streak_rng, 64 * (1 + k), 3 * BAND + 4, 9);
       job.dep_gap = 0.5;
       job.out_stall = 0;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+  {
+    // Positions on half-pixel boundaries, on a generator of their own
+    std::mt19937_64 half_rng(0x4a1full);
+    Session s{"half pixel", {}, -1};
+    for (int k = 0; k < 2; k++) {
+      Job job = make_job(half_rng, 64 * (1 + k), 3 * BAND + 4, 10);
+      job.dep_gap = 0.1;
+      job.out_stall = 0.1;
       s.jobs.push_back(job);
     }
     sessions.push_back(s);
@@ -471,6 +503,13 @@ int main(int argc, char** argv) {
     std::printf("session %s: %ld post-filter reads won after the wait\n", ses.name, session_won);
     if (std::string(ses.name) == "bank streak" && !session_won)
       fail("bank streak: no post-filter read refused for the whole wait");
+
+    long half_below = 0;
+    for (const Job& job : ses.jobs) half_below += job.half_below;
+    std::printf("session %s: %ld sources at exactly half a pixel rounded down\n", ses.name,
+                half_below);
+    if (std::string(ses.name) == "half pixel" && !half_below)
+      fail("half pixel: no source at exactly half a pixel rounded down");
 
     if (std::string(ses.name) == "throughput") {
       const Job& job = ses.jobs[0];
