@@ -293,6 +293,54 @@ void test_half_pixel(const fdb::BuildParams& build) {
   check(wrong == 0, "half_pixel_tie", "%s, expected 10, 11 and 11 from u %d", seen.c_str(), u_half);
 }
 
+// A target pixel may differ from the double path's only where the exact
+// position lies within the position error bound of a half-pixel boundary.
+void test_target_pixels(const std::string& scenes, const fdb::BuildParams& build) {
+  const double bound = 0.0136;
+  long sources = 0, differ = 0, differ_from_u = 0, far = 0;
+  int missing = 0;
+  double farthest = 0.0;
+  for (const char* scene : {"general", "multiframe", "rotation", "band_edge", "invalid_row"}) {
+    const std::string folder = scenes + "/" + scene;
+    for (int j = 0;; ++j) {
+      if (j > 0 && !std::ifstream(folder + "/job" + std::to_string(j) + ".txt")) break;
+      const Case c = load_case(folder, j);
+      if (!c.loaded) {
+        ++missing;
+        break;
+      }
+      const fdb::Bank bank = fdb::generate_bank(c.job, build);
+      const fdb::Geometry geometry(c.job, build);
+      for (int f = 0; f < 4; ++f)
+        for (int s = 0; s < c.height; ++s)
+          for (int x = 0; x < c.width; ++x) {
+            const int code = c.ref[f / 2].depth[size_t(s) * c.width + x];
+            if (code == 0) continue;
+            const fdb::ProjFixed pos = fdb::project_fixed(bank.fwd[f], x, s, code);
+            const fdb::PosDouble ref = geometry.forward(f / 2, f % 2, x, s, code);
+            if (!pos.ok || !ref.ok) continue;
+            const double nearest_x = std::floor(ref.u + 0.5), nearest_y = std::floor(ref.v + 0.5);
+            if (nearest_x < 0 || nearest_x >= c.width || nearest_y < 0 || nearest_y >= c.height)
+              continue;
+            ++sources;
+            differ_from_u += (pos.u + 128) >> 8 != nearest_x || (pos.v + 128) >> 8 != nearest_y;
+            if (pos.tx == nearest_x && pos.ty == nearest_y) continue;
+            ++differ;
+            double distance = 0.0;
+            if (pos.tx != nearest_x) distance = std::fabs(ref.u - std::floor(ref.u) - 0.5);
+            if (pos.ty != nearest_y)
+              distance = std::max(distance, std::fabs(ref.v - std::floor(ref.v) - 0.5));
+            farthest = std::max(farthest, distance);
+            far += distance > bound;
+          }
+    }
+  }
+  check(missing == 0 && sources > 0 && far == 0, "target_pixels",
+        "%ld of %ld sources take another target pixel than the double path (%ld if rounded from "
+        "u), farthest %.5f px from a half pixel, %d scenes missing",
+        differ, sources, differ_from_u, farthest, missing);
+}
+
 void test_bound(const fdb::BuildParams& base_build) {
   std::mt19937_64 rng(99);
   int bad = 0, flags = 0, jobs = 0;
@@ -588,6 +636,7 @@ int main(int argc, char** argv) {
   test_rotation(scenes, build);
   test_positions(build);
   test_half_pixel(build);
+  test_target_pixels(scenes, build);
   test_bound(build);
   test_ztest(scenes, build);
   test_band_edge(scenes, build);
