@@ -157,6 +157,8 @@ For pixel (x, y) with code d and a map (H0, H1) the evaluator computes:
 6. If p < 30 (W below 2^-14) the pixel is not mapped. Otherwise, with
    sh = p − 6, u = rhu(Xt · r, sh) and v = rhu(Yt · r, sh), positions with 8
    fraction bits. A position outside the signed 24-bit range is not mapped.
+7. The forward target pixel is tx = rhu(Xt · r, sh + 8) and
+   ty = rhu(Yt · r, sh + 8), for the pixels that step 6 maps.
 
 5.2 Reciprocal
 --------------
@@ -179,9 +181,16 @@ below 2^-21.9.
 5.3 Forward warp
 ----------------
 
-The target pixel is tx = (u + 128) >>> 8 and ty = (v + 128) >>> 8, the
-position rounded half up to the nearest pixel. A source pixel is checked in
-the following order:
+The target pixel (tx, ty) of section 5.1, step 7, is the product Xt · r
+rounded half up to the nearest pixel in one step. It is not taken from u and
+v, because a second rounding would move a position that lies less than 1/512
+pixel below a half-pixel boundary one pixel over. For example, a product just
+below 10.5 pixels gives u = 2688 (10.5 pixels) and tx = 10, while a product
+exactly on 10.5 pixels or above it gives the same u and tx = 11. With b the
+bit sh − 1 of Xt · r, the first bit that the rounding of u discards, the same
+pixel is tx = (u + 128 − b) >>> 8, and likewise for ty.
+
+A source pixel is checked in the following order:
 
 1. Code 0, or a pixel not mapped by the evaluator, is skipped and not counted.
 2. A target outside 0 ≤ tx < W and 0 ≤ ty < H is skipped and not counted.
@@ -663,12 +672,18 @@ border wherever the double-precision depths of its two borders differ by more
 than 2E. The model self-test ``wide_border_choice`` checks this on the scenes
 of ``make test-model``.
 
-The extent of a run has no such bound. A source position that lies within the
-position error of section 6 of a half-pixel boundary can round to the
-neighbouring target pixel in section 5.3 in one path only. The median of
+The extent of a run has no such bound. A source whose exact position lies
+within the position error of section 6 of a half-pixel boundary can round to
+the neighbouring target pixel of section 5.3 in one path only. On the scenes of
+``make test-model`` this happens to 14 of 541,545 mapped sources, all within
+0.00002 pixel of the boundary (the self-test ``target_pixels``). Rounding the
+target pixel from u instead would move 1,945 sources. The median of
 section 8.1 can then end a hole one pixel earlier or later, and more readily in
 an edge row or column, which its clamped window counts twice. Because a wide run
 copies its border pixel, a shift of one pixel on a textured background changes
 every filled pixel of the run, and in a frame of a few thousand pixels one such
 run can move the Y-PSNR by 0.1 dB. No rule on the border compare removes this,
-because the two paths then take their borders at different pixels.
+because the two paths then take their borders at different pixels. On the cases
+that the top-level tests render, apart from the full-size frames, the model's
+fixed-point Y-PSNR is at most 0.073 dB below the double-precision path, and at
+most 0.024 dB outside the window-drop scene.

@@ -483,8 +483,9 @@ transform generator are Brent-Kung prefix adders (fdb_add) whose steps are
 kept through synthesis, because synthesis built a plain ``+`` of that width
 as a ripple chain that missed the clock.
 
-The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
-nearest target pixel and writes the source code there. A target outside the
+The forward warper skips code 0 and points with W ≤ 0, rounds the evaluator's
+product to the nearest target pixel in one step and writes the source code
+there. A target outside the
 frame is dropped silently, and a target row farther than BAND from the source
 row is dropped and counted. The z-test keeps the larger code, which is the
 nearer surface: for points on one eye ray a larger reference code is nearer to
