@@ -485,7 +485,9 @@ as a ripple chain that missed the clock.
 
 The forward warper skips code 0 and points with W ≤ 0, rounds the evaluator's
 product to the nearest target pixel in one step and writes the source code
-there. A target outside the
+there. The evaluator gives, beside u and v, the first bit that the rounding of
+each drops, and the warper subtracts it from the half-pixel offset that it adds
+to u and v when it forms the target pixel. A target outside the
 frame is dropped silently, and a target row farther than BAND from the source
 row is dropped and counted. The z-test keeps the larger code, which is the
 nearer surface: for points on one eye ray a larger reference code is nearer to
