@@ -14,12 +14,8 @@ TOP_RANDOM_SEEDS += 117:b32d12:edge 118:b32d12:edge 119:b32d12:edge
 # alone for a paced ISP and at most about 300,000 pixels per case
 TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layout:beyond
 
-# Known failure: 109 misses the Y-PSNR margin while equal to the model, because a
-# wide run in row 0 ends one pixel apart in the fixed and double paths
-TOP_KNOWN_FAIL   += random109
-
 # Known failure: 201 (64-pixel frames at the layout build) misses the eye-row
-# latency of narrow frames and the Y-PSNR margin while equal to the model
+# latency of narrow frames
 TOP_KNOWN_FAIL   += random201
 
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
