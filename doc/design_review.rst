@@ -11,7 +11,7 @@ shown with a concrete case worked through the plan step by step. A second
 reading of the revised plan added three cases on frame bookkeeping, and the
 random top-level regression found one on reset. Later changes for timing,
 layout and latency were reviewed the same way, and the cases they raised are
-rows L1 to L7. The table below records each fault, its severity, the change
+rows L1 to L8. The table below records each fault, its severity, the change
 made and the test or run that covers it.
 
 2 Findings
@@ -129,7 +129,12 @@ The findings and their resolution are listed below.
      - None yet (known issue).
      - ``test-top-narrow-throughput`` and ``test-top-narrow-latency``, listed as known failures
    * - L7
-     - Random seed 109 misses the Y-PSNR margin by 0.007 dB. A wide hole at the right frame edge starts one pixel apart in the fixed-point and double paths, because one source pixel maps to u = 39.5 exactly in fixed point and rounds to the next column, so each path copies a different border.
+     - Random seeds 109 and 201 missed the Y-PSNR margin (by 0.007 and 0.105 dB). The forward target pixel was rounded from the 8-bit position, which is itself rounded, so a source within 1/512 px below a half-pixel boundary landed one pixel over in the fixed-point path only. A wide hole at the frame edge then started one pixel apart in the two paths and copied a different border.
      - Low
-     - None. The border rule agrees with the double path wherever the run extents agree (accuracy document, section 8.4).
-     - Model self-test ``wide_border_choice`` (``test-model``) and the edge seeds 114 to 119 (``test-top-random``)
+     - The target pixel is rounded once from the evaluator's product, with the guard bit that the rounding of u drops (accuracy document, section 5.3). Target pixels that differ from the double path fell from 1,945 to 14 of 541,545 sources in the model self-test.
+     - Model self-tests ``half_pixel_tie`` and ``target_pixels`` (``test-model``), the half-pixel session of the forward warper test (``test-fwd``), ``test-top-random109`` and ``test-top-random201``
+   * - L8
+     - The reverse warper's word register fed the read address of every texture bank of its reader through the band's own address arithmetic, 27 macro select registers and many macro pins, which misses 2222 ps at the layout build (−523 ps in the texture band alone, −607 ps in the whole block).
+     - Medium
+     - The reverse warper forms each bank's enable and address in its last stage and registers them once per bank, so each register drives one bank. The texture latency is unchanged.
+     - ``make synth-unit UNIT=fdb_tband SYN_BUILD=layout``; assertions ``a_lren``, ``a_cren``, ``a_laddr`` and ``a_caddr`` (``test-rev``); properties ``p_luma_addr`` and ``p_chroma_addr`` (``make formal``)
