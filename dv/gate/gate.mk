@@ -9,6 +9,11 @@ GATE_DEFINES  := -DFDB_MAX_WIDTH=512 -DFDB_BAND=8 -DFDB_DEPTH_BITS=12
 GATE_MODEL    := --max-width 512 --band 8 --depth-bits 12
 GATE_SEED     ?= 1
 
+# The simulator's harness build starts one compiler per core unless told, and
+# its own front end needs about 6 GB for this netlist, so the C++ compile is
+# held to two jobs.
+GATE_BUILD_JOBS ?= 2
+
 # ASAP7 cell models. The platform's flip-flop models stand in for those of the
 # kit, whose tables Verilator cannot read.
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -30,7 +35,7 @@ pnr-gate: pnr-gate-general pnr-gate-xstart
 $(GATE_OUT)/obj/Vfdb_top: $(GATE_SYNTH) $(TOP_CPP) $(TOP_MODEL) $(wildcard $(TOP_DV)/*.h) $(GATE_DV)/gate.mk
 	@mkdir -p $(GATE_OUT)
 	@echo "pnr-gate: build the harness around the netlist"
-	@cd $(ROOT) && $(call team_verilate,$(TOP_VFLAGS) -Wno-lint -Wno-style -Mdir $(GATE_OUT)/obj \
+	@cd $(ROOT) && $(call team_verilate,$(TOP_VFLAGS) --build-jobs $(GATE_BUILD_JOBS) -Wno-lint -Wno-style -Mdir $(GATE_OUT)/obj \
 	  $(GATE_DEFINES) -CFLAGS "$(TOP_CXXFLAGS) $(GATE_DEFINES)" rtl/common/fdb_pkg.sv $(GATE_SOURCES) \
 	  $(TOP_CPP) $(TOP_MODEL)) > $(GATE_OUT)/build.log 2>&1 || { tail -n 40 $(GATE_OUT)/build.log; exit 1; }
 	@touch $@
@@ -47,11 +52,12 @@ gate_model = $(TOP_OUT)/fdb_ref $(GATE_MODEL) $(1) > $(2) 2>&1 || { cat $(2); ex
 # $(call gate_counts,TEST,CASE) fails unless the harness compared every frame,
 # DONE_INFO entry and eye row of CASE, and saw write bursts
 gate_counts = jobs=$$(ls $(2)/job*.txt | wc -l); \
-	awk -v jobs=$$jobs '{ value[$$1] = $$2 } END { \
-	  ok = value["frames_compared"] == jobs && value["done_info_compared"] == jobs && \
-	       value["eye_rows_checked"] > 0 && value["write_bursts"] > 0 && value["bytes_written_outside"] == 0; \
-	  printf "pnr-gate: $(1) compared %d frames, %d DONE_INFO entries, %d eye rows and %d write bursts\n", \
-	    value["frames_compared"], value["done_info_compared"], value["eye_rows_checked"], value["write_bursts"]; \
+	rows=$$(awk '$$1 == "HEIGHT" { rows += 2 * $$2 } END { print rows + 0 }' $(2)/job*.txt); \
+	awk -v jobs=$$jobs -v rows=$$rows '{ value[$$1] = $$2 } END { \
+	  ok = value["frames_compared"] == jobs && value["done_info_compared"] == jobs && rows > 0 && \
+	       value["eye_rows_checked"] == rows && value["write_bursts"] > 0 && value["bytes_written_outside"] == 0; \
+	  printf "pnr-gate: $(1) compared %d frames, %d DONE_INFO entries, %d of %d eye rows and %d write bursts\n", \
+	    value["frames_compared"], value["done_info_compared"], value["eye_rows_checked"], rows, value["write_bursts"]; \
 	  exit !ok }' $(GATE_OUT)/$(1)/report.txt \
 	|| { echo "pnr-gate: $(1) FAIL, the harness did not check every frame, DONE_INFO entry and eye row"; exit 1; }
 
