@@ -258,6 +258,8 @@ module fdb_fwd
   logic                       pr_ok;
   pos_t                       pr_u;
   pos_t                       pr_v;
+  logic                       pr_u_guard;
+  logic                       pr_v_guard;
   code_t                      pr_code;
   logic        [  Y_BITS-1:0] pr_y;
   logic        [TAG_BITS-1:0] pr_tag;
@@ -285,6 +287,8 @@ module fdb_fwd
       .o_ok       (pr_ok),
       .o_u        (pr_u),
       .o_v        (pr_v),
+      .o_u_guard  (pr_u_guard),
+      .o_v_guard  (pr_v_guard),
       .o_w        (pr_w),
       .o_code     (pr_code),
       .o_x        (pr_x),
@@ -301,6 +305,8 @@ module fdb_fwd
     logic              live;
     pos_t              u;
     pos_t              v;
+    logic              u_guard;
+    logic              v_guard;
     code_t             code;
     logic [Y_BITS-1:0] row;
   } zq_t;
@@ -319,6 +325,8 @@ module fdb_fwd
           live: pr_ok && pr_code != '0,
           u: pr_u,
           v: pr_v,
+          u_guard: pr_u_guard,
+          v_guard: pr_v_guard,
           code: pr_code,
           row: pr_y
       };
@@ -353,6 +361,15 @@ module fdb_fwd
   code_t              a_code_r;
   logic  [Y_BITS-1:0] a_row_r;
 
+  // The pixel is rounded once from the evaluator's product. Taking one off
+  // the half-pixel offset when the guard bit is set undoes the half step that
+  // the rounding of u already added.
+  function automatic tpos_t target_pixel(input pos_t pos, input logic guard);
+    logic [ROUND_BITS-1:0] sum;
+    sum = ROUND_BITS'(pos) + ROUND_BITS'((1 << (POS_FRAC - 1)) - 1) + ROUND_BITS'(!guard);
+    return tpos_t'(sum >> POS_FRAC);
+  endfunction
+
   assign hold      = i_band_hold;
   assign a_advance = !hold && !flush_pend_r;
   assign zq_pop    = zq_valid && a_advance;
@@ -370,8 +387,8 @@ module fdb_fwd
       a_bank_r <= zq_out.bank;
       a_last_r <= zq_out.last;
       a_live_r <= zq_out.live;
-      a_tx_r   <= tpos_t'((ROUND_BITS'(zq_out.u) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
-      a_ty_r   <= tpos_t'((ROUND_BITS'(zq_out.v) + ROUND_BITS'(1 << (POS_FRAC - 1))) >>> POS_FRAC);
+      a_tx_r   <= target_pixel(zq_out.u, zq_out.u_guard);
+      a_ty_r   <= target_pixel(zq_out.v, zq_out.v_guard);
       a_code_r <= zq_out.code;
       a_row_r  <= zq_out.row;
     end
@@ -474,10 +491,18 @@ module fdb_fwd
   // ==========================================================================
   // The write-back register holds the newest word. An op that hits the word
   // it will hold next cycle reads nothing from the band.
+  //
+  // The hit selects the forwarded word for every data bit, so it is copied
+  // once per pair of lanes. m_hit_r itself only steers the write-back.
+  localparam int HIT_LANES = 2;
+  localparam int HIT_COPIES = WORD_PIX / HIT_LANES;
+  localparam int HIT_SLICE = HIT_LANES * DEPTH_BITS;
+
   op_t                    m_r;
   logic                   m_pix_r;
   logic                   m_flush_r;
   logic                   m_hit_r;
+  (* keep *)logic  [HIT_COPIES-1:0] m_hit_copy_r;
   logic                   wb_valid_r;
   slot_t                  wb_slot_r;
   word_t                  wb_word_r;
@@ -532,6 +557,10 @@ module fdb_fwd
     m_hit_r  <= hit_nxt;
   end
 
+  always_ff @(posedge i_clk) begin
+    m_hit_copy_r <= {HIT_COPIES{hit_nxt}};
+  end
+
   // ==========================================================================
   // Merge and write-back
   // ==========================================================================
@@ -544,16 +573,21 @@ module fdb_fwd
   logic  [DWORD_BITS-1:0] base;
   logic  [DWORD_BITS-1:0] merged;
   code_t                  old_code;
+  logic                   ev_hit;
   logic                   evict;
   logic  [  ROW_BITS-1:0] done_rows_r;
 
+  assign ev_hit = ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word;
+
   always_comb begin
-    if (m_hit_r) begin
-      base = wb_data_r;
-    end else if (ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word) begin
-      base = ev_data_r;
-    end else begin
-      base = i_band_rdata;
+    for (int s = 0; s < HIT_COPIES; s++) begin
+      if (m_hit_copy_r[s]) begin
+        base[s*HIT_SLICE+:HIT_SLICE] = wb_data_r[s*HIT_SLICE+:HIT_SLICE];
+      end else if (ev_hit) begin
+        base[s*HIT_SLICE+:HIT_SLICE] = ev_data_r[s*HIT_SLICE+:HIT_SLICE];
+      end else begin
+        base[s*HIT_SLICE+:HIT_SLICE] = i_band_rdata[s*HIT_SLICE+:HIT_SLICE];
+      end
     end
     old_code = base[m_r.lane*DEPTH_BITS+:DEPTH_BITS];
     merged   = base;
@@ -650,6 +684,9 @@ module fdb_fwd
   a_map_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) proj_row_valid_r |-> $stable(proj_map))
   else $error("fwd %0d: map changed before the evaluator took the row", INDEX);
+  a_hit_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_hit_copy_r == {HIT_COPIES{m_hit_r}})
+  else $error("fwd %0d: write-back hit copies differ", INDEX);
   a_map_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_bank_r == {MAP_SELECTS{frame_bank_r}})
   else $error("forward warper %0d: map bank copies differ", INDEX);
