@@ -10,7 +10,7 @@ GATE_MODEL    := --max-width 512 --band 8 --depth-bits 12
 GATE_SEED     ?= 1
 
 # The simulator's harness build starts one compiler per core unless told, and
-# its own front end needs about 6 GB for this netlist, so the C++ compile is
+# its front end alone needs about 6 GB for this netlist, so the C++ compile is
 # held to two jobs.
 GATE_BUILD_JOBS ?= 2
 
