@@ -122,6 +122,8 @@ module fdb_blend
   slot_t [       WIN-1:0] win_r;
   logic  [COUNT_BITS-1:0] count_r;
   logic  [      LOOK-1:0] present;
+  logic  [      LOOK-1:0] present_r;
+  logic  [COUNT_BITS-1:0] count_nxt;
   logic  [      LOOK-1:0] in_row;
   logic                   lookahead_ok;
   logic                   credit_ok;
@@ -134,9 +136,7 @@ module fdb_blend
 
   always_comb begin
     logic same_row;
-    for (int k = 0; k < LOOK; k++) begin
-      present[k] = (int'(count_r) > k);
-    end
+    present   = present_r;
     same_row  = present[0];
     in_row[0] = same_row;
     for (int k = 1; k < LOOK; k++) begin
@@ -151,19 +151,48 @@ module fdb_blend
     end
   end
 
-  assign credit_ok   = (int'(out_level) + int'(s1_valid_r) + int'(s2_valid_r)
-                        + int'(s3_valid_r)) < OUT_DEPTH;
+  // Output credits
+  // The free queue entries less the pixels in stages 1 to 3 are counted in a
+  // register, so the window advance waits on no adder behind the queue level.
+  logic [LEVEL_BITS-1:0] credit_r;
+  logic                  out_pop;
+
+  assign out_pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= LEVEL_BITS'(OUT_DEPTH);
+    end else begin
+      credit_r <= credit_r + LEVEL_BITS'(out_pop) - LEVEL_BITS'(emit);
+    end
+  end
+
+  assign credit_ok = (credit_r != '0);
   assign emit = present[0] && lookahead_ok && credit_ok;
   assign space = active_r && (int'(count_r) < WIN);
   assign join_fire = space && (&i_pix_valid);
   assign o_pix_ready = space ? {i_pix_valid[0], i_pix_valid[1]} : 2'b00;
   assign idle = (count_r == '0) && !s1_valid_r && !s2_valid_r && !s3_valid_r;
 
+  // The window fill is also kept as a thermometer, so the advance does not
+  // decode the count.
+  assign count_nxt = count_r + COUNT_BITS'(join_fire) - COUNT_BITS'(emit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= '0;
+    end else begin
+      for (int k = 0; k < LOOK; k++) begin
+        present_r[k] <= (int'(count_nxt) > k);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
-      count_r <= count_r + COUNT_BITS'(join_fire) - COUNT_BITS'(emit);
+      count_r <= count_nxt;
     end
   end
 
@@ -428,6 +457,16 @@ module fdb_blend
   a_out_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> out_ready)
   else $error("blended pixel with no output space");
+  a_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(credit_r) == OUT_DEPTH - int'(out_level) - int'(s1_valid_r) - int'(s2_valid_r)
+                      - int'(s3_valid_r))
+  else $error("output credits differ from the queue and stages 1 to 3");
+  for (genvar k = 0; k < LOOK; k++) begin : g_present_check
+    a_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) present_r[k] == (int'(count_r) > k))
+    else $error("window fill thermometer differs from the count at slot %0d", k);
+  end
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= WIN)
   else $error("window overflow");
