@@ -68,44 +68,73 @@ pnr_die_side = awk -v area=$(2) -v util=$(PNR_UTILIZATION) -v per_um=$(PNR_PINS_
 	  END { side = sqrt(area / util) + 2 * margin; edge = pins / per_um / 4; \
 	    if (edge > side) side = edge; printf "%d\n", side + 1 }' $(1)
 
+# A layout is reused when nothing it was made from has changed since its last
+# complete flow. Timestamps cannot tell, because every unit synthesis reads
+# every file list, so a checksum of the unit's netlist, config.mk, the SDC,
+# signoff.tcl and the settings below is kept with each layout.
+PNR_SIGNOFF     := $(ROOT)/pnr/signoff.tcl
+PNR_LAYOUT_KEY  = $(PNR_UTILIZATION) $(PNR_PINS_PER_UM) $(PNR_CORE_MARGIN) $(PNR_PERIOD) \
+                  $(PNR_SETTINGS) $(FLOW_HOME) $(TEAM_PNR_EXE)
+
 pnr-layout-%: $(PNR_SYN)/%/summary.txt
-	@set -e; out=$(PNR_DIR)/$*; rm -rf $$out; mkdir -p $$out; \
-	area=$$(awk '{print $$4}' $(PNR_SYN)/$*/summary.txt); \
-	side=$$($(call pnr_die_side,$(PNR_SYN)/$*/netlist.v,$$area)); \
-	core=$$((side - $(PNR_CORE_MARGIN))); \
-	echo "pnr: $* flow, die $$side um square"; \
-	rm -rf $(foreach kind,results logs reports objects,$(PNR_FLOW)/$(kind)/asap7/$*); \
-	start=$$(date +%s); flow=pass; \
-	$(call team_flow,$(PNR_FLOW),$(PNR_CONFIG),$(PNR_CORES),PNR_TOP=$* \
-	  PNR_NETLIST=$(PNR_SYN)/$*/netlist.v PNR_SDC=$(PNR_SDC) \
-	  DIE_AREA="0 0 $$side $$side" \
-	  CORE_AREA="$(PNR_CORE_MARGIN) $(PNR_CORE_MARGIN) $$core $$core" $(PNR_SETTINGS)) > $$out/flow.log 2>&1 \
-	  || { flow=FAIL; grep -h -i -m 5 'error' $$out/flow.log || tail -n 20 $$out/flow.log; }; \
-	echo $$(( $$(date +%s) - start )) > $$out/flow_seconds.txt; \
+	@set -e; out=$(PNR_DIR)/$*; mkdir -p $$out; \
+	netlist=$(PNR_SYN)/$*/netlist.v; \
+	results=$(PNR_FLOW)/results/asap7/$*/base; \
+	inputs=$$({ sha256sum $$netlist $(PNR_CONFIG) $(PNR_SDC) $(PNR_SIGNOFF) | cut -c1-64; \
+	  echo '$(strip $(PNR_LAYOUT_KEY))'; } | sha256sum | cut -c1-64); \
+	if [ -f $$results/6_final.v ] && [ -f $$out/flow_seconds.txt ] \
+	  && [ "$$(cat $$out/inputs.sha 2>/dev/null)" = "$$inputs" ]; then \
+	  run=reused; flow=pass; \
+	  echo "pnr: $* reused, its netlist, config, SDC and settings are unchanged"; \
+	else \
+	  run=new; rm -rf $$out; mkdir -p $$out; \
+	  area=$$(awk '{print $$4}' $(PNR_SYN)/$*/summary.txt); \
+	  side=$$($(call pnr_die_side,$$netlist,$$area)); \
+	  core=$$((side - $(PNR_CORE_MARGIN))); \
+	  echo "pnr: $* flow, die $$side um square"; \
+	  rm -rf $(foreach kind,results logs reports objects,$(PNR_FLOW)/$(kind)/asap7/$*); \
+	  start=$$(date +%s); flow=pass; \
+	  $(call team_flow,$(PNR_FLOW),$(PNR_CONFIG),$(PNR_CORES),PNR_TOP=$* \
+	    PNR_NETLIST=$$netlist PNR_SDC=$(PNR_SDC) \
+	    DIE_AREA="0 0 $$side $$side" \
+	    CORE_AREA="$(PNR_CORE_MARGIN) $(PNR_CORE_MARGIN) $$core $$core" $(PNR_SETTINGS)) > $$out/flow.log 2>&1 \
+	    || { flow=FAIL; grep -h -i -m 5 'error' $$out/flow.log || tail -n 20 $$out/flow.log; }; \
+	  echo $$(( $$(date +%s) - start )) > $$out/flow_seconds.txt; \
+	  if [ $$flow = pass ]; then echo $$inputs > $$out/inputs.sha; fi; \
+	fi; \
 	check=pass; python3 $(ROOT)/pnr/check_signoff.py $* $(PNR_FLOW) --period $(PNR_PERIOD) \
 	  --summary $$out/signoff.txt || check=FAIL; \
-	equiv=FAIL; netlist=$(PNR_FLOW)/results/asap7/$*/base/6_final.v; \
-	if [ -f $$netlist ]; then \
+	equiv=FAIL; final=$$results/6_final.v; \
+	if [ -f $$final ]; then \
 	  mkdir -p $$out/equiv; \
-	  $(call team_equiv_ref,$*,$(SYN_DEFINES_layout),$(if $(filter fdb_top,$*),$(SYN_TOP_LISTS),$(SYN_UNIT_LISTS)),$(PNR_MACRO_LIBS),$$out/equiv) \
-	    && $(call team_equiv,$$out/equiv,$*,$$netlist,$(PNR_SYN)/$*/stages,$(SYN_LIBS)) && equiv=pass || true; \
+	  if $(call team_equiv_ref,$*,$(SYN_DEFINES_layout),$(if $(filter fdb_top,$*),$(SYN_TOP_LISTS),$(SYN_UNIT_LISTS)),$(PNR_MACRO_LIBS),$$out/equiv); then \
+	    proof=$$(cat $$final $$out/equiv/ref.v* $$out/equiv/ref_findings.txt | sha256sum | cut -c1-64); \
+	    if [ "$$(cat $$out/equiv/proved.sha 2>/dev/null)" = "$$proof" ]; then \
+	      equiv=pass; echo "pnr: $* keeps the proof made on the same routed netlist and RTL"; \
+	    else \
+	      rm -f $$out/equiv/proved.sha; \
+	      if $(call team_equiv,$$out/equiv,$*,$$final,$(PNR_SYN)/$*/stages,$(SYN_LIBS)); then \
+	        equiv=pass; echo $$proof > $$out/equiv/proved.sha; \
+	      fi; \
+	    fi; \
+	  fi; \
 	fi; \
-	echo "$* $$flow $$check $$equiv $$(cat $$out/flow_seconds.txt)" > $$out/result.txt; \
-	echo "pnr: $* flow $$flow, sign-off $$check, equivalence $$equiv"; \
+	echo "$* $$flow $$check $$equiv $$(cat $$out/flow_seconds.txt) $$run" > $$out/result.txt; \
+	echo "pnr: $* $$run layout, flow $$flow, sign-off $$check, equivalence $$equiv"; \
 	[ $$flow$$check$$equiv = passpasspass ]
 
 # ----------------------------------------------------------------------------
 # Results
 # ----------------------------------------------------------------------------
-PNR_TABLE_HEAD := %-10s %7s %7s %5s %9s %11s %8s %9s %11s %8s %6s %6s %6s\n
+PNR_TABLE_HEAD := %-10s %7s %7s %5s %9s %11s %8s %9s %11s %8s %6s %6s %6s %7s\n
 
 pnr-table:
-	@{ printf '$(PNR_TABLE_HEAD)' layout routed nets drc wc_wns wc_tns wc_hold bc_wns bc_tns bc_hold check equiv flow_s; \
+	@{ printf '$(PNR_TABLE_HEAD)' layout routed nets drc wc_wns wc_tns wc_hold bc_wns bc_tns bc_hold check equiv flow_s run; \
 	  for layout in $$(cat $(PNR_DIR)/layouts.txt); do \
 	    set -- $$(cat $(PNR_DIR)/$$layout/signoff.txt 2>/dev/null || echo $$layout - - - - - - - - - FAIL); \
 	    row="$$*"; \
-	    set -- $$(cat $(PNR_DIR)/$$layout/result.txt 2>/dev/null || echo $$layout FAIL FAIL FAIL -); \
-	    printf '$(PNR_TABLE_HEAD)' $$row $$4 $$5; \
+	    set -- $$(cat $(PNR_DIR)/$$layout/result.txt 2>/dev/null || echo $$layout FAIL FAIL FAIL - -); \
+	    printf '$(PNR_TABLE_HEAD)' $$row $$4 $$5 $$6; \
 	  done; } | tee $(PNR_DIR)/layouts_table.txt
 
 include $(wildcard $(ROOT)/dv/gate/gate.mk)
