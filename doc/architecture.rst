@@ -324,6 +324,18 @@ The registers replicated under the load limit are listed below.
      - fdb_proj
      - 3
      - One code multiplier
+   * - ``m_hit_copy_r``
+     - fdb_fwd
+     - WORD_PIX / 2
+     - Two lanes of the write-back forwarding multiplexer
+   * - ``line_raddr_r``, ``yfill_raddr_r``, ``cfill_raddr_r``
+     - fdb_hfill
+     - One per line buffer and filled row
+     - Read address of one RAM wrapper (8 macros at the layout build)
+   * - ``d1_slot_r``
+     - fdb_hfill
+     - 4
+     - Centre valid bit, Y, Cb and Cr, or q of the line buffer multiplexer
 
 4 Units
 =======
@@ -483,8 +495,11 @@ transform generator are Brent-Kung prefix adders (fdb_add) whose steps are
 kept through synthesis, because synthesis built a plain ``+`` of that width
 as a ripple chain that missed the clock.
 
-The forward warper skips code 0 and points with W ≤ 0, rounds (u, v) to the
-nearest target pixel and writes the source code there. A target outside the
+The forward warper skips code 0 and points with W ≤ 0, rounds the evaluator's
+product to the nearest target pixel in one step and writes the source code
+there. The evaluator gives, beside u and v, the first bit that the rounding of
+each drops, and the warper subtracts it from the half-pixel offset that it adds
+to u and v when it forms the target pixel. A target outside the
 frame is dropped silently, and a target row farther than BAND from the source
 row is dropped and counted. The z-test keeps the larger code, which is the
 nearer surface: for points on one eye ray a larger reference code is nearer to
@@ -601,6 +616,13 @@ late, so a reader never sees a row before its last word is readable. The free
 limits follow the readers' oldest needed rows two cycles late and are TEX_ROWS
 and TEX_CROWS after reset. A read and a write of one slot in the same cycle
 cannot occur while the read engine obeys the free limits.
+
+Besides its slots and left word, a request carries a read enable and an
+address for each bank of its reader. The reverse warper registers them once
+per bank, and the band forms no read address of its own. Each bank's address
+and enable pins are then driven by one register, which the rule of section
+3.5 requires at the layout build, where a luma bank is twelve register file
+macros.
 
 4.6 Reverse texture warper
 --------------------------
