@@ -5,8 +5,7 @@
 module fdb_proj_mon
   import fdb_pkg::*;
 #(
-    parameter int TAG_BITS = 1,
-    parameter int INDEX    = 0
+    parameter int INDEX = 0
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -52,7 +51,4 @@ module fdb_proj_mon
 
 endmodule
 
-bind fdb_proj fdb_proj_mon #(
-    .TAG_BITS(TAG_BITS),
-    .INDEX   (INDEX)
-) u_pos_mon (.*);
+bind fdb_proj fdb_proj_mon #(.INDEX(INDEX)) u_pos_mon (.*);
