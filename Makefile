@@ -55,7 +55,7 @@ elab: $(addprefix elab-,$(BUILD_NAMES))
 
 $(addprefix lint-,$(BUILD_NAMES)): lint-%:
 	@echo "lint $*: verilator"
-	@$(VERILATOR) --lint-only -Wall $(call build_flags,$*) rtl/lint/waivers.vlt -f $(LINT_FILES) --top-module $(LINT_TOP)
+	@$(VERILATOR) --lint-only -Wall $(call build_flags,$*) rtl/lint/waivers.vlt rtl/lint/split.vlt -f $(LINT_FILES) --top-module $(LINT_TOP)
 	@echo "lint $*: slang"
 	@$(SLANG) --quiet $(call build_flags,$*) -f $(LINT_FILES) --top $(LINT_TOP)
 

@@ -70,7 +70,7 @@ $(TOP_OUT)/$(1)/obj/Vfdb_top: $(TOP_DEPS) $(TOP_DV)/top.mk | top-rtl-present
 	@mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: build $(1)"
 	@cd $(ROOT) && $(call top_verilate,$(TOP_OUT)/$(1)/obj,$(call top_defines,$(1)),\
-	  rtl/lint/waivers.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL),$(call top_cov_flags,$(1))) \
+	  rtl/lint/waivers.vlt rtl/lint/split.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL),$(call top_cov_flags,$(1))) \
 	  > $(TOP_OUT)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_OUT)/$(1)/build.log; exit 1; }
 	@touch $$@
 endef
