@@ -14,7 +14,8 @@ SLANG        ?= slang
 # generated code is compiled at -O1, and its one-time set-up code at -O0,
 # because -O2 made the compile of a top-level harness about four times longer
 # for tests that ran about a third faster.
-VERILATOR_CC ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_CC ?= -MAKEFLAGS "$(VERILATOR_OPT)"
 
 # A compiler cache, where installed, serves the rebuilds of the mutation
 # campaign. Verilator's precompiled headers need the sloppiness below.
@@ -28,6 +29,10 @@ include $(wildcard dv/coverage/coverage.mk)
 
 # Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS
 BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
+BUILD_NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
+build_defines = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS)))) $(word 3,$(subst :, ,$(filter $(1):%,$(BUILDS)))) \
+                $(word 4,$(subst :, ,$(filter $(1):%,$(BUILDS))))
+build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS=,$(call build_defines,$(1)))
 
 TEST_TARGETS :=
 
@@ -44,18 +49,16 @@ all: lint test elab
 LINT_TOP     ?= fdb_top
 LINT_FILES   := rtl/fdb.f
 
-BUILD_NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
-build_defines = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS)))) $(word 3,$(subst :, ,$(filter $(1):%,$(BUILDS)))) \
-                $(word 4,$(subst :, ,$(filter $(1):%,$(BUILDS))))
-build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS=,$(call build_defines,$(1)))
-
 .PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
 lint: lint-regs $(addprefix lint-,$(BUILD_NAMES))
 elab: $(addprefix elab-,$(BUILD_NAMES))
 
-$(addprefix lint-,$(BUILD_NAMES)): lint-%:
-	@echo "lint $*: verilator"
-	@$(VERILATOR) --lint-only -Wall $(call build_flags,$*) rtl/lint/waivers.vlt rtl/lint/split.vlt -f $(LINT_FILES) --top-module $(LINT_TOP)
+# Verilator checks each shipped build with -Wall in the verilation of the
+# top-level harness build of equal parameters (LINT_HARNESS in top.mk), and
+# make test compiles the C++ it wrote. The check covers the whole RTL at the
+# build's parameters, the position monitor bound into it and, in coverage
+# builds, the bound cover points. Any warning fails the lint.
+$(addprefix lint-,$(BUILD_NAMES)): lint-%: lint-verilator-%
 	@echo "lint $*: slang"
 	@$(SLANG) --quiet $(call build_flags,$*) -f $(LINT_FILES) --top $(LINT_TOP)
 

@@ -61,6 +61,56 @@ $(TOP_OUT)/fdb_ref: $(wildcard $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
 TOP_DEPS     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f \
                   $(TOP_DV)/*.cpp $(TOP_DV)/*.h $(TOP_DV)/*.sv $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
 
+TOP_SOURCES  := rtl/lint/waivers.vlt rtl/lint/split.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL)
+
+# Shipped builds of the Makefile and the harness builds of equal parameters
+# whose Verilator output is their lint: build:config
+LINT_HARNESS := default:default small:b8d8 layout:layout
+LINT_CONFIGS := $(foreach pair,$(LINT_HARNESS),$(word 2,$(subst :, ,$(pair))))
+
+ifeq ($(TOP_SIM),verilator)
+# ----------------------------------------------------------------------------
+# Harness builds in Verilator
+# ----------------------------------------------------------------------------
+# Verilation and C++ compile are separate steps, so that make lint verilates
+# the lint builds with -Wall and make test compiles what it wrote. The other
+# builds keep warnings non-fatal. The command line is kept in flags.txt, which
+# changes, and so verilates again, when a make variable changes it.
+TOP_VERILATE := --cc --exe --assert -O2 --x-assign unique --x-initial unique \
+                --top-module fdb_top -o Vfdb_top
+top_warnings  = $(if $(filter $(1),$(LINT_CONFIGS)),-Wall,-Wno-fatal)
+top_command   = $(VERILATOR) $(TOP_VERILATE) $(call top_warnings,$(1)) $(call top_cov_flags,$(1)) \
+                -Mdir $(TOP_OUT)/$(1)/obj $(call top_defines,$(1)) -CFLAGS "$(TOP_CXXFLAGS) $(call top_defines,$(1))" \
+                $(TOP_SOURCES)
+
+.PHONY: top-flags-changed
+
+# $(call top_build_rule,CONFIG) verilates the harness around rtl/fdb.f and compiles it
+define top_build_rule
+.PHONY: top-build-$(1)
+top-build-$(1): top-rtl-present $(TOP_OUT)/$(1)/obj/Vfdb_top
+
+$(TOP_OUT)/$(1)/flags.txt: top-flags-changed
+	@mkdir -p $(TOP_OUT)/$(1)
+	@printf '%s\n' '$(subst ','"'"',$(call top_command,$(1)))' > $$@.new
+	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
+
+$(TOP_OUT)/$(1)/verilated: $(TOP_DEPS) $(COV_BINDS) $(wildcard $(ROOT)/rtl/lint/*.vlt) $(TOP_DV)/top.mk \
+                           $(TOP_OUT)/$(1)/flags.txt | top-rtl-present
+	@rm -f $$@
+	@echo "verilator: harness build $(1)"
+	@cd $(ROOT) && $(call top_command,$(1)) > $(TOP_OUT)/$(1)/verilate.log 2>&1 \
+	  || { grep -A 4 '^%' $(TOP_OUT)/$(1)/verilate.log | head -n 200 | grep . || tail -n 40 $(TOP_OUT)/$(1)/verilate.log; exit 1; }
+	@touch $$@
+
+$(TOP_OUT)/$(1)/obj/Vfdb_top: $(TOP_OUT)/$(1)/verilated
+	@echo "test-top: build $(1)"
+	@$(MAKE) --no-print-directory -C $(TOP_OUT)/$(1)/obj -f Vfdb_top.mk $(VERILATOR_OPT) \
+	  > $(TOP_OUT)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_OUT)/$(1)/build.log; exit 1; }
+	@touch $$@
+endef
+
+else
 # $(call top_build_rule,CONFIG) builds the harness around rtl/fdb.f
 define top_build_rule
 .PHONY: top-build-$(1)
@@ -69,13 +119,32 @@ top-build-$(1): top-rtl-present $(TOP_OUT)/$(1)/obj/Vfdb_top
 $(TOP_OUT)/$(1)/obj/Vfdb_top: $(TOP_DEPS) $(TOP_DV)/top.mk | top-rtl-present
 	@mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: build $(1)"
-	@cd $(ROOT) && $(call top_verilate,$(TOP_OUT)/$(1)/obj,$(call top_defines,$(1)),\
-	  rtl/lint/waivers.vlt rtl/lint/split.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL),$(call top_cov_flags,$(1))) \
+	@cd $(ROOT) && $(call top_verilate,$(TOP_OUT)/$(1)/obj,$(call top_defines,$(1)),$(TOP_SOURCES),$(call top_cov_flags,$(1))) \
 	  > $(TOP_OUT)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_OUT)/$(1)/build.log; exit 1; }
 	@touch $$@
 endef
+endif
 
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(firstword $(subst :, ,$(c))))))
+
+# $(call lint_harness_rule,BUILD,CONFIG) is the Verilator lint of a shipped build
+define lint_harness_rule
+ifneq ($$(strip $$(call build_defines,$(1))),$$(strip $$(foreach f,2 3 4,$$(call top_field,$(2),$$(f)))))
+$$(error shipped build $(1) and harness build $(2) differ in their parameters)
+endif
+.PHONY: lint-verilator-$(1)
+ifeq ($(TOP_SIM),verilator)
+lint-verilator-$(1): top-rtl-present $(TOP_OUT)/$(2)/verilated
+	@echo "lint $(1): verilator -Wall passed on the harness build $(2)"
+else
+lint-verilator-$(1): top-rtl-present
+	@echo "lint $(1): verilator"
+	@cd $(ROOT) && $(VERILATOR) --lint-only -Wall --assert $(call top_defines,$(2)) --top-module fdb_top \
+	  $(filter-out %.cpp,$(TOP_SOURCES))
+endif
+endef
+
+$(foreach pair,$(LINT_HARNESS),$(eval $(call lint_harness_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
 
 # $(call top_run,OBJDIR,TESTDIR,OPTIONS) runs the harness and keeps its log. State
 # that reset does not set starts random (TOP_INIT 2) or zero (TOP_INIT 0).
