@@ -43,7 +43,14 @@ $(error TOP_SIM must be verilator or team)
 endif
 
 .PHONY: test-top test-top-selftest top-rtl-present
-TEST_TARGETS += test-top
+
+# make test starts the top-level tests ahead of the unit tests, and the
+# longest runs first, so that on a few cores none of them is left to run
+# alone at the end
+TEST_TARGETS := test-top $(TEST_TARGETS)
+TOP_FIRST    := default-latency default-throughput default-fullpose layout-tall layout-latency \
+                layout-throughput random204 random214 default-bandedge middle-general
+test-top: $(addprefix test-top-,$(TOP_FIRST))
 
 # ----------------------------------------------------------------------------
 # Shared steps
