@@ -38,8 +38,14 @@ MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) '!/^\#/ && $$1 ~ /
 MUTANTS_GROUPS := $(sort $(foreach set,$(MUTANTS_SETS),$(firstword $(subst :, ,$(set)))))
 mutants_ids     = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(MUTANTS_SETS)))))
 
+# The groups of the costliest targets start first. test-fwd-band builds the
+# band testbench four times for its baseline and again for its row.
+MUTANTS_FIRST  := test-fwd-band fwd-band-small rev-small
+MUTANTS_ORDER  := $(foreach target,$(MUTANTS_FIRST),$(filter $(target).%,$(MUTANTS_GROUPS))) \
+                  $(filter-out $(addsuffix .%,$(MUTANTS_FIRST)),$(MUTANTS_GROUPS))
+
 .PHONY: mutants-parallel $(addprefix mutants-of-,$(MUTANTS_GROUPS))
-mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_GROUPS))
+mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_ORDER))
 	@echo "mutants: every row ran, in groups $(MUTANTS_GROUPS)"
 
 $(addprefix mutants-of-,$(MUTANTS_GROUPS)): mutants-of-%:
