@@ -631,49 +631,62 @@ frame-done pulses, which leaves out the first frame's fill.
 
 Every Verilator build is made once per make call and compiles in the job
 slots of that make, at -O1 for the generated code and -O0 for its set-up
-code. The tests of the builds that coverage counts run instrumented in
-``make test``, so ``make coverage`` only merges and checks their data. Each
-mutation row runs the one build of its unit test, or the team simulator run,
-that is seen to kill it, and rows of one target share a folder in which the
-compiler cache rebuilds only what the mutant changes.
+code. The Verilator lint of each shipped build is the verilation of the
+top-level harness build of equal parameters (default, b8d8 and layout) with
+-Wall, and ``make test`` compiles the C++ that this verilation wrote, so the
+whole design is verilated once per build and per CI run. The tests of the
+builds that coverage counts run instrumented in ``make test``, so
+``make coverage`` only merges and checks their data. Each mutation row runs the
+one build of its unit test, or the team simulator run, that is seen to kill
+it, and rows of one target share a folder in which the compiler cache
+rebuilds only what the mutant changes.
 
-The times below were measured by ``.ci/run`` on two clean clones of the same
-commit, each with an empty home folder so that the compiler cache started
-empty, run side by side on one 8-core machine: one pinned to 2 cores and one
-to the other 6. The 6-core run stopped at ``formal`` on a proof harness that
-had not followed a register change of the RTL. After the harness was fixed,
-``make -j6 formal`` was timed in a working copy, and ``make coverage`` and
-``make -j6 mutants-parallel`` were run in the 6-core clone. The 2-core run had
-not finished ``test`` when this table was written.
+The step arrays of the prefix adder (``fdb_add``) are split into one variable
+per step by ``rtl/lint/split.vlt``. Held as one array, every adder tree looks
+like a combinational loop to Verilator, which untangled it again in each
+instance. This took 56 of the 133 s of CPU that a lint of the whole design
+took, and with the arrays split the lint takes 59 s with the same warnings.
+
+``make test`` lists the top-level tests ahead of the unit tests, with their
+longest runs first, and the mutation campaign starts the groups of its
+costliest targets first, so that few long runs are left to finish alone. Note
+that make starts the second step of a chain only after it has started every
+job that was ready before, so the harness compiles still began after the unit
+tests in the run below.
+
+The times below were measured by ``.ci/run`` on a clean clone with an empty
+home folder, so that the compiler cache started empty, pinned to two cores of
+an 8-core machine (``nproc`` gives 2) whose other cores ran other work. All
+parts passed in 78.5 minutes, which is over the hour aimed at for two cores.
+The run used 151 minutes of CPU. Its test part spent about 21 minutes on the
+unit testbenches before the first harness compile, and its top-level runs took
+36 minutes between them, 17 of them in the six tests of the default build. The same
+commit was not timed on more cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Make target
-     - 6 cores (min)
      - 2 cores (min)
    * - Lint
      - ``lint``
-     - 2.9
-     - 5.7
+     - 3.2
    * - Tests
      - ``test``
-     - 22.4
-     - more than 35, not finished
+     - 53.4
    * - Structural checks
      - ``elab``
      - 0.1
-     - not measured
    * - Proofs
      - ``formal``
-     - 2.5
-     - not measured
+     - 3.6
    * - Coverage report
      - ``coverage``
      - 0.1
-     - not measured
    * - Mutation campaign
      - ``mutants-parallel``
-     - 8.1
-     - not measured
+     - 18.1
+   * - All parts
+     - ``.ci/run``
+     - 78.5
