@@ -660,7 +660,7 @@ an 8-core machine (``nproc`` gives 2) whose other cores ran other work. All
 parts passed in 78.5 minutes, which is over the hour aimed at for two cores.
 The run used 151 minutes of CPU. Its test part spent about 21 minutes on the
 unit testbenches before the first harness compile, and its top-level runs took
-36 minutes between them, 17 of them in the six tests of the default build. The same
+36 minutes in all, 17 of them in the six tests of the default build. The same
 commit was not timed on more cores.
 
 .. list-table::
