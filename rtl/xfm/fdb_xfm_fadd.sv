@@ -61,8 +61,25 @@ module fdb_xfm_fadd
   assign sign_a = i_a[FP_BITS-1];
   assign sign_b = i_b[FP_BITS-1] ^ i_sub;
   assign exp_a_big = (exp_a >= exp_b);
-  assign diff_ab = exp_a - exp_b;
-  assign diff_ba = exp_b - exp_a;
+  // Both differences come from kept adders. Written as two subtractions,
+  // synthesis shared one subtractor behind the exponent compare's select.
+  fdb_add #(
+      .WIDTH(FP_EXP_BITS)
+  ) u_diff_ab (
+      .i_a  (exp_a),
+      .i_b  (~exp_b),
+      .i_cin(1'b1),
+      .o_sum(diff_ab)
+  );
+
+  fdb_add #(
+      .WIDTH(FP_EXP_BITS)
+  ) u_diff_ba (
+      .i_a  (exp_b),
+      .i_b  (~exp_a),
+      .i_cin(1'b1),
+      .o_sum(diff_ba)
+  );
 
   function automatic logic [FP_MANT_BITS-1:0] mantissa(input logic [MAG_BITS-1:0] mag);
     return {(mag[MAG_BITS-1-:FP_EXP_BITS] != '0), mag[FP_FRAC_BITS-1:0]};
