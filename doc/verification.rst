@@ -666,6 +666,11 @@ unit testbenches before the first harness compile, and its top-level runs took
 36 minutes in all, 17 of them in the six tests of the default build. The same
 commit was not timed on more cores.
 
+The RTL and tests of release 1.0 were then run by ``.ci/run`` on a clean clone pinned to 4
+cores, while other work ran on the other four, and passed in 33.8 minutes:
+lint 1.2, test 23.1, elab 0.1, formal 2.4, coverage 0.1 and mutants-parallel
+7.0 minutes.
+
 .. list-table::
    :header-rows: 1
 
