@@ -293,13 +293,12 @@ void test_half_pixel(const fdb::BuildParams& build) {
   check(wrong == 0, "half_pixel_tie", "%s, expected 10, 11 and 11 from u %d", seen.c_str(), u_half);
 }
 
-// A target pixel may differ from the double path's only where the exact
-// position lies within the position error bound of a half-pixel boundary.
-void test_target_pixels(const std::string& scenes, const fdb::BuildParams& build) {
-  const double bound = 0.0136;
-  long sources = 0, differ = 0, differ_from_u = 0, far = 0;
+// Every job of the scenes that the target and border checks read, given to
+// visit with its scene name and job number. Returns the scenes that failed to
+// load.
+template <typename Visit>
+int for_each_scene_job(const std::string& scenes, Visit visit) {
   int missing = 0;
-  double farthest = 0.0;
   for (const char* scene : {"general", "multiframe", "rotation", "band_edge", "invalid_row"}) {
     const std::string folder = scenes + "/" + scene;
     for (int j = 0;; ++j) {
@@ -309,32 +308,44 @@ void test_target_pixels(const std::string& scenes, const fdb::BuildParams& build
         ++missing;
         break;
       }
-      const fdb::Bank bank = fdb::generate_bank(c.job, build);
-      const fdb::Geometry geometry(c.job, build);
-      for (int f = 0; f < 4; ++f)
-        for (int s = 0; s < c.height; ++s)
-          for (int x = 0; x < c.width; ++x) {
-            const int code = c.ref[f / 2].depth[size_t(s) * c.width + x];
-            if (code == 0) continue;
-            const fdb::ProjFixed pos = fdb::project_fixed(bank.fwd[f], x, s, code);
-            const fdb::PosDouble ref = geometry.forward(f / 2, f % 2, x, s, code);
-            if (!pos.ok || !ref.ok) continue;
-            const double nearest_x = std::floor(ref.u + 0.5), nearest_y = std::floor(ref.v + 0.5);
-            if (nearest_x < 0 || nearest_x >= c.width || nearest_y < 0 || nearest_y >= c.height)
-              continue;
-            ++sources;
-            differ_from_u += (pos.u + 128) >> 8 != nearest_x || (pos.v + 128) >> 8 != nearest_y;
-            if (pos.tx == nearest_x && pos.ty == nearest_y) continue;
-            ++differ;
-            double distance = 0.0;
-            if (pos.tx != nearest_x) distance = std::fabs(ref.u - std::floor(ref.u) - 0.5);
-            if (pos.ty != nearest_y)
-              distance = std::max(distance, std::fabs(ref.v - std::floor(ref.v) - 0.5));
-            farthest = std::max(farthest, distance);
-            far += distance > bound;
-          }
+      visit(scene, j, c);
     }
   }
+  return missing;
+}
+
+// A target pixel may differ from the double path's only where the exact
+// position lies within the position error bound of a half-pixel boundary.
+void test_target_pixels(const std::string& scenes, const fdb::BuildParams& build) {
+  const double bound = 0.0136;
+  long sources = 0, differ = 0, differ_from_u = 0, far = 0;
+  double farthest = 0.0;
+  const int missing = for_each_scene_job(scenes, [&](const char*, int, const Case& c) {
+    const fdb::Bank bank = fdb::generate_bank(c.job, build);
+    const fdb::Geometry geometry(c.job, build);
+    for (int f = 0; f < 4; ++f)
+      for (int s = 0; s < c.height; ++s)
+        for (int x = 0; x < c.width; ++x) {
+          const int code = c.ref[f / 2].depth[size_t(s) * c.width + x];
+          if (code == 0) continue;
+          const fdb::ProjFixed pos = fdb::project_fixed(bank.fwd[f], x, s, code);
+          const fdb::PosDouble ref = geometry.forward(f / 2, f % 2, x, s, code);
+          if (!pos.ok || !ref.ok) continue;
+          const double nearest_x = std::floor(ref.u + 0.5), nearest_y = std::floor(ref.v + 0.5);
+          if (nearest_x < 0 || nearest_x >= c.width || nearest_y < 0 || nearest_y >= c.height)
+            continue;
+          ++sources;
+          differ_from_u += (pos.u + 128) >> 8 != nearest_x || (pos.v + 128) >> 8 != nearest_y;
+          if (pos.tx == nearest_x && pos.ty == nearest_y) continue;
+          ++differ;
+          double distance = 0.0;
+          if (pos.tx != nearest_x) distance = std::fabs(ref.u - std::floor(ref.u) - 0.5);
+          if (pos.ty != nearest_y)
+            distance = std::max(distance, std::fabs(ref.v - std::floor(ref.v) - 0.5));
+          farthest = std::max(farthest, distance);
+          far += distance > bound;
+        }
+  });
   check(missing == 0 && sources > 0 && far == 0, "target_pixels",
         "%ld of %ld sources take another target pixel than the double path (%ld if rounded from "
         "u), farthest %.5f px from a half pixel, %d scenes missing",
@@ -533,80 +544,70 @@ void test_invalid_row(const std::string& scenes, const fdb::BuildParams& build) 
 // in both paths and its border depths differ by more than twice their bound.
 void test_wide_border(const std::string& scenes, const fdb::BuildParams& build) {
   long runs = 0, wrong_rule = 0, decided = 0, wrong_choice = 0;
-  int missing = 0;
   double closest = INFINITY;
   char where[160] = "";
-  for (const char* scene : {"general", "multiframe", "rotation", "band_edge", "invalid_row"}) {
-    const std::string folder = scenes + "/" + scene;
-    for (int j = 0;; ++j) {
-      if (j > 0 && !std::ifstream(folder + "/job" + std::to_string(j) + ".txt")) break;
-      const Case c = load_case(folder, j);
-      if (!c.loaded) {
-        ++missing;
-        break;
+  const int missing = for_each_scene_job(scenes, [&](const char* scene, int j, const Case& c) {
+    const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
+    const fdb::FrameContext ctx{c.job, res.bank, c.ref, c.width, c.height, build.band};
+    const fdb::Geometry geometry(c.job, build);
+    const int width = c.width;
+    const int narrow = int(c.job.narrow & 7);
+    const double blend_thr = (c.job.blend_thr & 0xFFFFFF) / 16.0;
+
+    for (int e = 0; e < 2; ++e) {
+      std::vector<fdb::EyePixel> warped[2];
+      for (int r = 0; r < 2; ++r) {
+        uint64_t drops = 0;
+        warped[r] = fdb::reverse_warp(ctx, e, r, res.codes[2 * r + e], drops, {});
       }
-      const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
-      const fdb::FrameContext ctx{c.job, res.bank, c.ref, c.width, c.height, build.band};
-      const fdb::Geometry geometry(c.job, build);
-      const int width = c.width;
-      const int narrow = int(c.job.narrow & 7);
-      const double blend_thr = (c.job.blend_thr & 0xFFFFFF) / 16.0;
+      const auto fixed = fdb::blend(ctx, e, warped[0], warped[1]);
+      const auto ideal = fdb::blend_double(ctx, geometry, e, res.codes_double);
 
-      for (int e = 0; e < 2; ++e) {
-        std::vector<fdb::EyePixel> warped[2];
-        for (int r = 0; r < 2; ++r) {
-          uint64_t drops = 0;
-          warped[r] = fdb::reverse_warp(ctx, e, r, res.codes[2 * r + e], drops, {});
-        }
-        const auto fixed = fdb::blend(ctx, e, warped[0], warped[1]);
-        const auto ideal = fdb::blend_double(ctx, geometry, e, res.codes_double);
+      for (int t = 0; t < c.height; ++t) {
+        const size_t row = size_t(t) * width;
+        for (int a = 0; a < width;) {
+          if (fixed[row + a].valid) {
+            ++a;
+            continue;
+          }
+          int b = a;
+          while (b + 1 < width && !fixed[row + b + 1].valid) ++b;
+          const int start = a;
+          a = b + 1;
+          const bool edge = start == 0 || b == width - 1;
+          if ((!edge && b - start + 1 <= narrow) || (start == 0 && b == width - 1)) continue;
 
-        for (int t = 0; t < c.height; ++t) {
-          const size_t row = size_t(t) * width;
-          for (int a = 0; a < width;) {
-            if (fixed[row + a].valid) {
-              ++a;
-              continue;
-            }
-            int b = a;
-            while (b + 1 < width && !fixed[row + b + 1].valid) ++b;
-            const int start = a;
-            a = b + 1;
-            const bool edge = start == 0 || b == width - 1;
-            if ((!edge && b - start + 1 <= narrow) || (start == 0 && b == width - 1)) continue;
+          // Border rule on the fixed blender output
+          const int left = start - 1, right = b + 1;
+          int taken = right;
+          if (start > 0 && (b == width - 1 || fixed[row + left].q < fixed[row + right].q))
+            taken = left;
+          ++runs;
+          wrong_rule += res.eye[e].luma[row + start] != fixed[row + taken].y;
 
-            // Border rule on the fixed blender output
-            const int left = start - 1, right = b + 1;
-            int taken = right;
-            if (start > 0 && (b == width - 1 || fixed[row + left].q < fixed[row + right].q))
-              taken = left;
-            ++runs;
-            wrong_rule += res.eye[e].luma[row + start] != fixed[row + taken].y;
+          // Same interior run in the double path
+          if (edge || !ideal[row + left].valid || !ideal[row + right].valid) continue;
+          bool same = true;
+          for (int x = start; x <= b; ++x) same = same && !ideal[row + x].valid;
+          if (!same) continue;
 
-            // Same interior run in the double path
-            if (edge || !ideal[row + left].valid || !ideal[row + right].valid) continue;
-            bool same = true;
-            for (int x = start; x <= b; ++x) same = same && !ideal[row + x].valid;
-            if (!same) continue;
-
-            const double gap = std::fabs(ideal[row + left].q - ideal[row + right].q);
-            const double q_big = std::max(ideal[row + left].q, ideal[row + right].q);
-            const double bound = 1.0 / 16 + blend_thr / 2048 + std::ldexp(q_big, -20);
-            if (gap <= 2 * bound) continue;
-            ++decided;
-            closest = std::min(closest, gap / bound);
-            const int ideal_taken = ideal[row + left].q < ideal[row + right].q ? left : right;
-            if (ideal_taken != taken) {
-              if (wrong_choice == 0)
-                std::snprintf(where, sizeof where, ", first at %s job %d eye %d row %d, x %d to %d",
-                              scene, j, e, t, start, b);
-              ++wrong_choice;
-            }
+          const double gap = std::fabs(ideal[row + left].q - ideal[row + right].q);
+          const double q_big = std::max(ideal[row + left].q, ideal[row + right].q);
+          const double bound = 1.0 / 16 + blend_thr / 2048 + std::ldexp(q_big, -20);
+          if (gap <= 2 * bound) continue;
+          ++decided;
+          closest = std::min(closest, gap / bound);
+          const int ideal_taken = ideal[row + left].q < ideal[row + right].q ? left : right;
+          if (ideal_taken != taken) {
+            if (wrong_choice == 0)
+              std::snprintf(where, sizeof where, ", first at %s job %d eye %d row %d, x %d to %d",
+                            scene, j, e, t, start, b);
+            ++wrong_choice;
           }
         }
       }
     }
-  }
+  });
   check(missing == 0 && runs > 0 && wrong_rule == 0, "wide_border_rule",
         "%ld wide runs, %ld filled from another pixel than the border rule gives, %d scenes "
         "missing", runs, wrong_rule, missing);
