@@ -69,20 +69,41 @@ equivalence of each routed netlist and the gate-level tests, described in
 `pnr/README.rst`). The programs behind each step and their versions are listed
 in `tools/README.rst`.
 
+## Release 1.0
+
+This is release 1.0 of the block. It has every feature listed above and no
+known data corruption or hang, and its RTL was signed off on these runs:
+
+- `make lint test elab` (and CI's `.ci/run`, which passed in 34 minutes on 4
+  cores): every unit and top-level test passes, and every top-level test and
+  random seed gives eye planes, counters, flags and completion entries equal
+  to the bit-exact model.
+- `make coverage`, `make formal` and `make mutants-parallel`: coverage,
+  proofs and mutants as in the table below.
+- `make synth` and `make synth SYN_BUILD=layout`: the whole block meets
+  2222 ps at both builds, and `make synth-unit` every unit.
+- `make pnr`: twelve unit layouts of the layout build with every net routed,
+  no router DRC violation and no negative setup or hold slack at WC and BC,
+  each routed netlist proved equal to its RTL, and the gate-level checks.
+
+Four top-level tests are known failures, because frames 64 pixels wide miss
+the eye-row latency and frame time targets, and CI took 78.5 minutes on 2
+cores, on the make structure of this release but before its last RTL changes,
+against the hour aimed at. Both are listed in `doc/known_issues.rst`.
+
 ## Measured results
 
-The figures below were measured on the scenes of the test suite. Each names
-the make target that produced it. Open items, including every listed known
-failure, are in `doc/known_issues.rst`. Release 1.0 is not declared, because
-whole-block timing and layout sign-off are not met.
+The figures below were measured on the RTL of release 1.0, on the scenes of
+the test suite. Each names the make target that produced it. Open items,
+including every listed known failure, are in `doc/known_issues.rst`.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | Eye planes against the bit-exact model | equal | equal in every top-level test and random seed | `test-top` |
 | Mapped position error against double precision | 1/32 px | 0.00268 px worst, full pose range at the default build included | `test-top` |
-| Y-PSNR below the double-precision path | at most 0.1 dB | 0.076 dB worst; 0.107 dB on seed 109 and 0.205 dB on seed 201 (known issues) | `test-top` |
+| Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), every test and random seed inside the margin | `test-top` |
 | Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0068 x W x H | `test-top-default-throughput` |
-| Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0021 x W x H | `test-top-layout-throughput` |
+| Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0026 x W x H | `test-top-layout-throughput` |
 | Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0029 x W x H | `test-top-backtoback` |
 | Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.32 x W x H (known issue) | `test-top-narrow-throughput` |
 | Eye-row latency, 2048 x 128, default build | 48 row times | 40.84 row times | `test-top-default-latency` |
@@ -95,15 +116,15 @@ whole-block timing and layout sign-off are not met.
 | Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9983 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
-| RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.5%, 34 of 34 cover points hit | `coverage` |
-| Mutation campaign, 30 deliberate one-line faults | all caught | 28 killed and m033 (drawn in place of m023, whose line is gone) killed; m027 survives as named equivalent, proved by the equivalence checker on an earlier RTL and not rerun | `mutants-parallel` |
+| RTL line and branch coverage, unit and top-level tests | 90% | 99.0% and 97.5%, 34 of 34 cover points hit | `coverage` |
+| Mutation campaign, 30 deliberate one-line faults | all caught | 29 killed; m027 survives and is proved equivalent by the equivalence checker on the post-filter RTL of this release (`mutants-equiv`) | `mutants-parallel` |
 | Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer | proved | 13 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit but `fdb_tband` and `fdb_hfill` at the layout build (known issue), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 802,743 cells, 903,300 um2, worst slack −64.9 ps (known issue) | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 915,177 cells, 285,609 um2, worst slack −814.4 ps (known issue) | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 12 of 12 | every unit routed with no router DRC violation; `fdb_rd` 0.1 ps short of hold at BC; not rerun on the current RTL (known issue, `pnr/README.rst`) | `pnr-layout-<unit>` |
-| Routed unit netlists equal to their RTL | 12 of 12 | 11 of 12 proved on the runs of the table, `fdb_tband` not finished | `pnr-layout-<unit>` |
-| Gate-level netlist of the layout build | pass | not run on the current RTL (known issue) | `pnr-gate` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +111.1 ps worst (`fdb_rev`, default build), table below | `synth-unit` |
+| Synthesis of the default build at 2222 ps | no negative slack | 809,568 cells, 904,413 um2, worst slack +41.0 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 915,193 cells, 286,198 um2, worst slack +63.5 ps (the synthesis that `make pnr` runs with this rule) | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 12 of 12 | 12 of 12: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
+| Routed unit netlists equal to their RTL | 12 of 12 | 12 of 12 proved by the equivalence checker | `pnr` |
+| Gate-level netlist of the layout build | pass | general scene (77,234 cycles) and error scene (20,919 cycles) equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
@@ -114,15 +135,37 @@ register file macros (64x64 and 32x46) at the layout build.
 | Unit | Default build | Layout build |
 |---|---|---|
 | `fdb_ctrl` | +242.6, 18,745, 2,904 | +376.1, 39,863, 11,085 |
-| `fdb_xfm` | +238.1, 99,750, 15,468 | +6.9, 100,680, 16,359 |
+| `fdb_xfm` | +192.7, 99,552, 15,457 | +179.5, 100,722, 16,346 |
 | `fdb_rd` | +247.0, 20,810, 6,326 | +207.3, 26,193, 9,329 |
-| `fdb_proj` | +297.9, 40,887, 5,958 | +233.4, 39,771, 5,870 |
+| `fdb_proj` | +307.8, 40,859, 5,959 | +308.5, 39,895, 5,877 |
 | `fdb_recip` | +173.1, 4,844, 647 | +173.1, 4,844, 647 |
-| `fdb_fwd` (with its evaluator) | +335.6, 47,444, 7,073 | +225.6, 48,038, 7,029 |
+| `fdb_fwd` (with its evaluator) | +259.6, 48,502, 7,172 | +234.5, 46,595, 7,098 |
 | `fdb_dband` | +594.8, 1,866, 79,479 | +248.2, 7,422, 9,313 |
 | `fdb_median` | +394.2, 11,854, 3,477 | +164.3, 14,573, 3,601 |
-| `fdb_tband` | +79.9, 11,867, 199,865 | −523.0, 30,358, 37,275 (known issue) |
-| `fdb_rev` | +147.6, 80,427, 11,973 | +125.7, 79,912, 11,863 |
-| `fdb_blend` | +39.1, 9,828, 1,399 | +121.3, 9,831, 1,398 |
-| `fdb_hfill` | +313.6, 17,363, 31,940 | −541.3, 22,475, 18,911 (known issue) |
+| `fdb_tband` | +202.1, 11,779, 199,856 | +130.5, 30,410, 37,326 |
+| `fdb_rev` | +111.1, 80,383, 12,002 | +132.6, 80,147, 11,888 |
+| `fdb_blend` | +247.2, 9,479, 1,376 | +272.4, 9,466, 1,373 |
+| `fdb_hfill` | +462.4, 17,589, 31,971 | +568.1, 22,489, 18,940 |
 | `fdb_wr` | +371.3, 24,361, 4,627 | +355.0, 26,866, 5,781 |
+
+The layouts of the layout build are listed below (`make pnr`, unit by unit,
+because the whole build has 915,193 cells). Cells include tap cells and
+timing repair buffers, area includes the register file macros, and slacks are
+the worst setup and hold slack in ps at each corner. Every layout has every
+net routed and no router DRC violation. The flow and its settings are
+described in `pnr/README.rst`.
+
+| Unit | Cells | Area (um2) | DRC | WC setup / hold | BC setup / hold |
+|---|---|---|---|---|---|
+| `fdb_ctrl` | 77,081 | 14,461 | 0 | 149.5 / 68.5 | 823.4 / 16.2 |
+| `fdb_xfm` | 205,330 | 25,111 | 0 | 260.0 / 46.1 | 563.6 / 18.1 |
+| `fdb_rd` | 54,539 | 11,064 | 0 | 330.5 / 55.4 | 1036.5 / 15.1 |
+| `fdb_proj` | 52,887 | 6,915 | 0 | 874.9 / 41.1 | 1224.9 / 17.6 |
+| `fdb_fwd` | 75,809 | 9,172 | 0 | 292.0 / 45.5 | 623.2 / 17.2 |
+| `fdb_dband` | 23,050 | 10,393 | 0 | 124.9 / 80.3 | 499.6 / 30.5 |
+| `fdb_median` | 29,613 | 4,341 | 0 | 593.6 / 55.5 | 1102.8 / 14.4 |
+| `fdb_tband` | 109,413 | 42,794 | 0 | 29.7 / 17.6 | 829.0 / 28.4 |
+| `fdb_rev` | 117,006 | 14,613 | 0 | 95.1 / 35.5 | 871.6 / 15.6 |
+| `fdb_blend` | 20,266 | 1,782 | 0 | 747.0 / 55.8 | 794.4 / 18.8 |
+| `fdb_hfill` | 56,113 | 20,803 | 0 | 476.5 / 51.3 | 1032.4 / 11.6 |
+| `fdb_wr` | 45,120 | 6,820 | 0 | 713.2 / 64.7 | 1050.4 / 13.8 |
