@@ -112,7 +112,7 @@ including every listed known failure, are in `doc/known_issues.rst`.
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.62 row times | `test-top-layout-latency` |
 | Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.18 row times | `test-top-general` |
 | Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 91.3 (BAND 32) and 67.5 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
-| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0099 x W x H and 40.88 row times, measured on an earlier RTL and not rerun | `measure-full` |
+| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0090 x W x H (two frames back to back) and 40.88 row times (paced ISP) | `measure-full` |
 | Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9983 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
