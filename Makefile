@@ -27,12 +27,11 @@ include tools/tools.mk
 include syn/syn.mk
 include $(wildcard dv/coverage/coverage.mk)
 
-# Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS
-BUILDS       := default:2048:32:12 small:256:8:8 layout:512:8:12
+# Shipped builds: name:MAX_WIDTH:BAND:DEPTH_BITS:MESH_ROWS
+BUILDS       := default:2048:32:12:32 small:256:8:8:16 layout:512:8:12:8
 BUILD_NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
-build_defines = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS)))) $(word 3,$(subst :, ,$(filter $(1):%,$(BUILDS)))) \
-                $(word 4,$(subst :, ,$(filter $(1):%,$(BUILDS))))
-build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS=,$(call build_defines,$(1)))
+build_defines = $(foreach f,2 3 4 5,$(word $(f),$(subst :, ,$(filter $(1):%,$(BUILDS)))))
+build_flags   = $(join -DFDB_MAX_WIDTH= -DFDB_BAND= -DFDB_DEPTH_BITS= -DFDB_MESH_ROWS=,$(call build_defines,$(1)))
 
 TEST_TARGETS :=
 

@@ -11,8 +11,8 @@ SYN_THREADS    ?= $(shell nproc)
 # ----------------------------------------------------------------------------
 # RAMs over 4,096 bits are black boxes at the default build and register file
 # macros at the layout build.
-SYN_DEFINES_default := FDB_MAX_WIDTH=2048 FDB_BAND=32 FDB_DEPTH_BITS=12 FDB_SRAM_BOXES
-SYN_DEFINES_layout  := FDB_MAX_WIDTH=512 FDB_BAND=8 FDB_DEPTH_BITS=12 FDB_SRAM_MACROS
+SYN_DEFINES_default := FDB_MAX_WIDTH=2048 FDB_BAND=32 FDB_DEPTH_BITS=12 FDB_MESH_ROWS=32 FDB_SRAM_BOXES
+SYN_DEFINES_layout  := FDB_MAX_WIDTH=512 FDB_BAND=8 FDB_DEPTH_BITS=12 FDB_MESH_ROWS=8 FDB_SRAM_MACROS
 SYN_BOXES_default   := fdb_ram_box
 SYN_BOXES_layout    :=
 

@@ -14,8 +14,8 @@ depth 3
 smtbmc yices
 
 [script]
-row128: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_dband_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_ram_1r1w.sv fdb_dband.sv fdb_fv_start.sv fdb_dband_fv.sv
-row256: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=4 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_dband_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_ram_1r1w.sv fdb_dband.sv fdb_fv_start.sv fdb_dband_fv.sv
+row128: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_dband_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_ram_1r1w.sv fdb_dband.sv fdb_fv_start.sv fdb_dband_fv.sv
+row256: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=4 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_dband_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_ram_1r1w.sv fdb_dband.sv fdb_fv_start.sv fdb_dband_fv.sv
 prep -top fdb_dband_fv
 flatten
 

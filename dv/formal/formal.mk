@@ -94,7 +94,7 @@ formal-sim:
 	@mkdir -p $(FORMAL_OUT)/sim
 	@$(foreach bench,$(FORMAL_BENCHES),printf '%s\n' $(FORMAL_SRC_$(bench)) > $(FORMAL_OUT)/sim/$(bench).f;)
 	@set -e; for run in $(FORMAL_SIM); do \
-	  IFS=: read -r bench name width band depth <<< "$$run"; \
+	  IFS=: read -r bench name width band depth mesh <<< "$$run"; \
 	  log=$(FORMAL_OUT)/sim/$${bench}_$$name.log; \
 	  case $$bench in \
 	    ztest) top=$(FORMAL_TOP_ztest) ;; dband) top=$(FORMAL_TOP_dband) ;; \
@@ -104,7 +104,7 @@ formal-sim:
 	    rd) top=$(FORMAL_TOP_rd) ;; wr) top=$(FORMAL_TOP_wr) ;; pack) top=$(FORMAL_TOP_pack) ;; \
 	  esac; \
 	  status=0; \
-	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth) \
+	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth -D FDB_MESH_ROWS=$${mesh:-8}) \
 	    > $$log 2>&1 || status=$$?; \
 	  if [ $$status -ne 0 ] || ! grep -q "^$$bench sim:" $$log; then \
 	    grep -m 5 -iE "error|fail" $$log || tail -n 5 $$log; \

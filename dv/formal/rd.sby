@@ -13,7 +13,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
+read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
 prep -top fdb_rd_fv
 flatten
 

@@ -14,8 +14,8 @@ depth 4
 smtbmc yices
 
 [script]
-prove: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_wr_fv fdb_pkg.sv fdb_back_pkg.sv fdb_fifo.sv fdb_ram_1r1w.sv fdb_wr_pack.sv fdb_wr.sv fdb_fv_start.sv fdb_wr_fv.sv
-pack:  read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_wr_pack_fv fdb_pkg.sv fdb_back_pkg.sv fdb_fifo.sv fdb_ram_1r1w.sv fdb_wr_pack.sv fdb_fv_start.sv fdb_wr_pack_fv.sv
+prove: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_wr_fv fdb_pkg.sv fdb_back_pkg.sv fdb_fifo.sv fdb_ram_1r1w.sv fdb_wr_pack.sv fdb_wr.sv fdb_fv_start.sv fdb_wr_fv.sv
+pack:  read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_wr_pack_fv fdb_pkg.sv fdb_back_pkg.sv fdb_fifo.sv fdb_ram_1r1w.sv fdb_wr_pack.sv fdb_fv_start.sv fdb_wr_pack_fv.sv
 prove: prep -top fdb_wr_fv
 pack:  prep -top fdb_wr_pack_fv
 

@@ -14,8 +14,8 @@ depth 3
 smtbmc yices
 
 [script]
-row64:  read_slang -D FDB_MAX_WIDTH=64 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_fwd_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_fv_start.sv fdb_fwd_fv.sv
-row128: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FORMAL -D SYNTHESIS --top fdb_fwd_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_fv_start.sv fdb_fwd_fv.sv
+row64:  read_slang -D FDB_MAX_WIDTH=64 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_fwd_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_fv_start.sv fdb_fwd_fv.sv
+row128: read_slang -D FDB_MAX_WIDTH=128 -D FDB_BAND=2 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_fwd_fv fdb_pkg.sv fdb_fifo.sv fdb_add.sv fdb_mul.sv fdb_recip.sv fdb_proj.sv fdb_fwd.sv fdb_fv_start.sv fdb_fwd_fv.sv
 prep -top fdb_fwd_fv
 flatten
 

@@ -5,7 +5,7 @@
 GATE_DV       := $(ROOT)/dv/gate
 GATE_OUT      := $(PNR_DIR)/gate
 GATE_SYNTH    := $(PNR_SYN)/fdb_top/summary.txt
-GATE_DEFINES  := -DFDB_MAX_WIDTH=512 -DFDB_BAND=8 -DFDB_DEPTH_BITS=12
+GATE_DEFINES  := -DFDB_MAX_WIDTH=512 -DFDB_BAND=8 -DFDB_DEPTH_BITS=12 -DFDB_MESH_ROWS=8
 GATE_MODEL    := --max-width 512 --band 8 --depth-bits 12
 GATE_SEED     ?= 1
 

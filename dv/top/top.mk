@@ -22,13 +22,13 @@ TOP_COV_CONFIGS := b32d12 b8d8
 top_cov_flags = $(if $(and $(filter 1,$(COVERAGE)),$(filter $(1),$(TOP_COV_CONFIGS))),\
                   --coverage-line --coverage-user --output-split-cfuncs 500 $(COV_BINDS))
 
-# Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS
-TOP_CONFIGS  := b32d12:256:32:12 b8d8:256:8:8 default:2048:32:12 layout:512:8:12 \
-                middle:1024:16:10
+# Builds under test: name:MAX_WIDTH:BAND:DEPTH_BITS:MESH_ROWS
+TOP_CONFIGS  := b32d12:256:32:12:64 b8d8:256:8:8:16 default:2048:32:12:32 layout:512:8:12:8 \
+                middle:1024:16:10:24
 
 top_field     = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_CONFIGS))))
 top_defines   = -DFDB_MAX_WIDTH=$(call top_field,$(1),2) -DFDB_BAND=$(call top_field,$(1),3) \
-                -DFDB_DEPTH_BITS=$(call top_field,$(1),4)
+                -DFDB_DEPTH_BITS=$(call top_field,$(1),4) -DFDB_MESH_ROWS=$(call top_field,$(1),5)
 top_model_opt = --max-width $(call top_field,$(1),2) --band $(call top_field,$(1),3) \
                 --depth-bits $(call top_field,$(1),4)
 
@@ -136,7 +136,7 @@ $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(firstword $(subst :, ,
 
 # $(call lint_harness_rule,BUILD,CONFIG) is the Verilator lint of a shipped build
 define lint_harness_rule
-ifneq ($$(strip $$(call build_defines,$(1))),$$(strip $$(foreach f,2 3 4,$$(call top_field,$(2),$$(f)))))
+ifneq ($$(strip $$(call build_defines,$(1))),$$(strip $$(foreach f,2 3 4 5,$$(call top_field,$(2),$$(f)))))
 $$(error shipped build $(1) and harness build $(2) differ in their parameters)
 endif
 .PHONY: lint-verilator-$(1)

@@ -11,6 +11,9 @@
 `ifndef FDB_DEPTH_BITS
 `define FDB_DEPTH_BITS 12
 `endif
+`ifndef FDB_MESH_ROWS
+`define FDB_MESH_ROWS 32
+`endif
 
 package fdb_pkg;
 
@@ -22,6 +25,7 @@ package fdb_pkg;
   localparam int BAND           = `FDB_BAND;
   localparam int DEPTH_BITS     = `FDB_DEPTH_BITS;
   localparam int RD_OUTSTANDING = 32;
+  localparam int MESH_ROWS      = `FDB_MESH_ROWS;
 
   // ==========================================================================
   // Derived sizes
@@ -34,11 +38,13 @@ package fdb_pkg;
   localparam int CODE_MAX       = (1 << DEPTH_BITS) - 1;
 
   localparam int DBAND_ROWS     = 3 * BAND;
-  localparam int TEX_ROWS       = (3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16;
+  localparam int TEX_ROWS       = ((3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16) + MESH_ROWS;
   localparam int TEX_CROWS      = TEX_ROWS / 2;
+  localparam int ZROWS          = MESH_ROWS + 4;
   localparam int DBAND_SLOT_BITS = $clog2(DBAND_ROWS);
   localparam int TEX_SLOT_BITS  = $clog2(TEX_ROWS);
   localparam int TEX_CSLOT_BITS = $clog2(TEX_CROWS);
+  localparam int ZSLOT_BITS     = $clog2(ZROWS);
 
   // ==========================================================================
   // Sample and word formats
@@ -81,7 +87,7 @@ package fdb_pkg;
   localparam int QDEPTH_BITS    = 24;
   localparam int WEIGHT_BITS    = 11;  // blend weight, 1024 is exactly one
   localparam int WEIGHT_ONE     = 1024;
-  localparam int NUM_PLANES     = 10;
+  localparam int NUM_PLANES     = 12;
 
   typedef enum logic [3:0] {
     PLANE_R0_Y = 4'd0,
@@ -93,7 +99,9 @@ package fdb_pkg;
     PLANE_E0_Y = 4'd6,
     PLANE_E0_C = 4'd7,
     PLANE_E1_Y = 4'd8,
-    PLANE_E1_C = 4'd9
+    PLANE_E1_C = 4'd9,
+    PLANE_E0_M = 4'd10,
+    PLANE_E1_M = 4'd11
   } plane_e;
 
   typedef struct packed {
@@ -118,6 +126,9 @@ package fdb_pkg;
     logic [31:0]                    far_mm;
     logic [DIM_BITS-1:0]            width;
     logic [DIM_BITS-1:0]            height;
+    logic                           mesh_en;
+    logic [DIM_BITS-1:0]            out_width;   // equal to width when the mesh is off
+    logic [DIM_BITS-1:0]            out_height;  // equal to height when the mesh is off
     logic [QDEPTH_BITS-1:0]         blend_thr;
     logic [QDEPTH_BITS-1:0]         bg_thr;
     logic [1:0]                     expand;
@@ -187,6 +198,47 @@ package fdb_pkg;
   typedef logic signed [POS_BITS-1:0] pos_t;
 
   // ==========================================================================
+  // Mesh output grid
+  // ==========================================================================
+  // A knot is two little-endian signed 32-bit words (x, then y) with
+  // KNOT_FRAC fraction bits, saturated to KNOT_BITS on load. Knot column
+  // values down a cell carry CELL_LOG2 more fraction bits, and positions
+  // along a row twice that, so bilinear interpolation is exact.
+  localparam int KNOT_BYTES     = 8;
+  localparam int KNOT_FRAC      = 8;
+  localparam int KNOT_BITS      = 21;  // signed, +-4096 pixels
+  localparam int CELL_LOG2      = 5;
+  localparam int CELL           = 1 << CELL_LOG2;
+  localparam int MESH_FRAC      = KNOT_FRAC + 2 * CELL_LOG2;
+  localparam int MPOS_BITS      = KNOT_BITS + 2 * CELL_LOG2 + 1;
+  localparam int MESH_KNOTS_MAX = MAX_WIDTH / CELL + 1;
+  localparam int MESH_KROWS_MAX = MAX_HEIGHT / CELL + 1;
+
+  typedef logic signed [MPOS_BITS-1:0] mpos_t;
+
+  // Row header: the clamped, rounded pinhole row range of one output row
+  typedef struct packed {
+    logic              lit;    // some knot of the row rounds inside rows 0 to H-1
+    logic [Y_BITS-1:0] y_lo;
+    logic [Y_BITS-1:0] y_hi;
+  } mrange_t;
+
+  // Cell seed: p at the cell's first pixel and its step per pixel along the row
+  typedef struct packed {
+    mpos_t x;
+    mpos_t y;
+    mpos_t dx;
+    mpos_t dy;
+  } mseed_t;
+
+  // Mesh unit to reverse warper: one header, then OUT_W / CELL seeds per row
+  typedef struct packed {
+    logic    head;
+    mrange_t range;
+    mseed_t  seed;
+  } mitem_t;
+
+  // ==========================================================================
   // Streams between units
   // ==========================================================================
   typedef logic [DEPTH_BITS-1:0] code_t;
@@ -202,6 +254,7 @@ package fdb_pkg;
 
   // Reverse warper output and blender output, one eye pixel
   typedef struct packed {
+    logic    outside;    // round(p) outside the eye view, written black
     logic    valid;
     pix_t    y;
     pix_t    cb;
@@ -220,6 +273,8 @@ package fdb_pkg;
   // Per-frame flags and counters
   // ==========================================================================
   typedef struct packed {
+    logic mesh_pace;
+    logic mesh;
     logic win_drop;
     logic band_drop;
     logic pose;
@@ -247,11 +302,14 @@ package fdb_pkg;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_WR_ERR  = 12'h02C;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_REFUSED = 12'h030;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_FRAMES  = 12'h034;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_MESH    = 12'h038;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_MESH_STATUS = 12'h03C;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_DONE_INFO   = 12'h040;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_EYE0_ROWS   = 12'h048;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_EYE1_ROWS   = 12'h04C;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP0        = 12'h050;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP1        = 12'h054;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_BUILD_MESH  = 12'h058;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_CAM_BASE    = 12'h100;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_NEAR        = 12'h200;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_FAR         = 12'h204;
@@ -261,6 +319,8 @@ package fdb_pkg;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_HOLE        = 12'h214;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP_FRAME   = 12'h218;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_PLANE_BASE  = 12'h220;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_OUT_SIZE    = 12'h2E0;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_MESH        = 12'h2E4;
 
   localparam int CAM_STRIDE   = 'h40;
   localparam int PLANE_STRIDE = 'h10;
@@ -285,7 +345,8 @@ package fdb_pkg;
   localparam int ERR_POSE       = 5;
   localparam int ERR_BAND_DROP  = 6;
   localparam int ERR_WIN_DROP   = 7;
-  localparam int ERR_BITS       = 8;
+  localparam int ERR_MESH       = 8;
+  localparam int ERR_BITS       = 9;
 
   localparam int JOB_QUEUE_DEPTH = 4;
   localparam int DONE_FIFO_DEPTH = 4;
@@ -297,5 +358,7 @@ package fdb_pkg;
   localparam int RECIP_LAT      = 8;
   localparam int PROJ_LAT       = 16;
   localparam int PROJ_ROW_SETUP = 16;
+  localparam int PROJ_CELL_SETUP = 30;  // mesh seed to the cell's first pixel
+  localparam int ZRING_LAT      = 2;   // ring read enable to code
 
 endpackage
