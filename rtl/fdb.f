@@ -4,5 +4,6 @@
 -f rtl/rd/rd.f
 -f rtl/fwd/fwd.f
 -f rtl/rev/rev.f
+-f rtl/mesh/mesh.f
 -f rtl/back/back.f
 rtl/fdb_top.sv

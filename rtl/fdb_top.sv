@@ -109,10 +109,20 @@ module fdb_top
   logic  [3:0]                     fwd_busy;
   logic  [3:0]                     median_busy;
   logic  [3:0]                     band_ready;
+  logic  [1:0]                     mesh_busy;
+  logic  [3:0]                     zring_busy;
   logic                            busy;
 
+  logic  [3:0]                     mesh_drop;
+  logic  [3:0]                     mesh_drop_bank;
+  logic  [1:0]                     mesh_flag;
+  logic  [1:0]                     mesh_flag_bank;
+  logic  [1:0]                     mesh_pace;
+  logic  [1:0]                     mesh_pace_bank;
+
   // The band sweep after reset counts as busy so that idle means a frame can start
-  assign busy = xfm_busy || rd_busy || (|fwd_busy) || (|median_busy) || !(&band_ready);
+  assign busy = xfm_busy || rd_busy || (|fwd_busy) || (|median_busy) || !(&band_ready)
+                || (|mesh_busy) || (|zring_busy);
 
   fdb_ctrl u_ctrl (
       .i_clk            (i_clk),
@@ -156,6 +166,12 @@ module fdb_top
       .i_band_drop_bank (band_drop_bank),
       .i_win_drop       (win_drop),
       .i_win_drop_bank  (win_drop_bank),
+      .i_mesh_drop      (mesh_drop),
+      .i_mesh_drop_bank (mesh_drop_bank),
+      .i_mesh_flag      (mesh_flag),
+      .i_mesh_flag_bank (mesh_flag_bank),
+      .i_mesh_pace      (mesh_pace),
+      .i_mesh_pace_bank (mesh_pace_bank),
       .i_frame_done     (frame_done),
       .i_frame_done_seq (frame_done_seq),
       .i_frame_done_bank(frame_done_bank),
@@ -214,6 +230,9 @@ module fdb_top
   logic    [1:0][ROW_BITS-1:0]   tex_crows;
   logic    [1:0][ROW_BITS-1:0]   tex_lfree;
   logic    [1:0][ROW_BITS-1:0]   tex_cfree;
+  logic    [1:0]                      knot_valid;
+  logic    [1:0][AXI_DATA_BITS-1:0]   knot_data;
+  logic    [1:0][ROW_BITS-1:0]        knot_free;
 
   fdb_rd u_rd (
       .i_clk        (i_clk),
@@ -244,6 +263,9 @@ module fdb_top
       .o_tex_crows  (tex_crows),
       .i_tex_lfree  (tex_lfree),
       .i_tex_cfree  (tex_cfree),
+      .o_mesh_valid (knot_valid),
+      .o_mesh_data  (knot_data),
+      .i_mesh_free  (knot_free),
       .o_rd_err     (rd_err),
       .o_rd_err_bank(rd_err_bank),
       .o_busy       (rd_busy)
@@ -255,6 +277,14 @@ module fdb_top
   logic  [3:0] med_valid;
   logic  [3:0] med_ready;
   code_t [3:0] med_code;
+  logic  [3:0] med_last;
+
+  logic  [3:0]                 zr_en;
+  logic  [3:0][ZSLOT_BITS-1:0] zr_slot;
+  logic  [3:0][X_BITS-1:0]     zr_x;
+  code_t [3:0]                 zr_code;
+  logic  [3:0][ROW_BITS-1:0]   zr_rows;
+  logic  [3:0][ROW_BITS-1:0]   zr_release;
 
   for (genvar i = 0; i < 4; i++) begin : g_fwd
     logic                       band_init_done;
@@ -348,7 +378,26 @@ module fdb_top
         .o_med_valid(med_valid[i]),
         .i_med_ready(med_ready[i]),
         .o_med_code (med_code[i]),
+        .o_med_last (med_last[i]),
         .o_busy     (median_busy[i])
+    );
+
+    fdb_zring #(
+        .INDEX(i)
+    ) u_zring (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(med_valid[i]),
+        .o_wr_ready(med_ready[i]),
+        .i_wr_code (med_code[i]),
+        .i_wr_last (med_last[i]),
+        .o_rows    (zr_rows[i]),
+        .i_release (zr_release[i]),
+        .i_rd_en   (zr_en[i]),
+        .i_rd_slot (zr_slot[i]),
+        .i_rd_x    (zr_x[i]),
+        .o_rd_code (zr_code[i]),
+        .o_busy    (zring_busy[i])
     );
 
     assign band_ready[i] = band_init_done;
@@ -385,22 +434,56 @@ module fdb_top
     );
   end
 
+  // ==========================================================================
+  // Mesh units and reverse warpers, per eye
+  // ==========================================================================
+  logic   [1:0][1:0] seed_valid;
+  logic   [1:0][1:0] seed_ready;
+  mitem_t [1:0][1:0] seed;
+
   for (genvar e = 0; e < 2; e++) begin : g_eye
+    fdb_mesh #(
+        .EYE(e)
+    ) u_mesh (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_bank          (rd_bank),
+        .i_knot_valid    (knot_valid[e]),
+        .i_knot_data     (knot_data[e]),
+        .o_knot_free     (knot_free[e]),
+        .o_seed_valid    (seed_valid[e]),
+        .i_seed_ready    (seed_ready[e]),
+        .o_seed          (seed[e]),
+        .o_mesh_flag     (mesh_flag[e]),
+        .o_mesh_flag_bank(mesh_flag_bank[e]),
+        .o_pace          (mesh_pace[e]),
+        .o_pace_bank     (mesh_pace_bank[e]),
+        .o_busy          (mesh_busy[e])
+    );
+
     for (genvar r = 0; r < 2; r++) begin : g_ref
       fdb_rev #(
           .INDEX(2 * e + r)
       ) u_rev (
-          .i_clk          (i_clk),
-          .i_rst_n        (i_rst_n),
-          .i_bank         (rev_bank[2*e+r]),
-          .i_med_valid    (med_valid[2*r+e]),
-          .o_med_ready    (med_ready[2*r+e]),
-          .i_med_code     (med_code[2*r+e]),
-          .o_pix_valid    (rev_valid[e][r]),
-          .i_pix_ready    (rev_ready[e][r]),
-          .o_pix          (rev_pix[e][r]),
-          .o_win_drop     (win_drop[2*e+r]),
-          .o_win_drop_bank(win_drop_bank[2*e+r]),
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_bank          (rev_bank[2*e+r]),
+          .i_seed_valid    (seed_valid[e][r]),
+          .o_seed_ready    (seed_ready[e][r]),
+          .i_seed          (seed[e][r]),
+          .o_zr_en         (zr_en[2*r+e]),
+          .o_zr_slot       (zr_slot[2*r+e]),
+          .o_zr_x          (zr_x[2*r+e]),
+          .i_zr_code       (zr_code[2*r+e]),
+          .i_zr_rows       (zr_rows[2*r+e]),
+          .o_zr_release    (zr_release[2*r+e]),
+          .o_pix_valid     (rev_valid[e][r]),
+          .i_pix_ready     (rev_ready[e][r]),
+          .o_pix           (rev_pix[e][r]),
+          .o_win_drop      (win_drop[2*e+r]),
+          .o_win_drop_bank (win_drop_bank[2*e+r]),
+          .o_mesh_drop     (mesh_drop[2*e+r]),
+          .o_mesh_drop_bank(mesh_drop_bank[2*e+r]),
           .o_tex_req      (tex_req[r][e]),
           .i_tex_rsp      (tex_rsp[r][e]),
           .o_tex_need     (tex_need[r][e]),

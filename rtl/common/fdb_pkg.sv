@@ -213,6 +213,8 @@ package fdb_pkg;
   localparam int MPOS_BITS      = KNOT_BITS + 2 * CELL_LOG2 + 1;
   localparam int MESH_KNOTS_MAX = MAX_WIDTH / CELL + 1;
   localparam int MESH_KROWS_MAX = MAX_HEIGHT / CELL + 1;
+  localparam int PACE_SLACK     = (BAND - 1 < ((BAND > 16) ? BAND : 16) - 8) ?
+                                  BAND - 1 : ((BAND > 16) ? BAND : 16) - 8;
 
   typedef logic signed [MPOS_BITS-1:0] mpos_t;
 
