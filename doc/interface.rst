@@ -11,9 +11,13 @@ for the eye planes, two pulse inputs per reference camera from the ISP, and a
 row counter per eye for the compositor. Software describes a frame as a job in
 the staging registers and pushes it into a four-deep queue. The block fetches
 the reference rows as the ISP reports them complete, and writes both eye frames.
+Each eye frame is written either on the eye camera's own pixel grid or, with
+the mesh enabled, on an output grid that a mesh in DRAM maps into the eye view,
+so that the frame leaves the block pre-distorted for the display lens.
 
 Every figure below that depends on the build uses the parameters of
-``fdb_pkg`` (MAX_WIDTH, BAND, DEPTH_BITS).
+``fdb_pkg`` (MAX_WIDTH, BAND, DEPTH_BITS, MESH_ROWS). The filtered depth ring
+of each reverse warper holds ZROWS = MESH_ROWS + 4 rows.
 
 2 Ports
 =======
@@ -50,7 +54,7 @@ The clock, reset and side-band ports are listed below.
    * - ``o_eye_rows[1:0][15:0]``
      - out
      - 32
-     - Per eye, rows of frame ``o_eye_seq`` written with their responses (section 6.3)
+     - Per eye, output rows of frame ``o_eye_seq`` written with their responses (section 6.3)
    * - ``o_eye_seq[1:0][15:0]``
      - out
      - 32
@@ -118,10 +122,10 @@ write channels are independent of each other.
      - Read data and response
 
 Every access is to a whole word, and address bits [1:0] are ignored. The
-mapped words are 0x000 to 0x034, 0x040, 0x048 to 0x054, 0x100 to 0x1FC, 0x200
-to 0x218, and the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p
-from 0 to 9. An access to any other word (0x038, 0x03C, 0x044, 0x058 to 0x0FC,
-0x21C, 0x22C + 0x10·p, and 0x2C0 up) returns SLVERR. A read of it returns zero
+mapped words are 0x000 to 0x03C, 0x040, 0x048 to 0x058, 0x100 to 0x1FC, 0x200
+to 0x218, the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p
+from 0 to 11, and 0x2E0 and 0x2E4. An access to any other word (0x044, 0x05C
+to 0x0FC, 0x21C, 0x22C + 0x10·p, and 0x2E8 up) returns SLVERR. A read of it returns zero
 and a write to it is ignored. Writes to read-only registers are ignored and
 return OKAY.
 
@@ -161,8 +165,9 @@ every three cycles, and the two can overlap.
 2.3 Read master
 ---------------
 
-The read master fetches the three planes of both references. ARID is the slot
-of the block's reorder buffer, so any burst may complete in any order relative
+The read master fetches the three planes of both references and, with the
+mesh enabled, the mesh of each eye. ARID is the slot of the block's reorder
+buffer, so any burst may complete in any order relative
 to bursts of other IDs. Beats of one ID must return in order.
 
 .. list-table::
@@ -188,7 +193,7 @@ to bursts of other IDs. Beats of one ID must return in order.
    * - ``o_rd_arlen``
      - out
      - 8
-     - Beats minus one, 7, or 3 for the last burst of a row
+     - Beats minus one, 7, or less for the last burst of a row
    * - ``o_rd_arsize``, ``o_rd_arburst``
      - out
      - 3, 2
@@ -207,6 +212,13 @@ every byte of every row is requested exactly once per frame. A row of 2W bytes
 is cut at each 256-byte boundary into bursts of eight beats (ARLEN 7). When W
 is not a multiple of 128 the last burst of each row has four beats (ARLEN 3).
 No burst crosses a 256-byte boundary or reads the padding up to the stride.
+
+A mesh is read the same way, one knot row after the other, each knot row
+exactly once per frame. The NK · 8 bytes of a knot row (section 3.2) are
+rounded up to whole beats, so the last burst of a knot row has 1 to 8 beats
+and may read up to 24 bytes past the last knot, which always lie inside the
+stride. A frame with the mesh disabled reads no mesh.
+
 ARID takes the reorder slots in increasing order modulo 32, so at most 32
 bursts are outstanding. ARVALID stays high with stable fields until ARREADY.
 
@@ -223,22 +235,26 @@ the next cycle.
      - Condition
    * - Every plane
      - A reorder slot is free
-   * - Every plane
+   * - Luma, CbCr, depth
      - The row is ready under the rules of section 5
    * - Luma, CbCr
      - The running row number of the burst lies below the free limit of the reference's texture band. The limit is the oldest row still needed by either reverse warper of the reference plus TEX_ROWS luma rows, or TEX_CROWS CbCr rows. After reset the limits are TEX_ROWS and TEX_CROWS, so the first rows of the first frame can be fetched as soon as they are ready
    * - Depth
      - Both depth FIFOs of the reference (one per eye, 64 beats each) have room for the whole burst, counting the bursts still in flight
+   * - Mesh
+     - The running knot row of the burst lies below the free limit of the eye's mesh unit, which holds three knot rows. The ISP row counts do not apply
 
-TEX_ROWS is max(3 · BAND, 2 · BAND + 16) and TEX_CROWS is half of it. A slow
-forward warper therefore holds back only the depth plane of its own reference.
+TEX_ROWS is max(3 · BAND, 2 · BAND + 16) + MESH_ROWS and TEX_CROWS is half of
+it. A slow forward warper therefore holds back only the depth plane of its own
+reference, and a mesh is never held back by the ISP.
 
 ``o_rd_rready`` is high from the second cycle after reset on, because space for
 every burst is reserved before it is requested. A beat with RRESP other than
 OKAY marks its burst: the block replaces the whole burst's data with zeros,
 counts one read error and flags the frame. A zero depth code is an invalid
 pixel, so a failed depth burst leaves holes and a failed texture burst reads as
-black.
+black. The knots of a failed mesh burst read as zero, that is p = (0, 0), and
+the frame completes.
 
 2.4 Write master
 ----------------
@@ -287,9 +303,10 @@ The write master stores both eyes' luma and CbCr planes.
      - Response ID and status
 
 Each eye's luma row and, on even rows, its CbCr row are written in bursts of
-eight beats that cover pixels 128m to 128m + 127 of the row. When W is not a
-multiple of 128 the last burst of each row has four beats. Every eye byte of a
-frame is written exactly once, and nothing else is written.
+eight beats that cover pixels 128m to 128m + 127 of the row. An eye frame has
+OUT_W × OUT_H pixels, which is W × H with the mesh disabled. When OUT_W is not
+a multiple of 128 the last burst of each row has four beats. Every eye byte of
+a frame is written exactly once, and nothing else is written.
 
 The block presents an address only when every beat of its burst is buffered.
 The burst is passed to the W channel at the same moment, so its W beats may
@@ -309,6 +326,9 @@ counts one write error and flags the frame, and the frame still completes.
 3 Memory formats
 ================
 
+3.1 Image planes
+----------------
+
 Every plane is stored as 16-bit little-endian containers with the value in the
 low bits and zeros above it. Row i of a plane starts at ``base + i * stride``.
 Only the bytes of the row are read or written, never the padding up to the
@@ -322,15 +342,25 @@ stride.
      - Rows
      - Row bytes
      - Value bits
-   * - Luma (reference and eye)
+   * - Luma (reference)
      - W
      - H
      - 2W
      - 10
-   * - CbCr, interleaved, Cb first (reference and eye)
+   * - CbCr, interleaved, Cb first (reference)
      - W/2 pairs
      - H/2
      - 2W
+     - 10
+   * - Luma (eye)
+     - OUT_W
+     - OUT_H
+     - 2 · OUT_W
+     - 10
+   * - CbCr, interleaved, Cb first (eye)
+     - OUT_W/2 pairs
+     - OUT_H/2
+     - 2 · OUT_W
      - 10
    * - Depth (reference)
      - W
@@ -354,6 +384,62 @@ The depth code d is linear in inverse depth. Code 0 means no depth. Code d from
 
 in 1/mm, so larger codes are nearer and the largest code is the near plane.
 
+With the mesh disabled the eye planes have the frame size, OUT_W = W and
+OUT_H = H. With it enabled OUT_W and OUT_H come from the OUT_SIZE register.
+OUT_W is a multiple of 64 from 64 to W, and OUT_H is even from 2 to H.
+
+3.2 Mesh
+--------
+
+Each eye has its own mesh, in plane 10 for eye 0 and plane 11 for eye 1. It is
+a grid of knots spaced 32 output pixels apart, and knot (i, j) holds the
+position p in the eye view that output pixel (32i, 32j) shows. Knot row j starts
+at ``base + j * stride``, and knot i lies at byte 8i of its row. The sizes of a
+mesh are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Knots per row, NK
+     - OUT_W/32 + 1
+   * - Knot rows, NKR
+     - ⌈OUT_H/32⌉ + 1
+   * - Row bytes
+     - 8 · NK
+   * - Base address and stride
+     - Multiples of 256 bytes, stride at least 8 · NK
+
+The fields of one knot are listed below. Both are little-endian two's
+complement words in eye-view pixels, with 8 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bytes
+     - Field
+     - Format
+   * - 0 to 3
+     - x
+     - Signed Q24.8
+   * - 4 to 7
+     - y
+     - Signed Q24.8
+
+When a knot is loaded each coordinate saturates to the 21-bit range −2^20 to
+2^20 − 1, which is −4096 to 4096 − 1/256 pixels. Beat k of a knot row holds
+knots 4k to 4k + 3, knot i in bits [64 (i mod 4) +: 64] with x in the lower
+half. Bytes of the last beat past knot NK − 1 are ignored. Every knot row is
+needed: when OUT_H is a multiple of 32, the last knot row serves only as the
+lower edge of the last cell row.
+
+The pixel position that the mesh gives between its knots is defined in
+section 6.2.1. An identity mesh, whose knot (i, j) holds (32i, 32j), gives the
+same eye planes as the mesh disabled.
+
 4 Registers
 ===========
 
@@ -362,8 +448,10 @@ in 1/mm, so larger codes are nearer and the largest code is the near plane.
 
 All registers are 32 bits wide. The access types are RO (read only), RW (read
 and write), WO (write only, reads return zero) and W1C (write one to clear).
-Partial writes update the bytes enabled by WSTRB. CTRL, IRQ_STATUS, ERR_FLAGS
-and IRQ_ENABLE keep all their bits in byte 0 and act only when WSTRB[0] is set.
+Partial writes update the bytes enabled by WSTRB. CTRL, IRQ_STATUS,
+IRQ_ENABLE, MESH_STATUS and MESH keep all their bits in byte 0 and act only
+when WSTRB[0] is set. ERR_FLAGS clears bits [7:0] with WSTRB[0] and bit 8 with
+WSTRB[1].
 Bits not listed in the table read as zero and ignore writes. The access type
 and reset value of a register apply to each of its fields.
 
@@ -410,7 +498,7 @@ and reset value of a register apply to each of its fields.
      - ERR_FLAGS
      - W1C
      - 0
-     - [0] RD_ERR, [1] WR_ERR, [2] PUSH_FULL, [3] PUSH_BAD, [4] ISP_SHORT, [5] POSE, [6] BAND_DROP, [7] WIN_DROP
+     - [0] RD_ERR, [1] WR_ERR, [2] PUSH_FULL, [3] PUSH_BAD, [4] ISP_SHORT, [5] POSE, [6] BAND_DROP, [7] WIN_DROP, [8] MESH
    * - 0x01C
      - JOB_SEQ
      - RO
@@ -446,11 +534,21 @@ and reset value of a register apply to each of its fields.
      - RO
      - 0
      - Completed frames, including those lost to a full completion queue
+   * - 0x038
+     - CNT_MESH
+     - RO
+     - 0
+     - Output pixels made holes because their row is not held, one per output pixel and reverse warper
+   * - 0x03C
+     - MESH_STATUS
+     - W1C
+     - 0
+     - [0] PACE eye 0, [1] PACE eye 1
    * - 0x040
      - DONE_INFO
      - RO
      - 0
-     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [30] overflow, [31] valid. All zero when the queue is empty
+     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [22] mesh flag, [23] mesh pace, [30] overflow, [31] valid. All zero when the queue is empty
    * - 0x048
      - EYE0_ROWS
      - RO
@@ -471,6 +569,11 @@ and reset value of a register apply to each of its fields.
      - RO
      - 0
      - As ISP0 for reference 1
+   * - 0x058
+     - BUILD_MESH
+     - RO
+     - build
+     - [7:0] MESH_ROWS
    * - 0x100 + 0x40·c
      - CAMc_FX, _FY, _CX, _CY
      - RW
@@ -536,6 +639,16 @@ and reset value of a register apply to each of its fields.
      - RW
      - 0
      - Row stride in bytes
+   * - 0x2E0
+     - OUT_SIZE
+     - RW
+     - 0
+     - [15:0] output width, [31:16] output height
+   * - 0x2E4
+     - MESH
+     - RW
+     - 0
+     - [0] ENABLE
 
 The camera index c of the CAMc registers is given below.
 
@@ -583,19 +696,32 @@ each plane is given in section 3.
      - Eye 1 luma
    * - 9
      - Eye 1 CbCr
+   * - 10
+     - Eye 0 mesh
+   * - 11
+     - Eye 1 mesh
 
 Every counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
-CTRL.CLR_CNT. CNT_BAND and CNT_WIN can add up to four in one cycle, one for
-each warper that drops a pixel. Events and the clear are registered before the
+CTRL.CLR_CNT. CNT_BAND, CNT_WIN and CNT_MESH can add up to four in one cycle,
+one for each warper that drops a pixel. Both reverse warpers of an eye see the
+same output row ranges, so a pixel whose row is not held counts twice in
+CNT_MESH. Events and the clear are registered before the
 count, so a counter shows an event or a clear one cycle later than the other
 registers (section 4.5). The events of the clearing write's cycle are cleared
 with the count.
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
-and the depth bands have been cleared after reset. Software can reset the block
-without loss when it reads idle. The bits of one CTRL write act together when
-the write takes effect.
+(the mesh units and filtered depth rings included) and the depth bands have
+been cleared after reset. Software can reset the block without loss when it
+reads idle. The bits of one CTRL write act together when the write takes
+effect.
+
+Bit e of MESH_STATUS is set by a pace event of eye e (section 6.2.3) and stays
+set until software writes one to it. It reports a mesh that runs slower than
+the forward path, and it is neither an error nor an interrupt cause. BUILD_MESH
+gives the MESH_ROWS of the build, from which software can tell whether a mesh
+fits the filtered depth ring.
 
 4.2 Job staging and the queue
 -----------------------------
@@ -629,10 +755,16 @@ finds the queue full sets both flags.
      - Odd, or outside 2 to 2048
      - PUSH_BAD
    * - PLANEp address and stride
-     - Not a multiple of 256 for any of the ten planes
+     - Not a multiple of 256 for any of planes 0 to 9, or for plane 10 or 11 while MESH.ENABLE is set
      - PUSH_BAD
    * - PLANEp_STRIDE
-     - Below twice the width for any of the ten planes
+     - Below twice the SIZE width for any of planes 0 to 9, or below 8 · (OUT_W/32 + 1) for plane 10 or 11 while MESH.ENABLE is set
+     - PUSH_BAD
+   * - OUT_SIZE width, while MESH.ENABLE is set
+     - Not a multiple of 64, or outside 64 to the SIZE width
+     - PUSH_BAD
+   * - OUT_SIZE height, while MESH.ENABLE is set
+     - Odd, or outside 2 to the SIZE height
      - PUSH_BAD
    * - NEAR, FAR
      - NEAR is zero, or NEAR is not below FAR (compared unsigned)
@@ -644,8 +776,10 @@ finds the queue full sets both flags.
      - Outside 64 to 8192 pixels for any of the four cameras
      - PUSH_BAD
 
-The principal points, rotations, translations, thresholds, expansion width and
-ISP frame numbers are not checked, and neither is an overlap between planes.
+With MESH.ENABLE clear, OUT_SIZE and planes 10 and 11 are not checked, and the
+job's output size is its frame size whatever OUT_SIZE holds. The principal
+points, rotations, translations, thresholds, expansion width, ISP frame numbers
+and knot values are not checked, and neither is an overlap between planes.
 The accuracy figures hold only inside the operating range of the arithmetic and
 accuracy document (section 2), which the checks do not enforce. A near plane of
 1 mm is accepted, for example. The thresholds and the HOLE fields act as that
@@ -663,7 +797,7 @@ in STATUS counts the job offered to the generator until it is taken.
 4.3 Completion and interrupts
 -----------------------------
 
-Each table bank has its own set of frame flags, the six flags of DONE_INFO.
+Each table bank has its own set of frame flags, the eight flags of DONE_INFO.
 An event sets the flags of the bank of the frame it belongs to, so an error in
 the first rows of frame n + 1 while frame n drains is reported with n + 1 only.
 The take of a job clears the flags of the bank it will fill. An event for that
@@ -678,9 +812,9 @@ lost and sets the overflow bit, unless a DONE_POP takes effect in the same
 cycle, in which case the entry is kept. The overflow bit stays set until the
 next DONE_POP that removes an entry.
 
-The ERR_FLAGS bits are listed below with the DONE_INFO bit that records the
-same event for the frame it belongs to. Every ERR_FLAGS bit stays set until
-software writes one to it.
+The ERR_FLAGS bits and the pace bits of MESH_STATUS are listed below with the
+DONE_INFO bit that records the same event for the frame it belongs to. Every
+one of them stays set until software writes one to it.
 
 .. list-table::
    :header-rows: 1
@@ -722,6 +856,14 @@ software writes one to it.
      - Any eye pixel made a hole by the reverse window check
      - DONE_INFO[21]
      - Read CNT_WIN for the number of pixels made holes
+   * - MESH
+     - A lit output row whose clamped range is wider than the filtered depth ring, or which goes back above released rows (section 6.2.2)
+     - DONE_INFO[22]
+     - Read CNT_MESH for the number of pixels made holes. A mesh that stays within the ring of the build (BUILD_MESH) raises no such event
+   * - PACE (MESH_STATUS)
+     - A lit output row of eye e that falls behind the forward path's pace (section 6.2.3), in bit e
+     - DONE_INFO[23]
+     - None needed, the frame completes more slowly. The latency limit of section 6.4 does not apply to its eye
 
 The IRQ_STATUS bits are listed below. ``o_irq`` is driven from registers, is
 low during reset, and is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
@@ -797,8 +939,20 @@ outcome is fixed as below.
      - The row counts toward the ending frame, then the count restarts at zero
    * - Two eyes with a write burst ready
      - The address channel alternates between them
-   * - Several planes ready to issue a read burst
+   * - Several planes ready to issue a read burst, the two meshes included
      - One is chosen round robin, the order is free
+   * - Mesh events of both eyes, or a mesh event and a pace event, in one cycle
+     - Each sets its flag, and ERR_FLAGS.MESH and the frame flag are set once
+   * - The post-filter writing a filtered row into a ring slot, and the reverse warper reading that slot
+     - Cannot occur. Filtered row t is written only once the reverse warper has released row t − ZROWS, and the warper reads only rows it holds
+   * - A reverse warper releasing ring or texture rows while reads of its previous output row are still to issue
+     - The release takes effect only once every ring and texture read of the previous row has issued, so a slot is never refilled under a pending read
+   * - Both reverse warpers of a reference releasing texture rows in one cycle
+     - The read engine's free limit follows the older of the two needs
+   * - The read engine writing a texture slot that a reverse warper reads
+     - Cannot occur while the read engine obeys the free limit (section 2.3)
+   * - The read engine delivering a knot row, and the mesh unit using the knot rows it holds
+     - Cannot meet on one row. A knot row is fetched only into a free buffer row, and a buffer row is freed once the output rows that need it have their seeds
 
 4.5 Update timing
 -----------------
@@ -826,14 +980,14 @@ cycle of the event and C the cycle in which a register write takes effect.
    * - Interrupt cause, IRQ_STATUS or IRQ_ENABLE write
      - ``o_irq``
      - Cycle E + 1 or C + 1
-   * - Error event
-     - ERR_FLAGS
+   * - Error event, or pace event
+     - ERR_FLAGS, or MESH_STATUS
      - S = E + 1
    * - Counted event
-     - CNT_BAND to CNT_FRAMES
+     - CNT_BAND to CNT_MESH
      - S = E + 2
    * - CTRL.CLR_CNT
-     - CNT_BAND to CNT_FRAMES, which read zero
+     - CNT_BAND to CNT_MESH, which read zero
      - S = C + 2
    * - Completion (``o_frame_done`` high in E)
      - DONE_INFO, STATUS[7]
@@ -870,6 +1024,8 @@ reference. A stream of reference r fetching row s of a job whose ISP frame is
 F may proceed when the ISP has started a frame later than F (in 16-bit serial
 arithmetic), or is writing frame F and has finished more than s rows. Luma and
 depth row s need more than s rows done, and CbCr row j needs more than 2j + 1.
+The mesh streams are not gated by the ISP, because a mesh belongs to the
+display and not to the camera frame.
 Software that misses an ISP frame, or whose push is refused, writes the correct
 frame number in the next job, and nothing is read before the ISP has written it.
 
@@ -892,8 +1048,9 @@ drain frame n. The read engine may fetch rows of frame n from the take of job
 n. The forward warpers start frame n once its forward maps are final, 667
 cycles after the take. Each reverse warper starts once its own reverse map is
 final, 877 to 1242 cycles after the take, and the blenders, hole fillers and
-write engine once bank n mod 2 is valid and holds job n. A frame is complete when both eyes have written every row and
-every write response has returned. ``o_frame_done`` pulses for one cycle two
+write engine once bank n mod 2 is valid and holds job n. The read engine
+fetches a mesh from the take as well. A frame is complete when both eyes have
+written every output row and every write response has returned. ``o_frame_done`` pulses for one cycle two
 cycles after the later of the two responses that complete the last row of each
 eye. The frame's table bank is released and the completion entry is queued in
 the same cycle, so the generator can take the job for that bank from the next
@@ -902,15 +1059,120 @@ cycle. Frames complete in order.
 6.2 Pixels
 ----------
 
-For each eye pixel the block outputs the blend of the two references warped to
-the eye, with the remaining holes filled. The arithmetic is bit exact and is
-specified in the accuracy document, so a reference model can match the planes
-exactly. The invariants below hold for every frame.
+For each output pixel (X, Y) of an eye the block outputs the eye view at the
+position p(X, Y), blended from the two references warped to the eye, with the
+remaining holes filled. With the mesh disabled p(X, Y) = (X, Y), and the eye
+planes are bit for bit those of release 1.0. The arithmetic is bit exact and
+is specified in the accuracy document, so a reference model can match the
+planes exactly. The invariants below hold for every frame.
 
 * Each target pixel of the warped depth holds the largest code (the nearest
   surface) of all source pixels that land there, whatever their arrival order.
-* Every reference byte is fetched once and every eye byte written once.
+* Every reference byte and every knot row is fetched once, and every eye byte
+  written once.
 * Nothing outside the eye planes is written.
+
+6.2.1 Output grid
+~~~~~~~~~~~~~~~~~
+
+With the mesh enabled, output pixel (X, Y) lies in mesh cell (X >> 5, Y >> 5),
+and p(X, Y) is the bilinear interpolation of the cell's four knots after their
+saturation. Because the knots are 32 pixels apart the interpolation is exact in
+fixed point: down every knot column the block adds a step per row, and along
+the row a step per pixel, to a position with 18 fraction bits (accuracy
+document, section 5.6). With the mesh disabled the same logic runs on the
+identity knots (32i, 32j), generated inside the block, so p = (X, Y) exactly
+and no mesh is read.
+
+Positions are rounded to pixels as round(v) = ⌊v + 1/2⌋. An output pixel is
+outside when round(p) lies outside columns 0 to W − 1 or rows 0 to H − 1 of
+the eye view. An outside pixel is written black (Y 0, Cb 512, Cr 512), the
+black of the hole filler's empty first row. It is not a hole: it is neither
+filled nor counted, and the hole filler treats it as it treats the frame edge,
+never as a run border or a candidate. Both reverse warpers of an eye use the
+same p, so they agree on which pixels are outside. Output chroma pair
+(X/2, Y/2), for even X and Y, is sampled at the p of output pixel (X, Y) and
+is black when that pixel is outside.
+
+The reverse warper reads the filtered depth code at round(p) and maps the
+pixel with its fractional p. Its texture windows are those of section 6.2.2
+in place of the eye row's.
+
+6.2.2 Row ranges and held rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output row has a range of eye-view rows, which decides the rows of the
+filtered depth ring and of the texture band that it needs. For output row Y,
+lo is the least and hi the greatest of round(P_i.y) over the knot columns
+i = 0 to NK − 1, where P_i is the position of knot column i interpolated to
+row Y (accuracy document, section 5.6). Because p is linear along a row inside
+a cell, round(p.y) of every pixel of the row lies in lo to hi. The row is lit
+when hi ≥ 0 and lo ≤ H − 1. Its clamped range is y_lo = min(max(lo, 0), H − 1)
+to y_hi = min(max(hi, 0), H − 1). An unlit row is outside in every pixel, so it
+needs no row, releases nothing and is never held back by admission.
+
+Each reverse warper holds the ring rows from its release on, and the release
+is 0 at the start of a frame. For every lit row it forms the values listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Value
+     - Definition
+   * - rel_prev
+     - The release before the row, the largest y_lo of the earlier lit rows of the frame, or 0
+   * - lo_eff
+     - max(y_lo, rel_prev), the new release
+   * - y_top
+     - min(y_hi, lo_eff + ZROWS − 1), the last row that the row holds
+   * - Luma window
+     - Rows lo_eff − BAND − 1 to y_top + BAND + 1
+   * - CbCr window
+     - Rows ⌊(lo_eff − BAND − 1)/2⌋ to ⌊(y_top + BAND + 1)/2⌋ + 1
+
+When the warper takes a lit row's range, before the row is admitted and for the
+first row of a frame too, it moves its ring release to lo_eff, its luma need to
+max(0, lo_eff − BAND − 1) and its CbCr need to max(0, ⌊(lo_eff − BAND − 1)/2⌋),
+none of them ever below its previous value. The new values take effect once
+every ring and texture read of the previous row has issued. The row is then
+admitted when the ring holds filtered rows through y_top and the texture band
+holds luma rows through min(H − 1, y_top + BAND + 1) and CbCr rows through
+min(H/2 − 1, ⌊(y_top + BAND + 1)/2⌋ + 1). At the end of a frame the warper
+releases every row of the frame and no row of the next one.
+
+A pixel that is not outside and whose round(p.y) lies outside lo_eff to y_top
+becomes a hole and counts one in CNT_MESH for each reverse warper. The
+footprint of every other pixel is checked against the two windows, and a
+failure makes a hole counted in CNT_WIN, as with the mesh disabled. With the
+mesh disabled y_lo = y_hi = lo_eff = y_top = Y, and these rules are those of
+release 1.0.
+
+The mesh unit of the eye raises a mesh event for a lit row whose clamped range
+is wider than the ring (y_hi − y_lo ≥ ZROWS) or goes back above released rows
+(y_lo < rel_prev). Each such row gives one event, which sets ERR_FLAGS.MESH
+and the frame flag DONE_INFO[22]. The frame runs normally. A mesh whose rows
+never trigger the event has no mesh drops.
+
+6.2.3 Pace
+~~~~~~~~~~
+
+An eye walks one output row in OUT_W cycles, and the forward path produces at
+most one eye-view row in W cycles. A mesh keeps pace when the y_lo of its rows
+advances at least as fast as the forward path, less a ring slack of
+S = MESH_ROWS/2 rows. The mesh unit raises a pace event for lit output row Y1
+when
+
+    y_lo(Y1) · W − Y1 · OUT_W < M − S · W
+
+where M is the largest y_lo(Y0) · W − Y0 · OUT_W over the earlier lit rows Y0
+of the frame. The first lit row of a frame raises none. A pace event sets bit e
+of MESH_STATUS for eye e and the frame flag DONE_INFO[23]. It is a status, not
+an error. A mesh that falls behind holds the forward path once the rings fill,
+and through the shared depth stream and texture band it holds the other eye
+too, so the frame completes correctly but more slowly. The slack is derived in
+the architecture document, section 3.8.
 
 6.3 Eye row counters
 --------------------
@@ -920,8 +1182,8 @@ and on even rows CbCr bursts, have all returned a response, and whose earlier
 rows have too. Error responses count as responses. Row t counts one cycle
 after the response of its last luma burst, which is the eye's last burst of
 that row because responses return in issue order. The count therefore steps by
-one. It keeps the previous frame's final value (its height)
-until row 0 of the next frame is complete, and then the sequence number and the
+one. It counts output rows and keeps the previous frame's final value (its
+output height, OUT_H) until row 0 of the next frame is complete, and then the sequence number and the
 count change in the same cycle to (n + 1, 1). After reset the sequence number
 is 0xFFFF and the count 0. EYE0_ROWS and EYE1_ROWS hold both values in one
 word, so one read returns a consistent pair.
@@ -945,8 +1207,15 @@ Sequence numbers are compared in 16-bit serial arithmetic.
 6.4 Eye row latency
 -------------------
 
-The latency of eye row t of frame n is measured between the events below. The
-push matters only for rows that were ready before it.
+The latency of output row t of frame n is measured between the events below.
+The push matters only for rows that were ready before it. Row t waits for
+reference row
+
+    R(t) = min(H − 1, max(y_hi(t), y_hi(t + 1) − 1, y_hi(t + 2) − 2))
+
+because the hole filler writes row t only after row t + 2 has been blended.
+Rows past OUT_H − 1 are left out of the maximum, and an unlit row counts with
+y_hi = 0. With the mesh disabled R(t) = t.
 
 .. list-table::
    :header-rows: 1
@@ -955,13 +1224,13 @@ push matters only for rows that were ready before it.
    * - Item
      - Definition
    * - Start
-     - The later of the row-done pulse that completes row t (the pulse that brings the row count to t + 1) of the ISP frame that job n names in ISP_FRAME, on the later of the two references, and the cycle in which the CTRL write that pushed job n takes effect
+     - The later of the row-done pulse that completes reference row R(t) (the pulse that brings the row count to R(t) + 1) of the ISP frame that job n names in ISP_FRAME, on the later of the two references, and the cycle in which the CTRL write that pushed job n takes effect
    * - End
      - The first cycle in which the eye row counters show row t of frame n as written (section 6.3)
    * - Row time
      - 1.1 × W cycles
    * - Limit
-     - 48 row times for every eye row, while both references deliver their rows no faster than one per row time
+     - 48 row times for every output row, while both references deliver their rows no faster than one per row time and no pace event is raised for the eye in the frame
 
 A reference whose rows all arrive at once (a frame already in memory) makes
 rows ready faster than the block can write them, because the block writes
@@ -975,12 +1244,15 @@ A driver brings the block up and runs frames as follows.
 
 1. Reset the block together with its AXI interconnect (section 8). Read ID,
    which must be 0x46444230, and read MAX_WIDTH, BAND and DEPTH_BITS from
-   BUILD. A job can be pushed before STATUS.idle is first set, because the
+   BUILD and MESH_ROWS from BUILD_MESH. A job can be pushed before STATUS.idle is first set, because the
    first frame waits until the depth bands are cleared.
 2. Write IRQ_ENABLE with the interrupt causes to be signaled on ``o_irq``.
 3. Write the staging set: CAMc for the four cameras, NEAR, FAR, SIZE,
-   BLEND_THR, BG_THR, HOLE and PLANEp for the ten planes. For later jobs only
-   the words that change need to be written.
+   BLEND_THR, BG_THR, HOLE, PLANEp for the ten image planes and MESH. With
+   MESH.ENABLE set, also write OUT_SIZE and PLANEp for the two meshes, and
+   place both meshes in memory before the push. A mesh is read between the
+   take of its job and the job's completion entry, so it must not change in
+   that time. For later jobs only the words that change need to be written.
 4. Write ISP_FRAME with the number of the ISP frame that holds the job's
    images for each reference. ISP0 and ISP1 show the frame the ISP is writing,
    and the first frame start after reset is frame 0.
@@ -998,7 +1270,9 @@ A driver brings the block up and runs frames as follows.
    response. Then read DONE_INFO and, while its valid bit is set, record the
    sequence number and frame flags, write CTRL.DONE_POP, and read DONE_INFO
    again after the write response. The overflow bit shows that completions
-   were lost, but CNT_FRAMES still counts them.
+   were lost, but CNT_FRAMES still counts them. A frame flagged with mesh pace
+   completed more slowly than its target. MESH_STATUS shows which eye fell
+   behind, and writing the value read back to it clears it.
 9. On ERROR, read ERR_FLAGS, act on each bit set (section 4.3), write the
    value read back to ERR_FLAGS, and then write one to IRQ_STATUS.ERROR.
 10. On POSE, write one to IRQ_STATUS.POSE. The frame runs, and the same event
@@ -1035,9 +1309,19 @@ saturates and every flag is sticky until software clears it.
      - Pixel not warped
    * - Read error response
      - Burst data replaced by zeros, CNT_RD_ERR, RD_ERR flag
+   * - Read error response on a mesh burst
+     - Its knots read as zero, CNT_RD_ERR, RD_ERR flag, the frame completes
+   * - Knot coordinate beyond ±4096 pixels
+     - Saturated on load to −4096 or 4096 − 1/256 pixels
+   * - Output row range wider than the filtered depth ring, or going back above released rows
+     - Pixels whose row is not held become holes, CNT_MESH, MESH flag
+   * - Mesh falling behind the forward path's pace by more than the ring slack
+     - Pace flag in MESH_STATUS and DONE_INFO, not an error, the frame runs more slowly
+   * - round(p) outside the eye view
+     - Pixel outside, written black, not a hole and not counted
    * - Write error response
      - CNT_WR_ERR, WR_ERR flag, the frame completes
-   * - Push to a full queue or of an invalid job
+   * - Push to a full queue or of an invalid job, including an output size out of range or a misaligned or short mesh plane while the mesh is enabled
      - Push refused, CNT_REFUSED, PUSH_FULL or PUSH_BAD flag
    * - ISP frame shorter than its job's height
      - ISP_SHORT flag, rows read as they are
@@ -1049,10 +1333,13 @@ saturates and every flag is sticky until software clears it.
 
 The block has one clock domain and one synchronous reset. Reset returns every
 register to the value in section 4, empties the job queue, the completion
-queue and every pipeline, and invalidates both table banks. A job that the
-transform generator is computing is abandoned. The ISP counters return to the
-unstarted state, the eye row counters to sequence 0xFFFF and count 0, and every
-running row number to zero.
+queue and every pipeline, the mesh units and the filtered depth rings, and
+invalidates both table banks. A job that the transform generator is computing
+is abandoned. The ISP counters return to the unstarted state, the eye row
+counters to sequence 0xFFFF and count 0, and every running row number,
+running knot row number and release to zero. A reset in mid-frame with the mesh
+enabled needs nothing more, because the next job's mesh is read again from its
+first knot row.
 
 While ``i_rst_n`` is low no AXI valid or ready output is high, so no port
 accepts a transfer. A register access in progress at reset is dropped without

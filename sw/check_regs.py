@@ -15,6 +15,7 @@ FIELDS = {
     ("BUILD", "max_width"): "FDB_BUILD_MAX_WIDTH",
     ("BUILD", "band"): "FDB_BUILD_BAND",
     ("BUILD", "depth_bits"): "FDB_BUILD_DEPTH",
+    ("BUILD_MESH", "mesh_rows"): "FDB_BUILD_MESH_ROWS",
     ("CTRL", "push"): "FDB_CTRL_PUSH",
     ("CTRL", "clr_cnt"): "FDB_CTRL_CLR_CNT",
     ("CTRL", "done_pop"): "FDB_CTRL_DONE_POP",
@@ -37,6 +38,9 @@ FIELDS = {
     ("ERR_FLAGS", "pose"): "FDB_ERR_POSE",
     ("ERR_FLAGS", "band_drop"): "FDB_ERR_BAND_DROP",
     ("ERR_FLAGS", "win_drop"): "FDB_ERR_WIN_DROP",
+    ("ERR_FLAGS", "mesh"): "FDB_ERR_MESH",
+    ("MESH_STATUS", "pace eye 0"): "FDB_MESH_STATUS_PACE0",
+    ("MESH_STATUS", "pace eye 1"): "FDB_MESH_STATUS_PACE1",
     ("JOB_SEQ", "sequence number of the next accepted push"): "FDB_JOB_SEQ",
     ("DONE_INFO", "job sequence number"): "FDB_DONE_SEQ",
     ("DONE_INFO", "read error"): "FDB_DONE_RD_ERR",
@@ -45,6 +49,8 @@ FIELDS = {
     ("DONE_INFO", "pose beyond band"): "FDB_DONE_POSE",
     ("DONE_INFO", "band drops"): "FDB_DONE_BAND_DROP",
     ("DONE_INFO", "window drops"): "FDB_DONE_WIN_DROP",
+    ("DONE_INFO", "mesh flag"): "FDB_DONE_MESH",
+    ("DONE_INFO", "mesh pace"): "FDB_DONE_MESH_PACE",
     ("DONE_INFO", "overflow"): "FDB_DONE_OVERFLOW",
     ("DONE_INFO", "valid"): "FDB_DONE_VALID",
     ("EYE0_ROWS", "rows written"): "FDB_EYE_ROWS",
@@ -66,6 +72,9 @@ FIELDS = {
     ("ISP_FRAME", "isp frame number read from reference 0"): "FDB_ISP_FRAME_REF0",
     ("ISP_FRAME", "from reference 1"): "FDB_ISP_FRAME_REF1",
     ("PLANEp_HI", "plane base address"): "FDB_PLANE_HI",
+    ("OUT_SIZE", "output width"): "FDB_OUT_SIZE_WIDTH",
+    ("OUT_SIZE", "output height"): "FDB_OUT_SIZE_HEIGHT",
+    ("MESH", "enable"): "FDB_MESH_ENABLE",
 }
 
 RESETS = {
@@ -89,7 +98,7 @@ ALIGNMENTS = {
     "FDB_PLANE_ALIGN": "PLANEp address and stride",
 }
 
-PLANE_KINDS = {"luma": "Y", "cbcr": "C", "depth": "D"}
+PLANE_KINDS = {"luma": "Y", "cbcr": "C", "depth": "D", "mesh": "M"}
 
 
 class Checker:
@@ -333,6 +342,17 @@ def main():
         used.add(macro)
         match = re.search(r"multiple of (\d+)", checks.get(item, ""))
         checker.expect(match and macros.get(macro) == int(match.group(1)), f"{macro} against {item}")
+
+    # Mesh knots, from the mesh size and knot field tables
+    sizes = {row[0]: row[1] for row in find_table(tables, ["Item", "Value"])}
+    cell = re.search(r"OUT_W/(\d+)", sizes.get("Knots per row, NK", ""))
+    knots = find_table(tables, ["Bytes", "Field", "Format"])
+    last_byte = max((int(m.group(1)) for row in knots for m in [re.search(r"to (\d+)", row[0])] if m), default=-1)
+    fractions = {int(m.group(2)) for row in knots for m in [re.search(r"Q(\d+)\.(\d+)", row[2])] if m}
+    used.update({"FDB_MESH_CELL", "FDB_KNOT_BYTES", "FDB_KNOT_FRAC"})
+    checker.expect(cell and macros.get("FDB_MESH_CELL") == int(cell.group(1)), "FDB_MESH_CELL against the mesh sizes")
+    checker.expect(macros.get("FDB_KNOT_BYTES") == last_byte + 1, "FDB_KNOT_BYTES against the knot fields")
+    checker.expect(len(fractions) == 1 and macros.get("FDB_KNOT_FRAC") in fractions, "FDB_KNOT_FRAC against the knot fields")
 
     # Every header macro checked
     for macro in macros:

@@ -24,9 +24,12 @@
 #define FDB_CNT_WR_ERR            0x02Cu
 #define FDB_CNT_REFUSED           0x030u
 #define FDB_CNT_FRAMES            0x034u
+#define FDB_CNT_MESH              0x038u
+#define FDB_MESH_STATUS           0x03Cu
 #define FDB_DONE_INFO             0x040u
 #define FDB_EYE_ROWS(e)           (0x048u + 0x4u * (e))
 #define FDB_ISP(r)                (0x050u + 0x4u * (r))
+#define FDB_BUILD_MESH            0x058u
 
 #define FDB_ID_VALUE              0x46444230u
 
@@ -37,6 +40,10 @@
 #define FDB_BUILD_BAND_MASK       0x00FF0000u
 #define FDB_BUILD_DEPTH_SHIFT     24
 #define FDB_BUILD_DEPTH_MASK      0x0F000000u
+
+/* BUILD_MESH */
+#define FDB_BUILD_MESH_ROWS_SHIFT 0
+#define FDB_BUILD_MESH_ROWS_MASK  0x000000FFu
 
 /* CTRL, write only */
 #define FDB_CTRL_PUSH             (1u << 0)
@@ -68,7 +75,8 @@
 #define FDB_ERR_POSE              (1u << 5)
 #define FDB_ERR_BAND_DROP         (1u << 6)
 #define FDB_ERR_WIN_DROP          (1u << 7)
-#define FDB_ERR_ALL               0x000000FFu
+#define FDB_ERR_MESH              (1u << 8)
+#define FDB_ERR_ALL               0x000001FFu
 
 /* JOB_SEQ */
 #define FDB_JOB_SEQ_MASK          0x0000FFFFu
@@ -77,13 +85,15 @@
 #define FDB_DONE_SEQ_SHIFT        0
 #define FDB_DONE_SEQ_MASK         0x0000FFFFu
 #define FDB_DONE_FLAGS_SHIFT      16
-#define FDB_DONE_FLAGS_MASK       0x003F0000u
+#define FDB_DONE_FLAGS_MASK       0x00FF0000u
 #define FDB_DONE_RD_ERR           (1u << 16)
 #define FDB_DONE_WR_ERR           (1u << 17)
 #define FDB_DONE_ISP_SHORT        (1u << 18)
 #define FDB_DONE_POSE             (1u << 19)
 #define FDB_DONE_BAND_DROP        (1u << 20)
 #define FDB_DONE_WIN_DROP         (1u << 21)
+#define FDB_DONE_MESH             (1u << 22)
+#define FDB_DONE_MESH_PACE        (1u << 23)
 #define FDB_DONE_OVERFLOW         (1u << 30)
 #define FDB_DONE_VALID            (1u << 31)
 
@@ -100,6 +110,10 @@
 #define FDB_ISP_ROWS_SHIFT        16
 #define FDB_ISP_ROWS_MASK         0x7FFF0000u
 #define FDB_ISP_STARTED           (1u << 31)
+
+/* MESH_STATUS */
+#define FDB_MESH_STATUS_PACE0     (1u << 0)
+#define FDB_MESH_STATUS_PACE1     (1u << 1)
 
 /* ============================================================================
  * Job staging registers
@@ -137,7 +151,9 @@
 #define FDB_PLANE_E0_C            7
 #define FDB_PLANE_E1_Y            8
 #define FDB_PLANE_E1_C            9
-#define FDB_NUM_PLANES            10
+#define FDB_PLANE_E0_M            10
+#define FDB_PLANE_E1_M            11
+#define FDB_NUM_PLANES            12
 
 #define FDB_PLANE(p)              (0x220u + 0x10u * (p))
 #define FDB_PLANE_LO(p)           (FDB_PLANE(p) + 0x0u)
@@ -152,6 +168,19 @@
 #define FDB_SIZE_HEIGHT_SHIFT     16
 #define FDB_SIZE_HEIGHT_MASK      0xFFFF0000u
 #define FDB_WIDTH_ALIGN           64u
+
+/* OUT_SIZE and MESH */
+#define FDB_OUT_SIZE              0x2E0u
+#define FDB_OUT_SIZE_WIDTH_SHIFT  0
+#define FDB_OUT_SIZE_WIDTH_MASK   0x0000FFFFu
+#define FDB_OUT_SIZE_HEIGHT_SHIFT 16
+#define FDB_OUT_SIZE_HEIGHT_MASK  0xFFFF0000u
+#define FDB_MESH                  0x2E4u
+#define FDB_MESH_ENABLE           (1u << 0)
+
+/* Mesh knots */
+#define FDB_MESH_CELL             32u
+#define FDB_KNOT_BYTES            8u
 
 /* BLEND_THR and BG_THR */
 #define FDB_THR_MASK              0x00FFFFFFu
@@ -174,5 +203,6 @@
 #define FDB_TRANS_FRAC            20 /* translation, signed Q12.20 mm */
 #define FDB_PLANE_FRAC            16 /* near and far, unsigned Q16.16 mm */
 #define FDB_QDEPTH_FRAC           4  /* thresholds, unsigned Q20.4 */
+#define FDB_KNOT_FRAC             8  /* knot x and y, signed Q24.8 px */
 
 #endif /* FDB_REGS_H */
