@@ -24,6 +24,14 @@ Rows are processed once and in order. The whole block runs on one clock
 pixel per clock per warper it delivers 2048 × 2048 eye frames at 90 frames per
 second with 16% of the cycles left for memory stalls and row turnaround.
 
+Each eye can also write its frame on an output grid given by a mesh in DRAM
+instead of on the eye camera's own pixel grid, so that the frame leaves the
+block pre-distorted for the display lens. The eye camera still defines the
+pinhole view that the block synthesizes, the eye view. Output pixel (X, Y) of
+an OUT_W × OUT_H output frame shows the eye view at the position p(X, Y),
+interpolated exactly from knots 32 output pixels apart. With the mesh disabled
+p(X, Y) = (X, Y) and the eye planes are bit for bit those of release 1.0.
+
 The build parameters and their tested ranges are listed below. The frame size
 is set per job and may be smaller than the build maximum.
 
@@ -54,10 +62,14 @@ is set per job and may be smaller than the build maximum.
      - 32
      - fixed
      - Read bursts in flight
+   * - MESH_ROWS
+     - 32
+     - 8 to 64, even
+     - Eye-view rows that one output row's range may span, beyond those of the mesh-free rings
 
-Three builds are shipped and linted: the default, MAX_WIDTH 256 with BAND 8
-and DEPTH_BITS 8, and MAX_WIDTH 512 with BAND 8 and DEPTH_BITS 12, which is the
-build placed and routed with SRAM macros.
+Three builds are shipped and linted: the default, MAX_WIDTH 256 with BAND 8,
+DEPTH_BITS 8 and MESH_ROWS 16, and MAX_WIDTH 512 with BAND 8, DEPTH_BITS 12 and
+MESH_ROWS 8, which is the build placed and routed with SRAM macros.
 
 2 Block diagram
 ===============
@@ -82,7 +94,7 @@ The units and their instance counts are listed below.
    * - Read engine
      - fdb_rd
      - 1
-     - AXI4 read master for six streams, 32-slot reorder buffer, depth FIFOs
+     - AXI4 read master for eight streams (six reference planes, two meshes), 32-slot reorder buffer, depth FIFOs
    * - Projective evaluator
      - fdb_proj
      - 8
@@ -98,39 +110,50 @@ The units and their instance counts are listed below.
    * - Post-filter
      - fdb_median
      - 4
-     - Read and clear of final rows, 3 × 3 median
+     - Read and clear of final rows, 3 × 3 median, written into the filtered depth ring
+   * - Filtered depth ring
+     - fdb_zring
+     - 4
+     - One per reference and eye, ZROWS = MESH_ROWS + 4 filtered rows, random reads by the reverse warper
+   * - Mesh unit
+     - fdb_mesh
+     - 2
+     - One per eye, knot rows, exact interpolation, row ranges, cell seeds to both reverse warpers of the eye, mesh and pace events
    * - Texture band
      - fdb_tband
      - 2
-     - Per reference luma and CbCr ring, duplicated per eye reader
+     - Per reference luma and CbCr ring of TEX_ROWS rows, duplicated per eye reader
    * - Reverse texture warper
      - fdb_rev
      - 4
-     - One per eye and reference, source position, bilinear sampling, eye inverse depth
+     - One per eye and reference, walks the output grid, ring releases and admission, source position, bilinear sampling, eye inverse depth, mesh drops
    * - Blender
      - fdb_blend
      - 2
-     - One per eye, hole expansion, depth test, distance weights
+     - One per eye, hole expansion, depth test, distance weights, outside pixels passed black
    * - Hole filler
      - fdb_hfill
      - 2
-     - One per eye, narrow-hole interpolation, wide-hole extrapolation
+     - One per eye, narrow-hole interpolation, wide-hole extrapolation, outside pixels treated as the frame edge
    * - Write engine
      - fdb_wr
      - 1
-     - AXI4 write master for four streams, eye row counters, frame done
+     - AXI4 write master for four streams, output row counters, frame done
 
 Data flows from the read engine to the writer as follows::
 
-                +---------+   depth   +--------+   +---------+   +----------+
-   AXI read --->| fdb_rd  |---------->| fdb_fwd|-->|fdb_dband|-->|fdb_median|--+
-                |         |   (x4)    +--------+   +---------+   +----------+  |
-                |         |                                                    v
-                |         |  texture  +---------+  2x2 footprints  +---------+
-                |         |---------->|fdb_tband|----------------->| fdb_rev | (x4)
-                +---------+   (x2)    +---------+                  +---------+
-                                                                       |
-   AXI write <---- fdb_wr <---- fdb_hfill (x2) <---- fdb_blend (x2) <--+
+                +--------+  depth  +-------+  +---------+  +----------+  +---------+
+   AXI read --->| fdb_rd |-------->|fdb_fwd|->|fdb_dband|->|fdb_median|->|fdb_zring|--+
+                |        |  (x4)   +-------+  +---------+  +----------+  +---------+  |
+                |        |                                                            v
+                |        | texture +---------+       2x2 footprints          +---------+
+                |        |-------->|fdb_tband|------------------------------>| fdb_rev | (x4)
+                |        |  (x2)   +---------+                               +---------+
+                |        |  knots  +---------+           seeds                  ^    |
+                |        |-------->|fdb_mesh |----------------------------------+    |
+                +--------+  (x2)   +---------+                                       |
+                                                                                     |
+   AXI write <---- fdb_wr <---- fdb_hfill (x2) <---- fdb_blend (x2) <----------------+
 
    fdb_ctrl (registers, queue, ISP counts) --> fdb_xfm (table banks) --> every stage
 
@@ -151,24 +174,28 @@ the frame. These two windows decide fetch gating, slot release and the window
 check of the reverse warper. The hole filler emits eye row t once blended row
 t + 2 exists, so eye row t waits for reference rows through t + BAND + 5 in all.
 Rows past the last frame row do not exist, so the last rows of a frame are
-released when its final source row is done.
+released when its final source row is done. With the mesh enabled an output row
+needs the eye-view rows of its range instead of its own row, and section 3.6
+gives the windows that then apply.
 
 3.2 Rings
 ---------
 
-Each depth band holds 3 × BAND rows and each texture band
-max(3 × BAND, 2 × BAND + 16) luma rows and half as many CbCr rows. Both are
-circular buffers addressed by a running row number that continues across
-frames. The slot of a row is kept by an increment-and-wrap counter. The ring
+Each depth band holds 3 × BAND rows, each filtered depth ring ZROWS rows, and
+each texture band TEX_ROWS = max(3 × BAND, 2 × BAND + 16) + MESH_ROWS luma
+rows and TEX_CROWS = TEX_ROWS / 2 CbCr rows. All are circular buffers
+addressed by a running row number that continues across frames. The slot of a row is kept by an increment-and-wrap counter. The ring
 sizes are even, so a slot has the parity of its row.
 
 The forward warper starts source row s only when the slot of target row
 s + BAND has been cleared by the post-filter. The read engine fetches texture
 row R only when R lies below the free limit reported by the texture band,
 which is the oldest row still needed by either reverse warper of that
-reference plus the ring size. At BAND 8 the texture ring leaves 13 luma rows
-and 5 CbCr rows beyond the reverse windows, so the read engine can run several
-rows ahead of the readers and hide the read latency.
+reference plus the ring size. With the mesh disabled, at BAND 8 the texture
+ring leaves 13 + MESH_ROWS luma rows beyond the reverse windows, so the read
+engine can run several rows ahead of the readers and hide the read latency.
+The post-filter writes filtered row r into the ring only once the reverse
+warper has released row r − ZROWS.
 
 3.3 Credits and stalls
 ----------------------
@@ -184,7 +211,8 @@ reorder buffer therefore never waits on a consumer, and one stream cannot
 block another through it. The write engine issues a burst address only when
 every beat of the burst is buffered. The streams of the two eyes are buffered
 separately, and neither eye waits for the other except through the shared
-depth stream of a reference, whose slack is the band's.
+depth stream of a reference and, with meshes, through its texture band.
+Section 3.7 shows that these waits never close a circle.
 
 3.4 Frame overlap
 -----------------
@@ -256,11 +284,6 @@ its inputs gives that depth in parentheses.
      - fdb_median
      - Warper read and write announcement against the post-filter word
      - 7 (7)
-   * - ``o_med_ready``
-     - fdb_rev
-     - fdb_median
-     - Row state, texture row check and credit count
-     - 14 (3)
    * - ``o_pix_ready``
      - fdb_blend
      - fdb_rev
@@ -286,6 +309,10 @@ its inputs gives that depth in parentheses.
      - fdb_ctrl, through the OR in fdb_top
      - Frame, queue and pipeline state
      - 4
+
+The reverse warper's ``o_med_ready`` of release 1.0 is replaced by the
+filtered depth ring's ``o_wr_ready`` and the warper's ``o_seed_ready``. Their
+depths at the layout build are measured by ``make synth-unit``.
 
 The registers replicated under the load limit are listed below.
 
@@ -336,6 +363,258 @@ The registers replicated under the load limit are listed below.
      - fdb_hfill
      - 4
      - Centre valid bit, Y, Cb and Cr, or q of the line buffer multiplexer
+
+3.6 Row order with a mesh
+-------------------------
+
+With the mesh enabled, output row Y of an eye needs the eye-view rows of its
+range rather than row Y. The mesh unit of the eye forms the range of every
+output row from the knot column values of that row, clamps it to rows 0 to
+H − 1 and marks a row whose knots all lie above or below the view as unlit
+(interface document, section 6.2.2). Every report, admission and flag test
+uses the clamped range, so a frame never asks for a row of the next frame. The
+unit then sends the range and one seed per cell to both reverse warpers of the
+eye, each over its own FIFO.
+
+Each reverse warper keeps two releases, the oldest filtered row it holds in its
+ring and the oldest texture row it needs. When it takes a lit row's range it
+moves them to lo_eff and lo_eff − BAND − 1 (and the matching CbCr row) before
+the row is admitted, and for a frame's first row too, so that rows which no
+output row needs stream through the rings. A release never moves back. A
+range that starts above the release is held from the release on, a range wider
+than the ring is held through y_top = lo_eff + ZROWS − 1 only, and the pixels
+outside the held rows become holes, counted as mesh drops. The new releases
+take effect once the last ring and texture read of the previous row has
+issued, as release 1.0 moves its texture need after a row's last band read. At
+the frame's end they move to the frame's last row plus one, never into the
+next frame.
+
+The row is admitted once the ring holds filtered rows through y_top and the
+texture band the rows of the row's luma and CbCr windows. A luma window spans
+at most ZROWS + 2 · BAND + 2 rows, and the texture band holds
+TEX_ROWS ≥ ZROWS + 2 · BAND + 12 luma rows at every BAND, so each window fits
+with 10 luma rows and 3 CbCr rows to spare and admission never waits for a row
+that the band cannot hold. An unlit row is not admitted, and it neither moves
+the releases nor waits. With the mesh disabled every range is the row itself,
+and the order is that of section 3.1.
+
+The rings of one reference and eye are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Rows
+     - Written by
+     - Released by
+   * - Depth band
+     - 3 × BAND
+     - Forward warper
+     - Post-filter, as it reads and clears a final row
+   * - Filtered depth ring
+     - ZROWS = MESH_ROWS + 4
+     - Post-filter
+     - Reverse warper, at lo_eff of each lit row
+   * - Texture band, luma (shared by the two eyes)
+     - TEX_ROWS = max(3 × BAND, 2 × BAND + 16) + MESH_ROWS
+     - Read engine
+     - Both reverse warpers of the reference, at lo_eff − BAND − 1
+   * - Texture band, CbCr (shared by the two eyes)
+     - TEX_ROWS / 2
+     - Read engine
+     - Both reverse warpers of the reference, at ⌊(lo_eff − BAND − 1)/2⌋
+
+For a radial pre-distortion p = c + (X − c) · (1 + k · r²), with r normalized
+to the half height h, the range of the top output row is about k · h rows. At
+2048 rows MESH_ROWS 32 therefore covers k up to about 0.03, which is 6%
+displacement at the corners. A stronger lens needs a larger MESH_ROWS or
+leaves a residual for the display.
+
+3.7 Progress with two meshes
+----------------------------
+
+The two forward warpers of a reference share its depth stream, the two reverse
+warpers of a reference share its texture band, and the two eyes' meshes may
+place the same output row at different eye-view rows. The waits therefore
+couple the eyes in eye-view rows. Every wait in the block is listed below.
+Rows are running rows, which number the rows of every ring alike because
+every frame passes all H rows of its frame through each ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waiter
+     - Waits for
+     - Until
+   * - Forward warper (r, e)
+     - Depth beats of reference r
+     - The ISP row is ready, and the other forward warper of r has room in its depth FIFO
+   * - Forward warper (r, e) starting source row s
+     - The band slot of target row s + BAND
+     - Post-filter (r, e) has cleared band row s − 2 · BAND
+   * - Post-filter (r, e) reading band row j
+     - Band row j final
+     - Forward warper (r, e) has finished source row min(H − 1, j + BAND)
+   * - Post-filter (r, e) writing filtered row t
+     - A ring slot
+     - Reverse warper (e, r) has released row t − ZROWS
+   * - Reverse warper (e, r), admission
+     - Ring rows through y_top
+     - Post-filter (r, e)
+   * - Reverse warper (e, r), admission
+     - Texture rows of its windows
+     - Read engine, texture streams of r
+   * - Read engine, texture streams of r
+     - A free slot
+     - The ISP row is ready, and both reverse warpers of r have released the slot's old row
+   * - Reverse warper (e, r)
+     - Seeds
+     - Mesh unit e, which waits for room in the seed FIFOs of both warpers of eye e and for knot rows
+   * - Reverse warper (e, r)
+     - Output credits
+     - Blender e, which pairs the pixels of both warpers of eye e and passes them to the hole filler and the write engine
+   * - Read engine, mesh stream of e
+     - A free knot row
+     - Mesh unit e has finished with an older knot row
+   * - Read engine, any stream
+     - A reorder slot
+     - The data of an earlier burst has arrived, which waits on nothing in the block
+
+Releases never wait on admission. A reverse warper moves its releases when it
+takes a row's range, before it checks the row for admission. The new values
+take effect once the reads of the previous row have issued, and those reads
+leave a pipeline that never stalls a fixed number of cycles after the row's
+last pixel entered it, which happened before the new row was checked. A
+warper that waits for admission has therefore released everything below
+lo_eff, whatever the wait.
+
+Within an eye the waits point back along the output stream. The two reverse
+warpers of an eye receive the same items from the mesh unit and the blender
+joins their pixels in order, so a warper that waits for seeds or for output
+credits waits for the other warper at the same or an earlier output pixel. A
+warper that waits for seeds is ahead of the other in the stream and one that
+waits for credits is behind it, so the two never wait on each other. The
+hole filler waits only for blended rows up to two rows below the one it emits,
+and the write engine only for the AXI slave. Both warpers see the same ranges,
+and lo_eff never decreases along the output rows, so the warper that is behind
+holds a release no later than the one ahead.
+
+The warper with the oldest release can always be admitted. Let m be the
+smallest release of the four reverse warpers, held by warper (e, r) at lit
+output row Y, so that lo_eff(Y) = m and y_top(Y) ≤ m + ZROWS − 1. Every other
+release is at least m.
+
+* Ring. Post-filter (r, e) may write every filtered row below m + ZROWS, which
+  covers y_top. To emit filtered row y_top it reads band row y_top + 1, which
+  is final once the forward warpers of r have finished source row
+  m + ZROWS + BAND. Each post-filter (r, e′) of the reference may clear band
+  rows through its own release plus ZROWS, at least m + ZROWS, so both forward
+  warpers of r may start every source row through m + ZROWS + 2 · BAND. That
+  covers the rows needed with BAND rows to spare, and both warpers keep the
+  shared depth stream moving up to them. The forward warpers' remaining waits
+  are on the ISP and on band rows older than the row they start, which is
+  release 1.0's forward loop.
+* Texture. The free limit of reference r lies at least m − BAND − 1 + TEX_ROWS
+  luma rows, while the row needs rows through y_top + BAND + 1 ≤
+  m + ZROWS + BAND. Since TEX_ROWS ≥ ZROWS + 2 · BAND + 12, every needed row
+  lies below the limit, and the CbCr rows likewise. The texture streams then
+  wait only for the ISP and for reorder slots.
+* Partner. If warper (e, r) waits for seeds or credits instead, it waits for
+  the other warper of its eye, whose release is at most m and so equal to m.
+  The two points above apply to that warper with its own reference.
+
+Every wait of the warper with the oldest release is thus either on a strictly
+older eye-view row, or on a resource whose release does not depend on the
+waiter, and its release advances. Because the oldest release always advances,
+no set of waits can close a circle, for any pair of meshes. The cases below
+are covered by the same argument.
+
+* One eye many rows above the other. The eye with the lower release proceeds.
+  The other eye waits until those releases let the forward path reach its
+  rows. That wait is long, and the pace event reports it, but it is not
+  circular.
+* A mesh that goes back. lo_eff never decreases, so admission never needs a
+  released row, and the rows above lo_eff are mesh drops.
+* A range wider than the ring. y_top caps the held rows at lo_eff + ZROWS − 1,
+  which the ring point above covers.
+* Frame boundaries. A warper that has finished frame n holds no row of frame
+  n + 1, and the bank of frame n + 1 depends only on frame n − 1 completing.
+
+3.8 Pace and ring slack
+-----------------------
+
+An eye walks one output row in OUT_W cycles, while the forward path of a
+reference starts at most one source row in W cycles. Let the front be the next
+source row that the forward path starts. A reverse warper at lit row Y is
+admitted only once the front has passed y_top + BAND + 1, because filtered row
+t needs band row t + 1, which is final after source row t + 1 + BAND. With
+ring release z, the eye holds the forward path when the front reaches
+z + ZROWS + 2 · BAND + 1 (section 3.7). Its texture need holds the other eye's
+texture when the front reaches z + TEX_ROWS − BAND − 2, which the CbCr ring
+sets two rows below the luma ring. The eye can thus lag the front by
+
+    C = ZROWS + min(2 · BAND + 1, max(2 · BAND, BAND + 16) − 6)
+
+rows beyond its release before it holds anything shared. Take a row Y0 at
+which the eye has caught up with the front and waits for it. From there the
+eye walks one output row per OUT_W cycles and the front moves
+(Y1 − Y0) · OUT_W / W rows by row Y1, so the eye holds nothing at Y1 while
+
+    lo_eff(Y1) ≥ y_top(Y0) + (Y1 − Y0) · OUT_W / W − (C − BAND − 3)
+
+With σ = y_top(Y0) − lo_eff(Y0), the part of the ring that row Y0 holds, the
+slack is C − BAND − 3 − σ rows. A rule that tests y_lo alone, as the pace
+event does, must allow for the widest held range, σ = ZROWS − 1, which leaves
+a slack of
+
+    S = min(BAND − 1, max(BAND, 16) − 8)
+
+rows. S does not depend on MESH_ROWS, because in the worst case the MESH_ROWS
+rows added to the rings are taken up by the range of row Y0 itself. A rule
+that tested y_top(Y0) in place of y_lo(Y0) would have the slack
+ZROWS + min(BAND − 2, max(BAND, 16) − 9) for every mesh.
+
+Note that this derived slack differs from the S = MESH_ROWS / 2 with which the
+mesh unit raises its pace event (interface document, section 6.2.3). The two
+are compared below for the tested builds. Where MESH_ROWS / 2 exceeds the
+derived slack, a row whose held range spans more rows than the last column
+gives can hold the forward path by up to MESH_ROWS / 2 − S rows without a pace
+event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (MAX_WIDTH / BAND / DEPTH_BITS / MESH_ROWS)
+     - MESH_ROWS / 2
+     - Derived S, any range
+     - Widest held range, in rows, for which MESH_ROWS / 2 is sound
+   * - 2048 / 32 / 12 / 32 (default)
+     - 16
+     - 24
+     - Every range (36)
+   * - 512 / 8 / 12 / 8 (layout)
+     - 4
+     - 7
+     - Every range (12)
+   * - 256 / 8 / 8 / 16
+     - 8
+     - 7
+     - 19 of 20
+   * - 1024 / 16 / 10 / 24
+     - 12
+     - 8
+     - 24 of 28
+   * - 256 / 32 / 12 / 64
+     - 32
+     - 24
+     - 60 of 68
+
+A mesh that keeps pace lets both the frame time and the latency targets hold
+(section 6). Radial pre-distortion and separable minification keep pace when
+the eye view is chosen so that the mesh spans its rows. A mesh that magnifies a
+region vertically, such as a zoom or a guard band, falls behind. It runs
+correctly but slower, its eye holds the forward path and through it the other
+eye, and the pace event reports it.
 
 4 Units
 =======
@@ -444,8 +723,8 @@ crosses the frame.
 4.2 Read engine
 ---------------
 
-Six streams are read: luma, CbCr and depth of each reference. Each request is
-a 256-byte INCR burst, shorter at a row end, whose ARID is its slot in a
+Eight streams are read: luma, CbCr and depth of each reference, and the mesh
+of each eye. Each request is a 256-byte INCR burst, shorter at a row end, whose ARID is its slot in a
 32-entry reorder buffer. A round-robin arbiter picks among streams whose next
 row is ready, whose destination space is reserved and for which a slot is free.
 Beats land in the reorder RAM and slots retire in allocation order at one beat
@@ -477,6 +756,14 @@ reserved in both FIFOs of the reference when the burst is granted and freed as
 the warper takes each beat. Texture beats are written as 160-bit words of
 sixteen 10-bit samples (Cb at even and Cr at odd samples for CbCr), and the
 count of complete rows increments in the cycle after the row's last write.
+
+The mesh streams are numbered 6 + e for eye e. A mesh stream starts frame n
+like the others, reads NKR knot rows of NK · 8 bytes rounded up to whole beats
+when the job has the mesh enabled and none when it has not, and delivers its
+beats to the mesh unit of its eye in row order. Its only gate is the mesh
+unit's free limit in running knot rows, which reserves the space for a whole
+row, so a mesh is never held back by the ISP and never waits on a consumer.
+Running knot rows continue across frames like the other running rows.
 
 4.3 Projective evaluator and forward warper
 -------------------------------------------
@@ -520,6 +807,21 @@ multipliers of two stages form the position products. X, Y and W are reduced
 to signed 52 bits, and a pixel with W ≥ 2^47 is not mapped because W must fit
 the 48-bit reciprocal input. The reciprocal accepts one operand per clock
 and answers RECIP_LAT (8) cycles later.
+
+In the reverse warpers the evaluator is built with the mesh parameter set.
+It then reloads its sums at the first pixel of every 32-pixel cell from the
+cell's seed, A = H0 · (x, y, 1) and B = H1 · (x, y, 1), and adds the
+increments H0 · (dx, dy, 0) and H1 · (dx, dy, 0) per pixel. The position and
+step have MESH_FRAC = 18 fraction bits, so the sums carry 18 more fraction
+bits than in forward use and are truncated back to the forward formats before
+the code products. Exact seeds and exact increments make the running sums
+equal the direct products, so the position error stays that of the table
+entries and the reciprocal (accuracy document, section 5.1). The shared
+multiplier forms about 20 products per cell and the six row terms, within its
+one product per clock. A seed may be given once the previous cell's first
+pixel has entered, and a cell's first pixel enters no earlier than
+PROJ_CELL_SETUP (30) cycles after its seed. For integer positions, which the
+mesh disabled gives, every output equals release 1.0's bit for bit.
 
 The evaluator samples its map in the cycle of the row announcement. The map
 is registered in every cycle, and the 18 entries of the announced row are
@@ -578,6 +880,9 @@ each median is the median of the largest low, the middle median and the
 smallest high of three sorted columns. A busy post-filter gives one pixel per
 clock, because the last pixel of a row leaves together with the first column
 of the next. Reading row 0 of a frame emits nothing and takes W/16 cycles.
+Filtered codes go into the filtered depth ring of the reference and eye
+(section 4.12), with a flag on the last code of each row, and the ring holds
+the post-filter back while the row it writes is still held.
 
 The forward path rates measured by ``make test-fwd`` on identity frames with
 no input gaps and no output backpressure are listed below.
@@ -627,34 +932,43 @@ macros.
 4.6 Reverse texture warper
 --------------------------
 
-The reverse warper maps each eye pixel with its filtered code back to its
-reference through the evaluator with the reverse map, then samples luma
-bilinearly with six fraction bits, and on chroma sites (even row and even
-column) Cb and Cr at half the position. A hole stays a hole. A position
-outside the frame clamps to the edge sample. A footprint outside the luma or
-CbCr window makes the pixel a hole and is counted. The warper also forms the
-pixel's eye-frame inverse depth with a reciprocal of the denominator, which
-lies near one.
+The reverse warper walks the OUT_W × OUT_H output pixels of its eye. For each
+lit output row it takes the row's range from the mesh unit, moves its
+releases, waits for admission (section 3.6), and then takes one seed per cell.
+It reads the filtered code at round(p) from its ring, ZRING_LAT (2) cycles
+after the read enable, and maps the pixel with its fractional p and that code
+back to its reference through the evaluator with the reverse map. It then
+samples luma bilinearly with six fraction bits, and on chroma sites (even row
+and even column of the output) Cb and Cr at half the position. A hole stays a
+hole. A position outside the frame clamps to the edge sample. A footprint
+outside the row's luma or CbCr window makes the pixel a hole and is counted.
+The warper also forms the pixel's eye-frame inverse depth with a reciprocal of
+the denominator, which lies near one.
 
-Each warper has its own evaluator (index 4 + 2e + r) and reciprocal. Eye row t
-is admitted once the texture band reports luma rows through
-min(H − 1, t + BAND + 1) and CbCr rows through
-min(H/2 − 1, ⌊(t + BAND + 1)/2⌋ + 1) complete. The CbCr condition is applied to
-odd rows too. Rows follow each other without a bubble, and a frame start costs
-PROJ_ROW_SETUP + 2 cycles. The row announcement reaches the evaluator from a
+A pixel whose round(p) lies outside the eye view leaves the warper with its
+outside bit set and every other field zero, and reads no code and no texture.
+A pixel whose rounded row lies outside lo_eff to y_top reads no code, becomes
+a hole and raises a mesh drop pulse. An unlit row gives OUT_W outside pixels
+without waiting for admission. With the mesh disabled the mesh unit sends the
+identity seeds, and the warper reads the code of row Y at column X, which the
+ring holds because lo_eff = y_top = Y.
+
+Each warper has its own evaluator (index 4 + 2e + r) and reciprocal. A lit
+output row is admitted once the ring reports filtered rows through y_top and
+the texture band luma rows through min(H − 1, y_top + BAND + 1) and CbCr rows
+through min(H/2 − 1, ⌊(y_top + BAND + 1)/2⌋ + 1) complete. The CbCr condition
+is applied to odd rows too. Rows follow each other without a bubble, and a
+frame start costs PROJ_ROW_SETUP + 2 cycles. The row announcement reaches the evaluator from a
 register, a cycle after the row check, because it enables every row register
 there, and each map entry is selected by its own copy of the bank bit. A row
 is announced only while the current row is not the frame's last, so a
-2048-row frame ends after row 2047. Counted from the post-filter transfer,
-the evaluator output comes 16 cycles later, the window-drop pulse and the band
-request 21 cycles later, and the pixel at the output 40 cycles later when the
-output FIFO is empty. The inverse-depth path registers its bank constants
+2048-row frame ends after row 2047. The inverse-depth path registers its bank constants
 before the multipliers, and the pixel leaves the warper from a register that
 the FIFO refills in the cycle it is taken. The FIFO holds 64 pixels, and
-pixels are admitted only against credits for free entries. The warper reports
-the oldest texture rows it still needs once the band read of the last pixel of
-each row has issued.
-Only the luma window check is built, because the CbCr check cannot fail when
+pixels are admitted only against credits for free entries. The new releases
+of a row reach the ring and the texture band once the ring read and band read
+of the previous row's last pixel have issued. Only the luma window check is
+built, because the CbCr check cannot fail when
 the luma check passes (accuracy document, section 5.4).
 
 ``make test-rev`` measured 0.9995 pixels per clock at the entry and 0.9985 end
@@ -674,6 +988,11 @@ is taken. A pixel valid after expansion in one reference takes that one. A
 pixel that is a hole after expansion in both takes whichever references are
 valid before expansion by the same rules, and a pixel valid in neither is a
 hole for the filler.
+
+Both reverse warpers of an eye mark the same pixels outside. The blender
+passes such a pixel on as outside and black, and counts it as valid in the hole
+expansion, as it counts a position beyond the frame, so that the unlit area
+never widens the holes next to it.
 
 A pixel pair transfers only when both references have a pixel and the
 expansion window has room, so neither input is taken alone. A pixel is
@@ -701,10 +1020,14 @@ side (or the only side). A row with no valid pixel copies the filled row above,
 and black in the first row. Run borders and depths are recorded in a run table
 as each row enters, because the right border is not known until the run ends.
 Chroma is handled the same way at chroma resolution with a 5 × 3 window.
+Outside pixels pass the filler black and unchanged. The filler treats them as
+it treats the frame edge, so they never border a run and are never
+candidates. The filler works on OUT_W × OUT_H pixels, and its logic is split
+into modules of at most about 600 lines each.
 
 The filler holds four line buffers, so its input may run three rows ahead of
-the row being emitted. Row t is emitted once row min(H − 1, t + 2) has been
-taken in full. Its first pixel leaves 15 cycles after the last pixel of that
+the row being emitted. Row t is emitted once row min(OUT_H − 1, t + 2) has
+been taken in full. Its first pixel leaves 15 cycles after the last pixel of that
 row was taken, and the rest follow at one per clock. The line buffer and
 filled-row reads are registered as they leave the RAMs, before the run
 tracking uses them. The input of frame n + 1 may start while frame n is still
@@ -750,8 +1073,10 @@ issues 256-byte bursts on one AXI ID, so responses return in order. A FIFO of
 outstanding bursts records the eye, plane, row and frame of each. An eye row
 counts as written when every burst of its luma row, and of its CbCr row on even
 rows, has its response. Each eye has a row counter and the frame's sequence
-number on ports and in a register. Frame done is raised when both eyes have
-written every row.
+number on ports and in a register. Rows are output rows, OUT_W pixels wide and
+OUT_H to a frame. Frame done is raised when both eyes have written every
+output row. An outside pixel is written as any other, with the black that the
+hole filler gives it.
 
 Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
 and a 16-entry burst descriptor queue. Each eye's input passes through one
@@ -778,11 +1103,20 @@ Status, sticky error flags, saturating counters, the completion queue and the
 per-eye row counters are readable, and one level interrupt combines the
 masked causes. The register map is in the interface document.
 
+A job carries the mesh enable, the output size and the mesh planes 10 and 11.
+With the mesh disabled the unit shadows the output size as the frame size and
+ignores OUT_SIZE and the mesh planes, which it then does not check. It counts
+the mesh drop pulses of the four reverse warpers in CNT_MESH, turns a mesh
+event of either eye into ERR_FLAGS.MESH and the mesh frame flag of the event's
+bank, and a pace event of eye e into bit e of MESH_STATUS and the pace frame
+flag of its bank. Each event arrives with the bank of its frame, as the other
+frame events do.
+
 The register slave takes a write one cycle after the later of its AW and W
 handshakes and samples a read one cycle after its AR handshake.
 ``make test-ctrl`` measured one write and one read every three clocks with
 ready always high, and the two channels overlap. The four queue entries
-(about 11.9 kbit) sit in two RAMs behind the wrapper, each holding half of
+(about 11.9 kbit before the mesh fields were added) sit in two RAMs behind the wrapper, each holding half of
 every job, with the head held in their read registers. The lower half is
 written and read one cycle after the upper half, so that no macro address or
 enable net spans a whole job. A job pushed into an empty queue is offered to
@@ -793,19 +1127,69 @@ cycles apart. The frame flags are kept in two sets, one per bank, the
 completion queue holds four entries, and the ISP counters are registers that
 change in the cycle after a pulse.
 
+4.11 Mesh unit
+--------------
+
+Each eye has a mesh unit, which turns the eye's knots into the row ranges and
+cell seeds of section 3.6. It follows the bank sequence numbers frame by
+frame like every unit. For a job with the mesh enabled it receives the NKR
+knot rows of its mesh from the read engine, saturates each coordinate to 21
+bits on arrival and keeps three knot rows, and it passes the read engine a
+free limit in running knot rows that never lets a row overwrite one still in
+use. For a job with the mesh disabled it generates the identity knots
+(32i, 32j) itself and reads nothing.
+
+For every output row it forms the knot column values P_i of the row by adding
+each column's step D_i to the previous row's value, and reloads them from the
+knots at the first row of each cell row. The least and greatest rounded P_i.y
+give the row's range, which the unit clamps and marks lit or unlit. It sends
+one header item with the range and then OUT_W/32 seed items, one per cell,
+each holding p at the cell's first pixel and the step per pixel along the row
+(accuracy document, section 5.6). The items of each reverse warper of the eye
+pass a FIFO of their own under credits, and the unit sends an item only when
+both FIFOs have room.
+
+The unit also tracks the release of its eye to raise the mesh event of a lit
+row that is wider than the ring or goes back, and the largest
+y_lo · W − Y · OUT_W of the frame to raise the pace event (interface
+document, sections 6.2.2 and 6.2.3). Each event is a pulse with the bank of
+its frame.
+
+4.12 Filtered depth ring
+------------------------
+
+Each reference and eye has a filtered depth ring between its post-filter and
+its reverse warper, which replaces the stream between them. It holds ZROWS
+rows of MAX_WIDTH codes in one-read one-write RAM behind the RAM wrapper, in
+words of WORD_PIX codes. The post-filter writes the codes of each row in
+order, the ring packs them into words, and it counts complete rows in running
+row numbers. A row is written only while it lies below the warper's release
+plus ZROWS, so the ring holds back the post-filter while the slot it needs
+still holds a row the warper may read. The reverse warper reads one code per
+cycle anywhere in the rows it holds, by slot and column, and the code arrives
+ZRING_LAT (2) cycles after the read enable. The slot of a running row is kept
+by increment-and-wrap counters, never by a division. A read and a write of
+one slot in the same cycle cannot occur, because the warper reads only rows
+it holds and the post-filter writes only released slots.
+
 5 Errors
 ========
 
 The response to every abnormal condition is given in the interface document,
 section 7. Errors are collected per frame and reported with the frame's
-completion entry as well as in the sticky flags and counters.
+completion entry as well as in the sticky flags and counters. The mesh flag
+reports output rows whose range the ring cannot hold, and the pace flag, which
+is a status, reports a mesh that falls behind the forward path (section 3.8).
 
 6 Budgets
 =========
 
 The figures below are for the default build at 2048 × 2048 and 90 frames per
-second. A frame must complete in at most 1.1 × W × H cycles, measured as the
-steady-state interval between frame-done events with back-to-back jobs.
+second, with MESH_ROWS 32. A frame must complete in at most 1.1 × W × H
+cycles, measured as the steady-state interval between frame-done events with
+back-to-back jobs. With the mesh enabled the limit holds for meshes that keep
+pace (section 3.8), and the frame time of a mesh that raises the pace event is
+reported rather than held to it.
 
 .. list-table::
    :header-rows: 1
@@ -827,15 +1211,37 @@ steady-state interval between frame-done events with back-to-back jobs.
    * - Depth bands
      - 4 × 96 × 2048 × 12 bits = 1.18 MB
    * - Texture bands, duplicated per reader
-     - 2 × 2 × 96 × 2048 × 15 bits = 1.47 MB (32 rows at BAND 8)
+     - 4 copies × (128 × 2048 × 10 + 64 × 1024 × 20) bits = 1.97 MB, 0.49 MB for the MESH_ROWS rows (TEX_ROWS is 32 + MESH_ROWS at BAND 8)
+   * - Filtered depth rings
+     - 4 × 36 × 2048 × 12 bits = 0.44 MB
+   * - Knot buffers
+     - 2 × 3 × 65 × 64 bits, about 3 KB
    * - Line buffers, FIFOs and reorder RAM
      - about 0.26 MB, of which the two hole fillers hold 0.22 MB
+   * - Mesh reads
+     - 2 × 65 × 65 × 8 bytes = 68 KB per frame, 0.1% of the traffic
+   * - Shared multiplier of a reverse evaluator
+     - About 20 products per 32-pixel cell and 6 per row, against one per clock
    * - Eye row latency
      - Reference rows through t + BAND + 5, then about six row times of pipeline at W = 256, about 43 row times against a limit of 48
 
-The SRAM total is about 2.9 MB, above the customer's 2 MB estimate, because
-the texture bands are duplicated for the two readers and the hole fillers keep
-four full rows with their run tables. The clock period is
+The SRAM total is about 3.9 MB, above the customer's 2 MB estimate, because
+the texture bands are duplicated for the two readers, the hole fillers keep
+four full rows with their run tables, and the mesh adds MESH_ROWS rows to
+every texture band and a filtered depth ring to every reverse warper. The clock period is
 2.22 ns. At the slow corner a 32-bit add takes about 1.1 ns and a 16 × 16
 multiply 1.5 ns, so every pipeline stage holds at most one wide add or half of
 a wide multiply.
+
+With the mesh enabled, output row Y must be written within 48 row times
+(1.1 × W cycles each) of reference row
+min(H − 1, max(y_hi(Y), y_hi(Y + 1) − 1, y_hi(Y + 2) − 2)) becoming ready,
+with clamped ranges, for meshes that keep pace. The later rows count because
+the hole filler needs output row Y + 2 before it writes row Y. With the mesh
+disabled that reference row is row Y, the rule of release 1.0. Frame time and
+latency are measured with a radial pre-distortion at the ring's limit
+(``make test-top-mesh-radial-default`` and ``test-top-mesh-radial-layout``)
+and with a separable minifying mesh whose output is smaller than the frame
+(``test-top-mesh-minify-default`` and ``test-top-mesh-minify-layout``). A
+guard-band mesh that magnifies one eye must complete equal to the model with
+its frame time reported (``test-top-mesh-guard``).
