@@ -12,7 +12,10 @@ in the code in both directions, so base plus code times increment adds no
 approximation error. The remaining errors are the rounding of the table
 entries, the truncation of the homogeneous coordinates before the division,
 the reciprocal, and the final rounding of the position. Each is bounded below,
-and their sum stays under 1/32 pixel with a margin of more than two.
+and their sum stays under 1/32 pixel with a margin of more than two. An output
+mesh adds no error of its own, because its bilinear interpolation is exact in
+fixed point, and the reverse evaluator takes the fractional position exactly
+before it truncates its sums to the formats used without the mesh.
 
 The arithmetic is bit exact: the reference model reproduces every step below
 and the eye planes are compared exactly.
@@ -42,7 +45,9 @@ the same way, with no guarantee on the error.
    * - Depth code
      - Every code from 1 to 2^DEPTH_BITS − 1
    * - Pixel coordinates
-     - x up to MAX_WIDTH − 1, y up to 2047
+     - x up to MAX_WIDTH − 1, y up to 2047. With the mesh, the position p of every pixel that is not outside, −1/2 ≤ x < W − 1/2 and −1/2 ≤ y < H − 1/2
+   * - Knot coordinates
+     - −4096 to 4096 − 1/256 pixels, to which every knot is saturated on load
    * - Mapped position
      - \|u\|, \|v\| below 2^15 pixels, and W ≥ 2^-6 (the point is at least 1/64 of its reference depth in front of the other camera)
 
@@ -142,7 +147,9 @@ For pixel (x, y) with code d and a map (H0, H1) the evaluator computes:
 
 1. A = H0 · (x, y, 1) and B = H1 · (x, y, 1) exactly. Along a row it adds the
    first column once per pixel and reloads the sums every 64 pixels with exact
-   products, so the result equals the exact product.
+   products, so the result equals the exact product. In the reverse
+   evaluators the position is that of section 5.6, x = px · 2^-18 and
+   y = py · 2^-18, and step 1 is formed as described below.
 2. X = A0 + ((d · B0) >>> 12), Y = A1 + ((d · B1) >>> 12), W = A2 + d · B2.
    X and Y have 28 fraction bits and W has 44. X, Y and W are reduced to signed
    52 bits (two's complement wrap), which tables from the operating range never
@@ -159,6 +166,17 @@ For pixel (x, y) with code d and a map (H0, H1) the evaluator computes:
    fraction bits. A position outside the signed 24-bit range is not mapped.
 7. The forward target pixel is tx = rhu(Xt · r, sh + 8) and
    ty = rhu(Yt · r, sh + 8), for the pixels that step 6 maps.
+
+A reverse evaluator forms the sums A′ = H0 · (px, py, 2^18) and
+B′ = H1 · (px, py, 2^18) exactly. It reloads them at the first pixel of every
+cell from the cell's seed and adds H0 · (dx, dy, 0) and H1 · (dx, dy, 0) once
+per pixel, so the running sums equal the direct products. Its accumulators are
+therefore MESH_FRAC = 18 bits wider than in forward use. Rows 0 and 1 of A′
+have 46 fraction bits, row 2 has 62, and rows 0 and 1 of B′ have 58. They are
+truncated back to the formats of step 2, A = A′ >>> 18 and B = B′ >>> 18, and
+steps 2 to 6 follow unchanged. When px and py are multiples of 2^18, as with
+the mesh disabled, the shift drops only zeros, so A and B equal the products
+at integer pixels and every output equals release 1.0's bit for bit.
 
 5.2 Reciprocal
 --------------
@@ -213,11 +231,12 @@ chroma sites the Cb and Cr outputs are 0.
 
 The footprint's integer position is x0 = p >>> 6 and y0 = q >>> 6, with
 q = (v + 2) >>> 2. Its columns are x0 and x0 + 1 and its rows r0 = y0 and
-r1 = y0 + 1, each clamped to the frame. The pixel becomes a hole and one window
-drop is counted when r0 < t − BAND − 1 or r1 > t + BAND + 1 for eye row t. On
-chroma sites the rows cr0 and cr1 are formed the same way from (v + 4) >>> 3,
-clamped to 0 to H/2 − 1, and the CbCr window runs from ⌊(t − BAND − 1)/2⌋ to
-⌊(t + BAND + 1)/2⌋ + 1.
+r1 = y0 + 1, each clamped to the frame. With a = lo_eff − BAND − 1 and
+b = y_top + BAND + 1 for the output row (interface document, section 6.2.2),
+the pixel becomes a hole and one window drop is counted when r0 < a or r1 > b.
+With the mesh disabled lo_eff = y_top = t for eye row t. On chroma sites the
+rows cr0 and cr1 are formed the same way from (v + 4) >>> 3, clamped to 0 to
+H/2 − 1, and the CbCr window runs from ⌊a/2⌋ to ⌊b/2⌋ + 1.
 
 The CbCr window check cannot fail when the luma check passes, so only the luma
 check is built. The chroma row cy0 = ⌊(v + 4)/512⌋ and the luma row
@@ -226,10 +245,19 @@ one luma row apart, so ⌊y0/2⌋ ≤ cy0 ≤ ⌊(y0 + 1)/2⌋. A luma pass, a �
 r1 ≤ b, then gives ⌊a/2⌋ ≤ cr0 and cr1 ≤ ⌊b/2⌋ + 1 with clamping included.
 Every window drop therefore has a luma cause, and a pixel never counts two.
 
-A reverse-warped pixel is decided in the following order: code 0 makes a hole,
-a pixel not mapped by the evaluator makes a hole, a window failure makes a hole
-and is counted, and a denominator of section 5.5 out of range makes a hole
-that is not counted.
+A reverse-warped pixel is decided in the following order:
+
+1. A pixel whose rounded position (rx, ry) of section 5.6 lies outside the eye
+   view is outside. It is not a hole, reads nothing and is not counted.
+2. A pixel with ry outside lo_eff to y_top makes a hole and counts one mesh
+   drop.
+3. Otherwise the code d is the filtered code at column rx of row ry.
+4. Code 0 makes a hole, and a pixel not mapped by the evaluator makes a hole.
+5. A window failure makes a hole and is counted.
+6. A denominator of section 5.5 out of range makes a hole that is not counted.
+
+With the mesh disabled steps 1 and 2 never apply and (rx, ry) is the pixel
+itself.
 
 5.5 Eye inverse depth
 ---------------------
@@ -246,6 +274,44 @@ q = (g + d) · W / (c0 + d · c1), computed as follows:
 The relative error of q is below 2^-20. It serves only the comparisons of the
 blender and the hole filler against their thresholds, which are whole code
 units or more.
+
+5.6 Mesh output position
+------------------------
+
+The position p of output pixel (X, Y) is formed in integers as follows. K(i, j)
+is knot (i, j) of the eye's mesh, each coordinate the signed 32-bit word of the
+mesh saturated to −2^20 to 2^20 − 1, in units of 2^-8 pixel. With the mesh
+disabled K(i, j) = (8192 i, 8192 j), which is (32i, 32j) pixels. Operations
+apply to x and y alike.
+
+1. j = Y >> 5 and fy = Y & 31.
+2. For every knot column i from 0 to NK − 1, D_i = K(i, j + 1) − K(i, j),
+   signed 22 bits.
+3. P_i = 32 · K(i, j) + fy · D_i, signed 26 bits with 13 fraction bits. The
+   hardware adds D_i to P_i from one row to the next within a cell row, which
+   gives the same value.
+4. The range of row Y is lo = min rhu(P_i.y, 13) and hi = max rhu(P_i.y, 13)
+   over all i.
+5. Pixel X lies in cell c = X >> 5 at fx = X & 31. The cell's seed is
+   (32 · P_c.x, 32 · P_c.y) and its step is
+   (P_(c+1).x − P_c.x, P_(c+1).y − P_c.y), both with MESH_FRAC = 18 fraction
+   bits.
+6. (px, py) = seed + fx · step, signed 31 bits with 18 fraction bits, carried
+   in 32-bit fields.
+7. rx = rhu(px, 18) and ry = rhu(py, 18). The pixel is outside when rx < 0,
+   rx > W − 1, ry < 0 or ry > H − 1.
+
+Steps 3 and 6 are the bilinear interpolation of the four knots of the cell,
+scaled by 2^10, so no step rounds. Between the knots of a cell p is linear
+along the row, which is why every rx and ry of the row lies between the rounded
+values of the knot columns. With the mesh disabled px = X · 2^18 and
+py = Y · 2^18, so rx = X and ry = Y.
+
+The double-precision path of the model interpolates the same saturated knots
+bilinearly in binary64. Whether it applies the weights as fractions of 32 or
+as integers, every intermediate value is a multiple of 2^-18 pixel below 2^23
+pixels in magnitude, which binary64 holds exactly, so both paths start from
+the same p.
 
 6 Position error bound
 ======================
@@ -270,12 +336,21 @@ mapping, over the operating range, is built term by term below. W ≥ 2^-6 and
    * - Shift of d · B to 28 fraction bits
      - 2^-28
      - 2^-22
+   * - With the mesh, truncation of A′ rows 0 and 1 to 28 fraction bits
+     - 2^-28
+     - 2^-22
+   * - With the mesh, truncation of B′ rows 0 and 1 to 40 fraction bits, times d
+     - 2^-40 · 4095 < 2^-28
+     - 2^-22
    * - Truncation to Xt
      - 2^-16
      - 2^-10
    * - Row 2 entries (W)
      - 2^-45 · 8190 < 2^-32
      - \|u\| · 2^-32 / W ≤ 2^-11
+   * - With the mesh, truncation of A′ row 2 to 44 fraction bits
+     - 2^-44
+     - \|u\| · 2^-44 / W ≤ 2^-23
    * - Reciprocal
      - relative 2^-21.9
      - \|u\| · 2^-21.9 ≤ 2^-6.9
@@ -285,7 +360,16 @@ mapping, over the operating range, is built term by term below. W ≥ 2^-6 and
 
 The sum is below 0.0136 pixel, which is under 1/32 (0.03125) with a margin of
 2.3. Inside the frame the reciprocal term falls to 2^-10.9 and the sum to below
-0.006 pixel.
+0.006 pixel. The three truncations of the mesh add less than 2^-20.6 pixel,
+which these sums already leave room for.
+
+With the mesh the bound holds against the double-precision path that
+interpolates the same saturated knots (section 5.6), for every output pixel
+that is not outside and whose row is held. The position of such a pixel has
+\|x\|, \|y\| < 2047.5, so \|x\| + \|y\| + 1 < 4096 and the rows for the table
+entries hold as they stand. The interpolation itself is exact, and for integer
+positions the truncations drop only zeros, so the mesh disabled gives release
+1.0's positions bit for bit.
 
 7 Transform generator operations
 ================================
@@ -578,8 +662,8 @@ w1 = 1024 − w0, X is the expansion width and T the depth threshold
 
 1. The hole h_r(x) is the inverse of valid_r(x). With dir_left[2e + r] clear,
    the expanded hole is the OR of h_r(x − k) for k = 0 to X, and with it set,
-   the OR of h_r(x + k). Positions outside 0 to W − 1 count as valid. v_r is
-   the inverse of the expanded hole.
+   the OR of h_r(x + k). Positions outside 0 to OUT_W − 1, and outside
+   pixels, count as valid. v_r is the inverse of the expanded hole.
 2. If w0 = 1024 and valid_0 is set, P_0 is taken whole. Else if w1 = 1024 and
    valid_1 is set, P_1 is taken whole.
 3. Otherwise the candidates are the references with v_r set, or, if there are
@@ -589,7 +673,9 @@ w1 = 1024 − w0, X is the expansion width and T the depth threshold
    (w0 · F_0 + w1 · F_1 + 512) >> 10, and the pixel is valid.
 5. With one candidate it is taken. With none the pixel is a hole.
 
-A hole has every field zero.
+A hole has every field zero. An outside pixel, which both references mark
+alike, leaves the blender outside with every other field zero, and steps 2 to
+5 do not apply to it.
 
 8.3 Hole filler
 ---------------
@@ -599,7 +685,15 @@ The hole filler works on the blender output with the narrow-hole limit N
 horizontal sequence of holes [a, b] in a row, of length L = b − a + 1. A valid
 pixel passes unchanged. Every hole pixel (x, t) of a run is filled as follows.
 
-A run that touches neither frame edge and has L ≤ N is narrow. Its candidates
+An outside pixel leaves the filler black, Y 0 and, on chroma sites, Cb 512
+and Cr 512. It is neither a hole nor valid, and the filler treats it as the
+frame edge. A run has a left border when a > 0 and (a − 1, t) is not outside,
+and a right border when b < OUT_W − 1 and (b + 1, t) is not outside. Where a
+rule below copies the filled pixel (x, t − 1) and that pixel is outside, it
+copies black with q 0. With the mesh disabled no pixel is outside, and the
+borders are those of the frame edges.
+
+A run that has both borders and L ≤ N is narrow. Its candidates
 are listed below, each with its value Y_k, depth q_k and distance dist_k.
 
 .. list-table::
@@ -614,7 +708,7 @@ are listed below, each with its value Y_k, depth q_k and distance dist_k.
    * - Right
      - (b + 1, t)
      - b + 1 − x
-   * - Up, when t > 0
+   * - Up, when t > 0 and (x, t − 1) is not outside
      - The filled output pixel (x, t − 1)
      - 1
    * - Down
@@ -627,28 +721,31 @@ With S the sum of the weights and Num the sum of wk · Y_k, the filled value is
 Y = (Num · RS[S] + 2^19) >> 20, where RS[S] = ⌊2^20 / S + 1/2⌋ is a constant
 table. The filled depth is qmin.
 
-Any other run is wide. A run that spans the whole row copies Y, Cb, Cr and q of
+Any other run is wide. A run with neither border copies Y, Cb, Cr and q of
 the filled pixel (x, t − 1), or black (Y 0, Cb 512, Cr 512, q 0) in row 0. A
-run with a = 0 takes the right border (b + 1, t), and one with b = W − 1 the
-left border (a − 1, t). Otherwise the left border is taken when
+run with only a right border takes it, (b + 1, t), and one with only a left
+border takes that one, (a − 1, t). Otherwise the left border is taken when
 q(a − 1) < q(b + 1) and the right border when not, so the background (smaller
 q) wins and a tie goes right. The taken pixel gives Y and the filled depth.
 This is the horizontal background extrapolation of "A Real-Time High-Quality
 Complete System for Depth Image-Based Rendering on FPGA" (section III-B), with
-the eye inverse depth q in place of disparity. A run at a frame edge has one
-border only and takes it without a depth compare.
+the eye inverse depth q in place of disparity. A run at a frame edge or next to
+an outside pixel has at most one border and takes it without a depth compare.
+An outside pixel is never the down candidate, because it is not valid.
 
 Chroma pixel (j, i) is valid when the blender pixel at its site (2j, 2i) is
-valid. Chroma runs are found along chroma row i with width W/2 and the narrow
-limit ⌈N/2⌉, and are filled by the same rules with these differences:
+valid, and outside when that pixel is outside. Chroma runs are found along
+chroma row i with width OUT_W/2 and the narrow limit ⌈N/2⌉, and are filled by
+the same rules with these differences:
 
 * The left and right candidates are the chroma borders, up is the filled
   chroma pixel (j, i − 1), and down is chroma row i + 1 only, when valid.
 * The depth of a candidate is the blender q at its site, except that the up
   candidate uses the filled luma depth at (2j, 2i − 2).
 * Cb and Cr are filled together with the same weights.
-* A wide run copies Cb and Cr from the chosen border, and a row with no valid
-  chroma pixel copies the filled chroma row above (Cb and Cr 512 in row 0).
+* A wide run copies Cb and Cr from the chosen border, and a chroma run with
+  neither border copies the filled chroma pixel above (Cb and Cr 512 in row 0,
+  or when that pixel is outside).
 
 The output carries Y at every pixel, and Cb and Cr at even x of even rows
 (0 elsewhere).
