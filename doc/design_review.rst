@@ -11,8 +11,10 @@ shown with a concrete case worked through the plan step by step. A second
 reading of the revised plan added three cases on frame bookkeeping, and the
 random top-level regression found one on reset. Later changes for timing,
 layout and latency were reviewed the same way, and the cases they raised are
-rows L1 to L8. The table below records each fault, its severity, the change
-made and the test or run that covers it.
+rows L1 to L8. The mesh output grid was reviewed before its design by a
+reviewer who had no part in its plan, and its cases are rows M1 to M5. The
+table below records each fault, its severity, the change made and the test or
+run that covers it.
 
 2 Findings
 ==========
@@ -138,3 +140,28 @@ The findings and their resolution are listed below.
      - Medium
      - The reverse warper forms each bank's enable and address in its last stage and registers them once per bank, so each register drives one bank. The texture latency is unchanged.
      - ``make synth-unit UNIT=fdb_tband SYN_BUILD=layout``; assertions ``a_lren``, ``a_cren``, ``a_laddr`` and ``a_caddr`` (``test-rev``); properties ``p_luma_addr`` and ``p_chroma_addr`` (``make formal``)
+   * - M1
+     - Rows were released only after an output row. With the mesh p = (X, Y + 40), output row 0 needs ring row 40, but the post-filter can write only rows 0 to 35 until row 0 is released, so row 0 is never admitted. A centred inset p = (X + 512, Y + 512) blocks the texture band the same way.
+     - High
+     - When the reverse warper takes an output row's range it moves its ring and texture releases to the row's clamped y_lo, before admission and for a frame's first row too.
+     - ``test-top-mesh-offset40-default``, ``test-top-mesh-offset40-layout``, ``test-top-mesh-offset512-default`` and ``test-top-mesh-offset512-layout``; a range of exactly ZROWS rows (``test-top-mesh-zrows``)
+   * - M2
+     - Ranges were not clamped to the eye view. A radial mesh at k = 0.03 gives output row 2047 a y_lo of 2078, which is row 30 of the next frame, and the next frame's post-filter overwrites rows 0 to 29 that its own first lit output rows still need.
+     - High
+     - Every range is clamped to rows 0 to H − 1 before any report, admission or flag test, rows wholly outside are unlit, and a frame's end releases only its own rows.
+     - Radial mesh with unlit rows at top and bottom over three back-to-back frames, planes equal to the model (``test-top-mesh-frames``); ``test-top-mesh-radial`` and ``test-top-mesh-radial8``
+   * - M3
+     - Texture admission was not capped at the rows the ring holds, so at BAND 32 any range of 62 rows or more could never be admitted. A panel rolled 2° spans 71 rows per output row and hangs.
+     - High
+     - Admission and the window check stop at y_top = min(y_hi, lo_eff + ZROWS − 1), and TEX_ROWS exceeds the widest window by at least 10 rows at every BAND.
+     - Rolled mesh whose range exceeds the ring at BAND 32 and BAND 8, which completes with mesh drops and flag equal to the model (``test-top-mesh-rolled32``, ``test-top-mesh-rolled8``); a range of ZROWS + 1 rows (``test-top-mesh-zrows1``)
+   * - M4
+     - A magnifying mesh on one eye throttles the shared forward path. With eye 0 at p = c + 0.8 (X − c) and eye 1 without a mesh, the frame takes about 1.17 × W × H cycles and eye 1's latency is about 340 row times.
+     - Medium
+     - The frame time and latency targets hold for meshes that keep pace with the forward path. A mesh that falls behind raises the pace status flag, runs correctly and has its frame time reported.
+     - Guard-band mesh on one eye, equal to the model with the pace flag raised and the frame time reported (``test-top-mesh-guard``); frame time of the radial and minifying meshes (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, ``test-top-mesh-minify-default``, ``test-top-mesh-minify-layout``)
+   * - M5
+     - Latency was counted from y_hi(Y), but the hole filler waits for output row Y + 2. With a separable 16× minification row Y waits for luma row 16Y + 67, at least 61 row times after row 16Y.
+     - Medium
+     - Latency is counted from reference row min(H − 1, max(y_hi(Y), y_hi(Y + 1) − 1, y_hi(Y + 2) − 2)), which is row Y with the mesh disabled.
+     - Latency with a separable minifying mesh (``test-top-mesh-minify-default``, ``test-top-mesh-minify-layout``, ``test-top-mesh-minify16``) and with the radial mesh (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``)
