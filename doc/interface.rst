@@ -121,11 +121,11 @@ write channels are independent of each other.
      - 32, 2
      - Read data and response
 
-Every access is to a whole word, and address bits [1:0] are ignored. The
-mapped words are 0x000 to 0x03C, 0x040, 0x048 to 0x058, 0x100 to 0x1FC, 0x200
-to 0x218, the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p
-from 0 to 11, and 0x2E0 and 0x2E4. An access to any other word (0x044, 0x05C
-to 0x0FC, 0x21C, 0x22C + 0x10·p, and 0x2E8 up) returns SLVERR. A read of it returns zero
+Every access is to a whole word, and address bits [1:0] are ignored. The mapped
+words are 0x000 to 0x03C, 0x040, 0x048 to 0x058, 0x100 to 0x1FC, 0x200 to
+0x218, the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p from 0
+to 11, and 0x2E0 and 0x2E4. An access to any other word (0x044, 0x05C to 0x0FC,
+0x21C, 0x22C + 0x10·p, and 0x2E8 up) returns SLVERR. A read of it returns zero
 and a write to it is ignored. Writes to read-only registers are ignored and
 return OKAY.
 
@@ -429,12 +429,12 @@ complement words in eye-view pixels, with 8 fraction bits.
      - y
      - Signed Q24.8
 
-When a knot is loaded each coordinate saturates to the 21-bit range −2^20 to
-2^20 − 1, which is −4096 to 4096 − 1/256 pixels. Beat k of a knot row holds
-knots 4k to 4k + 3, knot i in bits [64 (i mod 4) +: 64] with x in the lower
-half. Bytes of the last beat past knot NK − 1 are ignored. Every knot row is
-needed: when OUT_H is a multiple of 32, the last knot row serves only as the
-lower edge of the last cell row.
+When a knot is loaded each coordinate saturates to the signed 21-bit range
+−2^20 to 2^20 − 1 in units of 1/256 pixel, which is −4096 to 4096 − 1/256
+pixels. Beat k of a knot row holds knots 4k to 4k + 3, knot i in bits [64 (i
+mod 4) +: 64] with x in the lower half. Bytes of the last beat past knot NK − 1
+are ignored. Every knot row is needed. When OUT_H is a multiple of 32, the last
+knot row serves only as the lower edge of the last cell row.
 
 The pixel position that the mesh gives between its knots is defined in
 section 6.2.1. An identity mesh, whose knot (i, j) holds (32i, 32j), gives the
@@ -705,10 +705,9 @@ Every counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
 CTRL.CLR_CNT. CNT_BAND, CNT_WIN and CNT_MESH can add up to four in one cycle,
 one for each warper that drops a pixel. Both reverse warpers of an eye see the
 same output row ranges, so a pixel whose row is not held counts twice in
-CNT_MESH. Events and the clear are registered before the
-count, so a counter shows an event or a clear one cycle later than the other
-registers (section 4.5). The events of the clearing write's cycle are cleared
-with the count.
+CNT_MESH. Events and the clear are registered before the count, so a counter
+shows an event or a clear one cycle later than the other registers (section
+4.5). The events of the clearing write's cycle are cleared with the count.
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
@@ -952,7 +951,7 @@ outcome is fixed as below.
    * - The read engine writing a texture slot that a reverse warper reads
      - Cannot occur while the read engine obeys the free limit (section 2.3)
    * - The read engine delivering a knot row, and the mesh unit using the knot rows it holds
-     - Cannot meet on one row. A knot row is fetched only into a free buffer row, and a buffer row is freed once the output rows that need it have their seeds
+     - Cannot meet on one row. The read engine fetches a knot row only below the mesh unit's free limit, which passes a row only once the unit has finished with the row that its buffer slot held
 
 4.5 Update timing
 -----------------
@@ -1050,11 +1049,11 @@ cycles after the take. Each reverse warper starts once its own reverse map is
 final, 877 to 1242 cycles after the take, and the blenders, hole fillers and
 write engine once bank n mod 2 is valid and holds job n. The read engine
 fetches a mesh from the take as well. A frame is complete when both eyes have
-written every output row and every write response has returned. ``o_frame_done`` pulses for one cycle two
-cycles after the later of the two responses that complete the last row of each
-eye. The frame's table bank is released and the completion entry is queued in
-the same cycle, so the generator can take the job for that bank from the next
-cycle. Frames complete in order.
+written every output row and every write response has returned.
+``o_frame_done`` pulses for one cycle two cycles after the later of the two
+responses that complete the last row of each eye. The frame's table bank is
+released and the completion entry is queued in the same cycle, so the generator
+can take the job for that bank from the next cycle. Frames complete in order.
 
 6.2 Pixels
 ----------
@@ -1179,14 +1178,14 @@ the architecture document, section 3.8.
 
 ``o_eye_rows[e]`` counts the rows of frame ``o_eye_seq[e]`` whose luma bursts,
 and on even rows CbCr bursts, have all returned a response, and whose earlier
-rows have too. Error responses count as responses. Row t counts one cycle
-after the response of its last luma burst, which is the eye's last burst of
-that row because responses return in issue order. The count therefore steps by
-one. It counts output rows and keeps the previous frame's final value (its
-output height, OUT_H) until row 0 of the next frame is complete, and then the sequence number and the
-count change in the same cycle to (n + 1, 1). After reset the sequence number
-is 0xFFFF and the count 0. EYE0_ROWS and EYE1_ROWS hold both values in one
-word, so one read returns a consistent pair.
+rows have too. Error responses count as responses. Row t counts one cycle after
+the response of its last luma burst, which is the eye's last burst of that row
+because responses return in issue order. The count therefore steps by one. It
+counts output rows and keeps the previous frame's final value (its output
+height, OUT_H) until row 0 of the next frame is complete, and then the sequence
+number and the count change in the same cycle to (n + 1, 1). After reset the
+sequence number is 0xFFFF and the count 0. EYE0_ROWS and EYE1_ROWS hold both
+values in one word, so one read returns a consistent pair.
 
 The rows of frame n that a compositor may read from eye e are given below.
 Sequence numbers are compared in 16-bit serial arithmetic.
@@ -1244,8 +1243,9 @@ A driver brings the block up and runs frames as follows.
 
 1. Reset the block together with its AXI interconnect (section 8). Read ID,
    which must be 0x46444230, and read MAX_WIDTH, BAND and DEPTH_BITS from
-   BUILD and MESH_ROWS from BUILD_MESH. A job can be pushed before STATUS.idle is first set, because the
-   first frame waits until the depth bands are cleared.
+   BUILD and MESH_ROWS from BUILD_MESH. A job can be pushed before
+   STATUS.idle is first set, because the first frame waits until the depth
+   bands are cleared.
 2. Write IRQ_ENABLE with the interrupt causes to be signaled on ``o_irq``.
 3. Write the staging set: CAMc for the four cameras, NEAR, FAR, SIZE,
    BLEND_THR, BG_THR, HOLE, PLANEp for the ten image planes and MESH. With
