@@ -65,7 +65,7 @@ is set per job and may be smaller than the build maximum.
    * - MESH_ROWS
      - 32
      - 8 to 64, even
-     - Eye-view rows that one output row's range may span, beyond those of the mesh-free rings
+     - Rows added to the filtered depth ring and the texture band for the range of one output row
 
 Three builds are shipped and linted: the default, MAX_WIDTH 256 with BAND 8,
 DEPTH_BITS 8 and MESH_ROWS 16, and MAX_WIDTH 512 with BAND 8, DEPTH_BITS 12 and
