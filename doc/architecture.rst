@@ -574,40 +574,8 @@ rows added to the rings are taken up by the range of row Y0 itself. A rule
 that tested y_top(Y0) in place of y_lo(Y0) would have the slack
 ZROWS + min(BAND − 2, max(BAND, 16) − 9) for every mesh.
 
-Note that this derived slack differs from the S = MESH_ROWS / 2 with which the
-mesh unit raises its pace event (interface document, section 6.2.3). The two
-are compared below for the tested builds. Where MESH_ROWS / 2 exceeds the
-derived slack, a row whose held range spans more rows than the last column
-gives can hold the forward path by up to MESH_ROWS / 2 − S rows without a pace
-event.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build (MAX_WIDTH / BAND / DEPTH_BITS / MESH_ROWS)
-     - MESH_ROWS / 2
-     - Derived S, any range
-     - Widest held range, in rows, for which MESH_ROWS / 2 is sound
-   * - 2048 / 32 / 12 / 32 (default)
-     - 16
-     - 24
-     - Every range (36)
-   * - 512 / 8 / 12 / 8 (layout)
-     - 4
-     - 7
-     - Every range (12)
-   * - 256 / 8 / 8 / 16
-     - 8
-     - 7
-     - 19 of 20
-   * - 1024 / 16 / 10 / 24
-     - 12
-     - 8
-     - 24 of 28
-   * - 256 / 32 / 12 / 64
-     - 32
-     - 24
-     - 60 of 68
+The mesh unit raises its pace event with this slack (interface document,
+section 6.2.3), so the event is sound for every held range.
 
 A mesh that keeps pace lets both the frame time and the latency targets hold
 (section 6). Radial pre-distortion and separable minification keep pace when

@@ -1160,8 +1160,8 @@ never trigger the event has no mesh drops.
 An eye walks one output row in OUT_W cycles, and the forward path produces at
 most one eye-view row in W cycles. A mesh keeps pace when the y_lo of its rows
 advances at least as fast as the forward path, less a ring slack of
-S = MESH_ROWS/2 rows. The mesh unit raises a pace event for lit output row Y1
-when
+S = min(BAND − 1, max(BAND, 16) − 8) rows (7 at BAND 8, 8 at BAND 16 and 24 at
+BAND 32). The mesh unit raises a pace event for lit output row Y1 when
 
     y_lo(Y1) · W − Y1 · OUT_W < M − S · W
 
