@@ -120,6 +120,30 @@ double Geometry::weight0(int eye) const {
 }
 
 // ============================================================================
+// Mesh positions
+// ============================================================================
+// Every term is exact in double, because the weights are multiples of 2^-10
+// and the knots have 21 bits.
+void mesh_position_double(const Job& job, int eye, int X, int Y, double& x, double& y) {
+  const int i = X >> CELL_LOG2;
+  const int j = Y >> CELL_LOG2;
+  const double a = double(X & (CELL - 1)) / CELL;
+  const double b = double(Y & (CELL - 1)) / CELL;
+  double p[2];
+  for (int axis = 0; axis < 2; ++axis) {
+    const double k00 = mesh_knot(job, eye, i, j, axis);
+    const double k10 = mesh_knot(job, eye, i + 1, j, axis);
+    const double k01 = mesh_knot(job, eye, i, j + 1, axis);
+    const double k11 = mesh_knot(job, eye, i + 1, j + 1, axis);
+    const double sum = (1 - a) * (1 - b) * k00 + a * (1 - b) * k10 + (1 - a) * b * k01 +
+                       a * b * k11;
+    p[axis] = std::ldexp(sum, -KNOT_FRAC);
+  }
+  x = p[0];
+  y = p[1];
+}
+
+// ============================================================================
 // Forward warp
 // ============================================================================
 std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int eye,
@@ -153,12 +177,23 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
                                         int ref, const std::vector<uint16_t>& codes) {
   const int width = ctx.width, height = ctx.height, band = ctx.band;
   const RefFrame& src = ctx.ref[ref];
-  std::vector<PixelDouble> out(size_t(width) * height);
-  for (int t = 0; t < height; ++t) {
-    for (int x = 0; x < width; ++x) {
-      const int d = codes[size_t(t) * width + x];
+  std::vector<PixelDouble> out(size_t(ctx.out_width) * ctx.out_height);
+  for (int t = 0; t < ctx.out_height; ++t) {
+    const RowWindow& window = ctx.mesh.rows[eye][t];
+    for (int x = 0; x < ctx.out_width; ++x) {
+      PixelDouble& p = out[size_t(t) * ctx.out_width + x];
+      double px, py;
+      mesh_position_double(ctx.job, eye, x, t, px, py);
+      const double col = std::floor(px + 0.5), row = std::floor(py + 0.5);
+      if (!(col >= 0 && col < width && row >= 0 && row < height) || !window.lit) {
+        p.outside = true;
+        continue;
+      }
+      if (row < window.lo_eff || row > window.y_top) continue;
+
+      const int d = codes[size_t(row) * width + size_t(col)];
       if (d == 0) continue;
-      const PosDouble pos = geometry.reverse(eye, ref, x, t, d);
+      const PosDouble pos = geometry.reverse(eye, ref, px, py, d);
       if (!pos.ok || std::fabs(pos.u) > 1e6 || std::fabs(pos.v) > 1e6) continue;
 
       const double fu = std::floor(pos.u), fv = std::floor(pos.v);
@@ -166,18 +201,18 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
       const double ax = pos.u - fu, ay = pos.v - fv;
       const int c0 = std::clamp(x0, 0, width - 1), c1 = std::clamp(x0 + 1, 0, width - 1);
       const int r0 = std::clamp(y0, 0, height - 1), r1 = std::clamp(y0 + 1, 0, height - 1);
-      if (r0 < t - band - 1 || r1 > t + band + 1) continue;
+      if (r0 < window.lo_eff - band - 1 || r1 > window.y_top + band + 1) continue;
       if ((x % 2) == 0 && (t % 2) == 0) {
         const int cy0 = int(std::floor(pos.v / 2.0));
         const int cr0 = std::clamp(cy0, 0, height / 2 - 1);
         const int cr1 = std::clamp(cy0 + 1, 0, height / 2 - 1);
-        if (cr0 < ((t - band - 1) >> 1) || cr1 > ((t + band + 1) >> 1) + 1) continue;
+        if (cr0 < ((window.lo_eff - band - 1) >> 1) || cr1 > ((window.y_top + band + 1) >> 1) + 1)
+          continue;
       }
-      const double q = geometry.eye_inverse_depth(eye, ref, x, t, d);
+      const double q = geometry.eye_inverse_depth(eye, ref, px, py, d);
       if (q < 0.0) continue;
 
-      const auto luma = [&](int row, int col) { return double(src.luma[size_t(row) * width + col]); };
-      PixelDouble& p = out[size_t(t) * width + x];
+      const auto luma = [&](int r, int c) { return double(src.luma[size_t(r) * width + c]); };
       p.valid = true;
       p.y = (1 - ax) * (1 - ay) * luma(r0, c0) + ax * (1 - ay) * luma(r0, c1) +
             (1 - ax) * ay * luma(r1, c0) + ax * ay * luma(r1, c1);
@@ -191,7 +226,7 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
 
 std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& geometry, int eye,
                                       const std::vector<uint16_t> codes[4]) {
-  const int width = ctx.width, height = ctx.height;
+  const int width = ctx.out_width, height = ctx.out_height;
   std::vector<PixelDouble> in[2];
   for (int r = 0; r < 2; ++r) in[r] = reverse_double(ctx, geometry, eye, r, codes[2 * r + eye]);
 
@@ -206,13 +241,19 @@ std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& g
     for (int x = 0; x < width; ++x) {
       const PixelDouble& a = in[0][row + x];
       const PixelDouble& b = in[1][row + x];
+      if (a.outside) {
+        blended[row + x].outside = true;
+        continue;
+      }
       bool v[2];
       for (int r = 0; r < 2; ++r) {
         const bool left = ctx.bank.dir_left[2 * eye + r];
         bool hole = false;
         for (int k = 0; k <= expand; ++k) {
           const int col = left ? x + k : x - k;
-          if (col >= 0 && col < width) hole = hole || !in[r][row + col].valid;
+          if (col < 0 || col >= width) continue;
+          const PixelDouble& near = in[r][row + col];
+          hole = hole || !(near.valid || near.outside);
         }
         v[r] = !hole;
       }
@@ -250,10 +291,10 @@ std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& g
 
 std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
                                    const std::vector<uint16_t> codes[4]) {
-  const int width = ctx.width, height = ctx.height;
+  const int width = ctx.out_width, height = ctx.out_height;
   const std::vector<PixelDouble> blended = blend_double(ctx, geometry, eye, codes);
 
-  // Hole fill, luma
+  // Hole fill, luma, outside pixels black and never a candidate
   const int narrow = int(ctx.job.narrow & 7);
   const double bg = (ctx.job.bg_thr & 0xFFFFFF) / 16.0;
   std::vector<PixelDouble> prev, cur(width);
@@ -263,13 +304,15 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
     for (int x = 0; x < width; ++x) cur[x] = row[x];
     int a = 0;
     while (a < width) {
-      if (row[a].valid) {
+      if (row[a].valid || row[a].outside) {
         ++a;
         continue;
       }
       int b = a;
-      while (b + 1 < width && !row[b + 1].valid) ++b;
-      if (a > 0 && b < width - 1 && b - a + 1 <= narrow) {
+      while (b + 1 < width && !row[b + 1].valid && !row[b + 1].outside) ++b;
+      const bool left_edge = a == 0 || row[a - 1].outside;
+      const bool right_edge = b == width - 1 || row[b + 1].outside;
+      if (!left_edge && !right_edge && b - a + 1 <= narrow) {
         for (int x = a; x <= b; ++x) {
           struct Cand {
             double y, q;
@@ -278,7 +321,7 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
           int n = 0;
           cand[n++] = {row[a - 1].y, row[a - 1].q, x - a + 1};
           cand[n++] = {row[b + 1].y, row[b + 1].q, b + 1 - x};
-          if (t > 0) cand[n++] = {prev[x].y, prev[x].q, 1};
+          if (t > 0 && !prev[x].outside) cand[n++] = {prev[x].y, prev[x].q, 1};
           for (int k = 1; k <= 2 && t + k < height; ++k) {
             const PixelDouble& p = blended[size_t(t + k) * width + x];
             if (p.valid) {
@@ -299,19 +342,20 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
         }
       } else {
         for (int x = a; x <= b; ++x) {
-          if (a == 0 && b == width - 1)
+          if (left_edge && right_edge)
             cur[x] = (t > 0) ? prev[x] : PixelDouble();
-          else if (a == 0)
+          else if (left_edge)
             cur[x] = row[b + 1];
-          else if (b == width - 1)
+          else if (right_edge)
             cur[x] = row[a - 1];
           else
             cur[x] = (row[a - 1].q < row[b + 1].q) ? row[a - 1] : row[b + 1];
+          cur[x].outside = false;
         }
       }
       a = b + 1;
     }
-    for (int x = 0; x < width; ++x) out[size_t(t) * width + x] = cur[x].y;
+    for (int x = 0; x < width; ++x) out[size_t(t) * width + x] = cur[x].outside ? 0.0 : cur[x].y;
     prev = cur;
   }
   return out;

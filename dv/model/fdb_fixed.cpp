@@ -41,13 +41,10 @@ Recip recip_fixed(uint64_t x) {
 // ============================================================================
 // Projective evaluator
 // ============================================================================
-ProjFixed project_fixed(const Map& map, int x, int y, int code) {
+// Steps from the homogeneous sums on, A with 28 (row 2 with 44) and B with 40
+// fraction bits
+static ProjFixed project_sums(const i128 a[3], const i128 b[3], int code) {
   ProjFixed out;
-  i128 a[3], b[3];
-  for (int row = 0; row < 3; ++row) {
-    a[row] = i128(map.h0[3 * row]) * x + i128(map.h0[3 * row + 1]) * y + map.h0[3 * row + 2];
-    b[row] = i128(map.h1[3 * row]) * x + i128(map.h1[3 * row + 1]) * y + map.h1[3 * row + 2];
-  }
   const i128 big_x = a[0] + ((i128(code) * b[0]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
   const i128 big_y = a[1] + ((i128(code) * b[1]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
   const i128 big_w = a[2] + i128(code) * b[2];
@@ -81,6 +78,64 @@ ProjFixed project_fixed(const Map& map, int x, int y, int code) {
   out.tx = int32_t(rhu(product_x, sh + POS_FRAC));
   out.ty = int32_t(rhu(product_y, sh + POS_FRAC));
   return out;
+}
+
+ProjFixed project_fixed(const Map& map, int x, int y, int code) {
+  i128 a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    a[row] = i128(map.h0[3 * row]) * x + i128(map.h0[3 * row + 1]) * y + map.h0[3 * row + 2];
+    b[row] = i128(map.h1[3 * row]) * x + i128(map.h1[3 * row + 1]) * y + map.h1[3 * row + 2];
+  }
+  return project_sums(a, b, code);
+}
+
+// The sums are exact at the mesh position and then floored by MESH_FRAC bits
+// to the formats of an integer pixel, so an integer p gives project_fixed's
+// result exactly.
+ProjFixed project_fixed_mesh(const Map& map, int64_t x, int64_t y, int code) {
+  const i128 one = i128(1) << MESH_FRAC;
+  i128 a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    const i128 a_exact = i128(map.h0[3 * row]) * x + i128(map.h0[3 * row + 1]) * y +
+                         i128(map.h0[3 * row + 2]) * one;
+    const i128 b_exact = i128(map.h1[3 * row]) * x + i128(map.h1[3 * row + 1]) * y +
+                         i128(map.h1[3 * row + 2]) * one;
+    a[row] = a_exact >> MESH_FRAC;
+    b[row] = b_exact >> MESH_FRAC;
+  }
+  return project_sums(a, b, code);
+}
+
+// ============================================================================
+// Mesh positions
+// ============================================================================
+int32_t mesh_knot(const Job& job, int eye, int i, int j, int axis) {
+  if (!(job.mesh_en & 1)) return (axis == 0 ? i : j) << (CELL_LOG2 + KNOT_FRAC);
+  const int32_t raw = job.knots[eye][2 * (size_t(j) * mesh_knot_columns(job) + i) + axis];
+  const int32_t lo = -(1 << (KNOT_BITS - 1));
+  const int32_t hi = (1 << (KNOT_BITS - 1)) - 1;
+  return std::clamp(raw, lo, hi);
+}
+
+int64_t mesh_column(const Job& job, int eye, int i, int Y, int axis) {
+  const int j = Y >> CELL_LOG2;
+  const int fy = Y & (CELL - 1);
+  const int64_t top = mesh_knot(job, eye, i, j, axis);
+  const int64_t bottom = mesh_knot(job, eye, i, j + 1, axis);
+  return (top << CELL_LOG2) + fy * (bottom - top);
+}
+
+void mesh_position_fixed(const Job& job, int eye, int X, int Y, int64_t& x, int64_t& y) {
+  const int i = X >> CELL_LOG2;
+  const int fx = X & (CELL - 1);
+  int64_t p[2];
+  for (int axis = 0; axis < 2; ++axis) {
+    const int64_t left = mesh_column(job, eye, i, Y, axis);
+    const int64_t right = mesh_column(job, eye, i + 1, Y, axis);
+    p[axis] = (left << CELL_LOG2) + fx * (right - left);
+  }
+  x = p[0];
+  y = p[1];
 }
 
 // ============================================================================
@@ -152,6 +207,7 @@ static int bilinear(int s00, int s01, int s10, int s11, int fx, int fy) {
 
 std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
                                    const std::vector<uint16_t>& codes, uint64_t& win_drops,
+                                   uint64_t& mesh_drops,
                                    const std::function<void(const ReverseRecord&)>& report) {
   const int width = ctx.width;
   const int height = ctx.height;
@@ -161,13 +217,40 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
   const int index = 2 * eye + ref;
   const Map& map = ctx.bank.rev[index];
   const RefFrame& src = ctx.ref[ref];
-  std::vector<EyePixel> out(size_t(width) * height);
+  std::vector<EyePixel> out(size_t(ctx.out_width) * ctx.out_height);
 
-  for (int t = 0; t < height; ++t) {
-    for (int x = 0; x < width; ++x) {
-      const int d = codes[size_t(t) * width + x];
-      const ProjFixed pos = project_fixed(map, x, t, d);
-      if (report) report(ReverseRecord{eye, ref, x, t, d, pos.ok, pos.u, pos.v});
+  for (int t = 0; t < ctx.out_height; ++t) {
+    const RowWindow& window = ctx.mesh.rows[eye][t];
+    for (int x = 0; x < ctx.out_width; ++x) {
+      EyePixel& slot = out[size_t(t) * ctx.out_width + x];
+      ReverseRecord record{eye, ref, x, t, 0, false, 0, 0};
+      mesh_position_fixed(ctx.job, eye, x, t, record.px, record.py);
+
+      // Outside the eye view
+      const int col = round_pixel(record.px, MESH_FRAC);
+      const int row = round_pixel(record.py, MESH_FRAC);
+      if (col < 0 || col >= width || row < 0 || row >= height || !window.lit) {
+        record.outside = true;
+        slot.outside = true;
+        if (report) report(record);
+        continue;
+      }
+
+      // Row not held by the ring
+      if (row < window.lo_eff || row > window.y_top) {
+        record.mesh_drop = true;
+        ++mesh_drops;
+        if (report) report(record);
+        continue;
+      }
+
+      const int d = codes[size_t(row) * width + col];
+      const ProjFixed pos = project_fixed_mesh(map, record.px, record.py, d);
+      record.code = d;
+      record.ok = pos.ok;
+      record.u = pos.u;
+      record.v = pos.v;
+      if (report) report(record);
       if (d == 0 || !pos.ok) continue;
 
       // Luma footprint and window
@@ -179,13 +262,13 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
       const int c1 = std::clamp(x0 + 1, 0, width - 1);
       const int r0 = std::clamp(y0, 0, height - 1);
       const int r1 = std::clamp(y0 + 1, 0, height - 1);
-      if (r0 < t - band - 1 || r1 > t + band + 1) {
+      if (r0 < window.lo_eff - band - 1 || r1 > window.y_top + band + 1) {
         ++win_drops;
         continue;
       }
 
       EyePixel pix;
-      const auto luma = [&](int row, int col) { return int(src.luma[size_t(row) * width + col]); };
+      const auto luma = [&](int r, int c) { return int(src.luma[size_t(r) * width + c]); };
       pix.y = bilinear(luma(r0, c0), luma(r0, c1), luma(r1, c0), luma(r1, c1), fx, fy);
 
       // Chroma footprint and window on chroma sites
@@ -198,12 +281,13 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
         const int cc1 = std::clamp(cx0 + 1, 0, cwidth - 1);
         const int cr0 = std::clamp(cy0, 0, cheight - 1);
         const int cr1 = std::clamp(cy0 + 1, 0, cheight - 1);
-        if (cr0 < floor_div2(t - band - 1) || cr1 > floor_div2(t + band + 1) + 1) {
+        if (cr0 < floor_div2(window.lo_eff - band - 1) ||
+            cr1 > floor_div2(window.y_top + band + 1) + 1) {
           ++win_drops;
           continue;
         }
-        const auto chroma = [&](int row, int col, int k) {
-          return int(src.chroma[size_t(row) * width + 2 * col + k]);
+        const auto chroma = [&](int r, int c, int k) {
+          return int(src.chroma[size_t(r) * width + 2 * c + k]);
         };
         pix.cb = bilinear(chroma(cr0, cc0, 0), chroma(cr0, cc1, 0), chroma(cr1, cc0, 0),
                           chroma(cr1, cc1, 0), cfx, cfy);
@@ -225,7 +309,7 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
 
       pix.valid = true;
       pix.q = int64_t(qd);
-      out[size_t(t) * width + x] = pix;
+      slot = pix;
     }
   }
   return out;
@@ -236,8 +320,8 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
 // ============================================================================
 std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<EyePixel>& p0,
                             const std::vector<EyePixel>& p1) {
-  const int width = ctx.width;
-  const int height = ctx.height;
+  const int width = ctx.out_width;
+  const int height = ctx.out_height;
   const int expand = int(ctx.job.expand & 3);
   const int64_t thr = ctx.job.blend_thr & 0xFFFFFF;
   const int w0 = int(ctx.bank.weight[eye]);
@@ -250,8 +334,12 @@ std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<
     for (int x = 0; x < width; ++x) {
       const EyePixel& a = p0[row + x];
       const EyePixel& b = p1[row + x];
+      if (a.outside) {
+        out[row + x].outside = true;
+        continue;
+      }
 
-      // Expanded holes
+      // Expanded holes, outside pixels count as valid like the frame edge
       bool v[2];
       for (int r = 0; r < 2; ++r) {
         const bool left = ctx.bank.dir_left[2 * eye + r];
@@ -259,7 +347,8 @@ std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<
         for (int k = 0; k <= expand; ++k) {
           const int col = left ? x + k : x - k;
           if (col < 0 || col >= width) continue;
-          hole = hole || !(*in[r])[row + col].valid;
+          const EyePixel& near = (*in[r])[row + col];
+          hole = hole || !(near.valid || near.outside);
         }
         v[r] = !hole;
       }
@@ -325,30 +414,35 @@ struct Filled {
 
 // One line of runs at either resolution. `current` holds the blender samples
 // of the row, `up` the filled row above (null on the first row), `down` the
-// candidate rows below in order of distance.
-void fill_line(const std::vector<bool>& valid, const std::vector<Filled>& current,
-               const std::vector<Filled>* up, const std::vector<const std::vector<Filled>*>& down,
+// candidate rows below in order of distance. An outside pixel is never a
+// candidate and ends a run as the frame edge does.
+void fill_line(const std::vector<bool>& valid, const std::vector<bool>& outside,
+               const std::vector<Filled>& current, const std::vector<Filled>* up,
+               const std::vector<bool>* up_outside,
+               const std::vector<const std::vector<Filled>*>& down,
                const std::vector<const std::vector<bool>*>& down_valid, int narrow, int64_t bg,
                int planes, const Filled& black, std::vector<Filled>& out) {
   const int width = int(valid.size());
   out = current;
   int a = 0;
   while (a < width) {
-    if (valid[a]) {
+    if (valid[a] || outside[a]) {
       ++a;
       continue;
     }
     int b = a;
-    while (b + 1 < width && !valid[b + 1]) ++b;
+    while (b + 1 < width && !valid[b + 1] && !outside[b + 1]) ++b;
     const int length = b - a + 1;
+    const bool left_edge = a == 0 || outside[a - 1];
+    const bool right_edge = b == width - 1 || outside[b + 1];
 
-    if (a > 0 && b < width - 1 && length <= narrow) {
+    if (!left_edge && !right_edge && length <= narrow) {
       for (int x = a; x <= b; ++x) {
         Sample cand[4];
         int n = 0;
         cand[n++] = {{current[a - 1].value[0], current[a - 1].value[1]}, current[a - 1].q, x - a + 1};
         cand[n++] = {{current[b + 1].value[0], current[b + 1].value[1]}, current[b + 1].q, b + 1 - x};
-        if (up) {
+        if (up && !(*up_outside)[x]) {
           const Filled& f = (*up)[x];
           cand[n++] = {{f.value[0], f.value[1]}, f.q, 1};
         }
@@ -375,11 +469,11 @@ void fill_line(const std::vector<bool>& valid, const std::vector<Filled>& curren
       }
     } else {
       for (int x = a; x <= b; ++x) {
-        if (a == 0 && b == width - 1)
+        if (left_edge && right_edge)
           out[x] = up ? (*up)[x] : black;
-        else if (a == 0)
+        else if (left_edge)
           out[x] = current[b + 1];
-        else if (b == width - 1)
+        else if (right_edge)
           out[x] = current[a - 1];
         else
           out[x] = (current[a - 1].q < current[b + 1].q) ? current[a - 1] : current[b + 1];
@@ -392,8 +486,8 @@ void fill_line(const std::vector<bool>& valid, const std::vector<Filled>& curren
 }  // namespace
 
 EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
-  const int width = ctx.width;
-  const int height = ctx.height;
+  const int width = ctx.out_width;
+  const int height = ctx.out_height;
   const int cwidth = width / 2;
   const int cheight = height / 2;
   const int narrow = int(ctx.job.narrow & 7);
@@ -403,15 +497,17 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
   out.luma.assign(size_t(width) * height, 0);
   out.chroma.assign(size_t(width) * cheight, 0);
 
-  // Luma rows
+  // Luma rows, outside pixels black
   std::vector<std::vector<bool>> valid(height, std::vector<bool>(width));
+  std::vector<std::vector<bool>> outside(height, std::vector<bool>(width));
   std::vector<std::vector<Filled>> rows(height, std::vector<Filled>(width));
   for (int t = 0; t < height; ++t)
     for (int x = 0; x < width; ++x) {
       const EyePixel& p = in[size_t(t) * width + x];
       valid[t][x] = p.valid;
-      rows[t][x].value[0] = p.y;
-      rows[t][x].q = p.q;
+      outside[t][x] = p.outside;
+      rows[t][x].value[0] = p.outside ? 0 : p.y;
+      rows[t][x].q = p.outside ? 0 : p.q;
     }
   Filled black_luma;
   std::vector<Filled> prev, cur;
@@ -423,8 +519,8 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
       down.push_back(&rows[t + k]);
       down_valid.push_back(&valid[t + k]);
     }
-    fill_line(valid[t], rows[t], t > 0 ? &prev : nullptr, down, down_valid, narrow, bg, 1,
-              black_luma, cur);
+    fill_line(valid[t], outside[t], rows[t], t > 0 ? &prev : nullptr,
+              t > 0 ? &outside[t - 1] : nullptr, down, down_valid, narrow, bg, 1, black_luma, cur);
     for (int x = 0; x < width; ++x) {
       out.luma[size_t(t) * width + x] = uint16_t(cur[x].value[0]);
       luma_q[t][x] = cur[x].q;
@@ -433,19 +529,25 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
   }
 
   // Chroma rows at chroma resolution
+  Filled black_chroma;
+  black_chroma.value[0] = 512;
+  black_chroma.value[1] = 512;
   std::vector<std::vector<bool>> cvalid(cheight, std::vector<bool>(cwidth));
+  std::vector<std::vector<bool>> coutside(cheight, std::vector<bool>(cwidth));
   std::vector<std::vector<Filled>> crows(cheight, std::vector<Filled>(cwidth));
   for (int i = 0; i < cheight; ++i)
     for (int j = 0; j < cwidth; ++j) {
       const EyePixel& p = in[size_t(2 * i) * width + 2 * j];
       cvalid[i][j] = p.valid;
+      coutside[i][j] = p.outside;
+      if (p.outside) {
+        crows[i][j] = black_chroma;
+        continue;
+      }
       crows[i][j].value[0] = p.cb;
       crows[i][j].value[1] = p.cr;
       crows[i][j].q = p.q;
     }
-  Filled black_chroma;
-  black_chroma.value[0] = 512;
-  black_chroma.value[1] = 512;
   prev.clear();
   for (int i = 0; i < cheight; ++i) {
     std::vector<const std::vector<Filled>*> down;
@@ -458,8 +560,9 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
     // The up candidate's depth is the filled luma depth at (2j, 2i - 2), not the chroma row's own.
     if (i > 0)
       for (int j = 0; j < cwidth; ++j) prev[j].q = luma_q[size_t(2 * i - 2)][size_t(2 * j)];
-    fill_line(cvalid[i], crows[i], i > 0 ? &prev : nullptr, down, down_valid, cnarrow, bg, 2,
-              black_chroma, cur);
+    fill_line(cvalid[i], coutside[i], crows[i], i > 0 ? &prev : nullptr,
+              i > 0 ? &coutside[i - 1] : nullptr, down, down_valid, cnarrow, bg, 2, black_chroma,
+              cur);
     for (int j = 0; j < cwidth; ++j) {
       out.chroma[size_t(i) * width + 2 * j] = uint16_t(cur[j].value[0]);
       out.chroma[size_t(i) * width + 2 * j + 1] = uint16_t(cur[j].value[1]);

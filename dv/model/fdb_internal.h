@@ -17,13 +17,40 @@ double reg_rotation(uint32_t reg);
 double reg_translation(uint32_t reg);
 double reg_plane(uint32_t reg);
 
+// Mesh knots, saturated, or the identity grid when the mesh is off
+int32_t mesh_knot(const Job& job, int eye, int i, int j, int axis);
+
+// Knot column value P_i(Y) in units of 2^-(KNOT_FRAC + CELL_LOG2) px
+int64_t mesh_column(const Job& job, int eye, int i, int Y, int axis);
+
+// Nearest pixel, halves up, of a value with `frac` fraction bits
+inline int round_pixel(int64_t value, int frac) {
+  return int((value + (int64_t(1) << (frac - 1))) >> frac);
+}
+
 struct EyePixel {
+  bool outside = false;
   bool valid = false;
   int y = 0;
   int cb = 0;
   int cr = 0;
   int64_t q = 0;
 };
+
+// Held rows of one output row, the same for both reverse warpers of an eye
+struct RowWindow {
+  bool lit = false;
+  int lo_eff = 0;
+  int y_top = 0;
+};
+
+struct MeshFrame {
+  std::vector<RowWindow> rows[2];
+  uint32_t flag_rows[2] = {};
+  bool pace[2] = {};
+};
+
+MeshFrame mesh_frame(const Job& job, const BuildParams& build);
 
 struct FrameContext {
   const Job& job;
@@ -32,16 +59,24 @@ struct FrameContext {
   int width;
   int height;
   int band;
+  int out_width;
+  int out_height;
+  MeshFrame mesh;
 };
+
+FrameContext frame_context(const Job& job, const Bank& bank, const RefFrame* ref,
+                           const BuildParams& build);
 
 std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
                                    const std::vector<uint16_t>& codes, uint64_t& win_drops,
+                                   uint64_t& mesh_drops,
                                    const std::function<void(const ReverseRecord&)>& report);
 std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<EyePixel>& p0,
                             const std::vector<EyePixel>& p1);
 EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in);
 
 struct PixelDouble {
+  bool outside = false;
   bool valid = false;
   double y = 0.0;
   double q = 0.0;

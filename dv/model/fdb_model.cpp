@@ -4,6 +4,7 @@
 
 #include "fdb_internal.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -34,7 +35,7 @@ std::map<std::string, uint64_t*> job_fields(Job& job, std::vector<uint64_t>& sto
     for (const char* n : trans_names) add(prefix + n);
   }
   for (const char* n : {"NEAR", "FAR", "WIDTH", "HEIGHT", "BLEND_THR", "BG_THR", "EXPAND", "NARROW",
-                        "ISP_FRAME0", "ISP_FRAME1"})
+                        "ISP_FRAME0", "ISP_FRAME1", "MESH_EN", "OUT_WIDTH", "OUT_HEIGHT"})
     add(n);
   for (int p = 0; p < NUM_PLANES; ++p) {
     add("PLANE" + std::to_string(p) + "_ADDR");
@@ -64,6 +65,9 @@ void store_to_job(const std::vector<uint64_t>& v, Job& job) {
   job.narrow = uint32_t(v[k++]);
   job.isp_frame[0] = uint32_t(v[k++]);
   job.isp_frame[1] = uint32_t(v[k++]);
+  job.mesh_en = uint32_t(v[k++]);
+  job.out_width = uint32_t(v[k++]);
+  job.out_height = uint32_t(v[k++]);
   for (int p = 0; p < NUM_PLANES; ++p) {
     job.plane_addr[p] = v[k++] & ((uint64_t(1) << 40) - 1);
     job.plane_stride[p] = uint32_t(v[k++]);
@@ -83,12 +87,19 @@ void job_to_store(const Job& job, std::vector<uint64_t>& v) {
   for (uint64_t value : {uint64_t(job.near_mm), uint64_t(job.far_mm), uint64_t(job.width),
                          uint64_t(job.height), uint64_t(job.blend_thr), uint64_t(job.bg_thr),
                          uint64_t(job.expand), uint64_t(job.narrow), uint64_t(job.isp_frame[0]),
-                         uint64_t(job.isp_frame[1])})
+                         uint64_t(job.isp_frame[1]), uint64_t(job.mesh_en),
+                         uint64_t(job.out_width), uint64_t(job.out_height)})
     v[k++] = value;
   for (int p = 0; p < NUM_PLANES; ++p) {
     v[k++] = job.plane_addr[p];
     v[k++] = job.plane_stride[p];
   }
+}
+
+// Keys that older case folders leave out
+bool optional_field(const std::string& name) {
+  return name == "MESH_EN" || name == "OUT_WIDTH" || name == "OUT_HEIGHT" ||
+         name.rfind("PLANE10_", 0) == 0 || name.rfind("PLANE11_", 0) == 0;
 }
 
 }  // namespace
@@ -129,12 +140,14 @@ bool read_job(const std::string& path, Job& job, std::string& error) {
     seen[name] = true;
   }
   for (const auto& field : fields) {
-    if (!seen.count(field.first)) {
+    if (!seen.count(field.first) && !optional_field(field.first)) {
       error = path + ": missing register " + field.first;
       return false;
     }
   }
   store_to_job(store, job);
+  if (!seen.count("OUT_WIDTH")) job.out_width = job.width;
+  if (!seen.count("OUT_HEIGHT")) job.out_height = job.height;
   return true;
 }
 
@@ -150,10 +163,26 @@ bool job_accepted(const Job& job, const BuildParams& build, std::string& reason)
     reason = "near and far planes";
   else if (narrow < 1 || narrow > 4)
     reason = "narrow limit " + std::to_string(narrow);
-  for (int p = 0; p < NUM_PLANES && reason.empty(); ++p) {
+  for (int p = 0; p < 10 && reason.empty(); ++p) {
     if ((job.plane_addr[p] % 256) != 0 || (job.plane_stride[p] % 256) != 0 ||
         job.plane_stride[p] < 2 * width)
       reason = "plane " + std::to_string(p) + " address or stride";
+  }
+
+  // Output size and mesh planes, checked only with the mesh on
+  if ((job.mesh_en & 1) && reason.empty()) {
+    const uint32_t out_width = job.out_width & 0xFFFF;
+    const uint32_t out_height = job.out_height & 0xFFFF;
+    if ((out_width % 64) != 0 || out_width < 64 || out_width > width)
+      reason = "output width " + std::to_string(out_width);
+    else if ((out_height % 2) != 0 || out_height < 2 || out_height > height)
+      reason = "output height " + std::to_string(out_height);
+    const uint32_t row_bytes = 8 * (out_width / CELL + 1);
+    for (int p = 10; p < NUM_PLANES && reason.empty(); ++p) {
+      if ((job.plane_addr[p] % 256) != 0 || (job.plane_stride[p] % 256) != 0 ||
+          job.plane_stride[p] < row_bytes)
+        reason = "mesh plane " + std::to_string(p) + " address or stride";
+    }
   }
   for (int c = 0; c < 4 && reason.empty(); ++c) {
     const uint32_t lo = 64u << 16, hi = 8192u << 16;
@@ -175,6 +204,124 @@ bool write_job(const std::string& path, const Job& job) {
     out << field.first << " " << text << "\n";
   }
   return bool(out);
+}
+
+// ============================================================================
+// Mesh output grid
+// ============================================================================
+int output_width(const Job& job) {
+  return int(((job.mesh_en & 1) ? job.out_width : job.width) & 0xFFFF);
+}
+
+int output_height(const Job& job) {
+  return int(((job.mesh_en & 1) ? job.out_height : job.height) & 0xFFFF);
+}
+
+int mesh_knot_columns(const Job& job) { return output_width(job) / CELL + 1; }
+
+int mesh_knot_rows(const Job& job) { return (output_height(job) + CELL - 1) / CELL + 1; }
+
+bool read_knots(const std::string& path, const Job& job, std::vector<int32_t>& knots) {
+  const size_t count = 2 * size_t(mesh_knot_columns(job)) * mesh_knot_rows(job);
+  std::ifstream in(path, std::ios::binary);
+  if (!in) return false;
+  std::vector<unsigned char> bytes(4 * count);
+  in.read(reinterpret_cast<char*>(bytes.data()), std::streamsize(bytes.size()));
+  if (size_t(in.gcount()) != bytes.size()) return false;
+  knots.resize(count);
+  for (size_t i = 0; i < count; ++i) {
+    const uint32_t word = uint32_t(bytes[4 * i]) | uint32_t(bytes[4 * i + 1]) << 8 |
+                          uint32_t(bytes[4 * i + 2]) << 16 | uint32_t(bytes[4 * i + 3]) << 24;
+    knots[i] = int32_t(word);
+  }
+  return true;
+}
+
+bool write_knots(const std::string& path, const std::vector<int32_t>& knots) {
+  std::ofstream out(path, std::ios::binary);
+  std::vector<unsigned char> bytes(4 * knots.size());
+  for (size_t i = 0; i < knots.size(); ++i)
+    for (int k = 0; k < 4; ++k) bytes[4 * i + k] = uint8_t(uint32_t(knots[i]) >> (8 * k));
+  out.write(reinterpret_cast<const char*>(bytes.data()), std::streamsize(bytes.size()));
+  return bool(out);
+}
+
+bool read_mesh(const std::string& folder, int index, Job& job, std::string& error) {
+  if (!(job.mesh_en & 1)) return true;
+  for (int e = 0; e < 2; ++e) {
+    const std::string path =
+        folder + "/k" + std::to_string(index) + "_" + std::to_string(e) + ".raw";
+    if (!read_knots(path, job, job.knots[e])) {
+      error = "missing or short knots " + path;
+      return false;
+    }
+  }
+  return true;
+}
+
+std::vector<MeshRange> mesh_ranges(const Job& job, int eye) {
+  const int height = int(job.height & 0xFFFF);
+  const int columns = mesh_knot_columns(job);
+  std::vector<MeshRange> ranges(size_t(output_height(job)));
+  for (int y = 0; y < output_height(job); ++y) {
+    int lo = 0, hi = 0;
+    for (int i = 0; i < columns; ++i) {
+      const int row = round_pixel(mesh_column(job, eye, i, y, 1), KNOT_FRAC + CELL_LOG2);
+      lo = i == 0 ? row : std::min(lo, row);
+      hi = i == 0 ? row : std::max(hi, row);
+    }
+    MeshRange& range = ranges[size_t(y)];
+    range.lit = hi >= 0 && lo <= height - 1;
+    range.y_lo = std::clamp(lo, 0, height - 1);
+    range.y_hi = std::clamp(hi, 0, height - 1);
+  }
+  return ranges;
+}
+
+MeshFrame mesh_frame(const Job& job, const BuildParams& build) {
+  const int64_t width = job.width & 0xFFFF;
+  const int64_t out_width = output_width(job);
+  const int zrows = build.mesh_rows + 4;
+  MeshFrame frame;
+  for (int e = 0; e < 2; ++e) {
+    const std::vector<MeshRange> ranges = mesh_ranges(job, e);
+    int release = 0;
+    bool first = true;
+    int64_t lead_max = 0;
+    for (size_t y = 0; y < ranges.size(); ++y) {
+      const MeshRange& range = ranges[y];
+      RowWindow window;
+      window.lit = range.lit;
+      if (range.lit) {
+        // Ring wider than its rows, or going back above released rows
+        if (range.y_hi - range.y_lo >= zrows || range.y_lo < release) ++frame.flag_rows[e];
+        window.lo_eff = std::max(range.y_lo, release);
+        window.y_top = std::min(range.y_hi, window.lo_eff + zrows - 1);
+        release = window.lo_eff;
+
+        // Pace against the forward path with a slack of MESH_ROWS / 2 rows, doubled to stay integer
+        const int64_t lead = range.y_lo * width - int64_t(y) * out_width;
+        if (!first && 2 * lead < 2 * lead_max - build.mesh_rows * width) frame.pace[e] = true;
+        lead_max = first ? lead : std::max(lead_max, lead);
+        first = false;
+      }
+      frame.rows[e].push_back(window);
+    }
+  }
+  return frame;
+}
+
+FrameContext frame_context(const Job& job, const Bank& bank, const RefFrame* ref,
+                           const BuildParams& build) {
+  return FrameContext{job,
+                      bank,
+                      ref,
+                      int(job.width & 0xFFFF),
+                      int(job.height & 0xFFFF),
+                      build.band,
+                      output_width(job),
+                      output_height(job),
+                      mesh_frame(job, build)};
 }
 
 // ============================================================================
@@ -229,12 +376,23 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
   std::string reason;
   if (!job_accepted(job, build, reason)) throw std::invalid_argument("job refused: " + reason);
 
+  if (job.mesh_en & 1) {
+    const size_t count = 2 * size_t(mesh_knot_columns(job)) * mesh_knot_rows(job);
+    if (job.knots[0].size() != count || job.knots[1].size() != count)
+      throw std::invalid_argument("knots of the mesh missing or of the wrong size");
+  }
+
   Result result;
   const int width = int(job.width & 0xFFFF);
   const int height = int(job.height & 0xFFFF);
   result.bank = generate_bank(job, build);
   result.pose = result.bank.pose_flag;
-  const FrameContext ctx{job, result.bank, ref, width, height, build.band};
+  const FrameContext ctx = frame_context(job, result.bank, ref, build);
+  for (int e = 0; e < 2; ++e) {
+    result.mesh_flag_rows[e] = ctx.mesh.flag_rows[e];
+    result.mesh_pace[e] = ctx.mesh.pace[e];
+  }
+  result.mesh_flag = ctx.mesh.flag_rows[0] + ctx.mesh.flag_rows[1] > 0;
 
   // Mapped positions on request
   const bool want_forward = options.keep_positions || bool(options.on_forward);
@@ -272,15 +430,17 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
   for (int e = 0; e < 2; ++e) {
     std::vector<EyePixel> pix[2];
     for (int r = 0; r < 2; ++r) {
-      uint64_t drops = 0;
-      pix[r] = reverse_warp(ctx, e, r, result.codes[2 * r + e], drops,
+      uint64_t drops = 0, mesh_drops = 0;
+      pix[r] = reverse_warp(ctx, e, r, result.codes[2 * r + e], drops, mesh_drops,
                             want_reverse ? std::function<void(const ReverseRecord&)>(report_reverse)
                                          : std::function<void(const ReverseRecord&)>());
       result.win_drops_map[2 * e + r] = drops;
       result.win_drops += drops;
+      result.mesh_drops_map[2 * e + r] = mesh_drops;
+      result.mesh_drops += mesh_drops;
     }
     result.eye[e] = hole_fill(ctx, blend(ctx, e, pix[0], pix[1]));
-    result.eye_rows[e] = uint32_t(height);
+    result.eye_rows[e] = uint32_t(ctx.out_height);
   }
 
   // Double-precision path

@@ -19,6 +19,7 @@ struct BuildParams {
   int max_width  = 2048;
   int band       = 32;
   int depth_bits = 12;
+  int mesh_rows  = 32;
 };
 
 constexpr int MAX_HEIGHT     = 2048;
@@ -33,7 +34,12 @@ constexpr int G_FRAC         = 8;
 constexpr int QDEPTH_BITS    = 24;
 constexpr int WEIGHT_ONE     = 1024;
 constexpr int PIX_MAX        = 1023;
-constexpr int NUM_PLANES     = 10;
+constexpr int NUM_PLANES     = 12;
+constexpr int KNOT_FRAC      = 8;
+constexpr int KNOT_BITS      = 21;
+constexpr int CELL_LOG2      = 5;
+constexpr int CELL           = 1 << CELL_LOG2;
+constexpr int MESH_FRAC      = KNOT_FRAC + 2 * CELL_LOG2;
 
 // ============================================================================
 // Job registers, as software writes them
@@ -59,15 +65,54 @@ struct Job {
   uint32_t expand = 0;
   uint32_t narrow = 0;
   uint32_t isp_frame[2] = {};
+  uint32_t mesh_en = 0;
+  uint32_t out_width = 0;
+  uint32_t out_height = 0;
   uint64_t plane_addr[NUM_PLANES] = {};
   uint32_t plane_stride[NUM_PLANES] = {};
+
+  // Knots per eye as in DRAM: knot row j, knot i at 2 * (j * NK + i), x then y
+  std::vector<int32_t> knots[2];
 };
 
+// Missing MESH_EN, OUT_WIDTH, OUT_HEIGHT and PLANE10/11 keys read as the mesh off
 bool read_job(const std::string& path, Job& job, std::string& error);
 
 // Push checks of the register map; false with a reason when a push is refused
 bool job_accepted(const Job& job, const BuildParams& build, std::string& reason);
 bool write_job(const std::string& path, const Job& job);
+
+// ============================================================================
+// Mesh output grid
+// ============================================================================
+// Output frame size, the frame size when the mesh is off
+int output_width(const Job& job);
+int output_height(const Job& job);
+
+// NK knots per knot row and NKR knot rows
+int mesh_knot_columns(const Job& job);
+int mesh_knot_rows(const Job& job);
+
+// Knots of one eye, NKR x NK pairs of little-endian int32 without padding
+bool read_knots(const std::string& path, const Job& job, std::vector<int32_t>& knots);
+bool write_knots(const std::string& path, const std::vector<int32_t>& knots);
+
+// Loads k{j}_{e}.raw of both eyes into the job when its mesh is on
+bool read_mesh(const std::string& folder, int index, Job& job, std::string& error);
+
+// p of output pixel (X, Y) of one eye: exact in units of 2^-MESH_FRAC px, and
+// the bilinear interpolation of the same saturated knots in double
+void mesh_position_fixed(const Job& job, int eye, int X, int Y, int64_t& x, int64_t& y);
+void mesh_position_double(const Job& job, int eye, int X, int Y, double& x, double& y);
+
+// Clamped, rounded pinhole row range of one output row
+struct MeshRange {
+  bool lit = false;
+  int y_lo = 0;
+  int y_hi = 0;
+};
+
+std::vector<MeshRange> mesh_ranges(const Job& job, int eye);
 
 // ============================================================================
 // Table bank
@@ -115,6 +160,9 @@ struct ProjFixed {
 
 ProjFixed project_fixed(const Map& map, int x, int y, int code);
 
+// Reverse evaluation at a mesh position in units of 2^-MESH_FRAC px
+ProjFixed project_fixed_mesh(const Map& map, int64_t x, int64_t y, int code);
+
 // ============================================================================
 // Double-precision geometry
 // ============================================================================
@@ -146,6 +194,7 @@ class Geometry {
 // Frames
 // ============================================================================
 // Luma and depth hold W x H samples, CbCr holds H/2 rows of W/2 Cb,Cr pairs.
+// Eye frames are OUT_W x OUT_H in the same layout.
 struct RefFrame {
   std::vector<uint16_t> luma;
   std::vector<uint16_t> chroma;
@@ -163,10 +212,16 @@ struct ForwardRecord {
   int32_t u, v;
 };
 
+// x and t are the output pixel. An outside or mesh-dropped pixel reads no
+// code and reports code 0 and ok false.
 struct ReverseRecord {
   int eye, ref, x, t, code;
   bool ok;
   int32_t u, v;
+  int64_t px = 0;  // p in units of 2^-MESH_FRAC px
+  int64_t py = 0;
+  bool outside = false;
+  bool mesh_drop = false;
 };
 
 struct Options {
@@ -186,10 +241,18 @@ struct Result {
   bool pose = false;
   uint32_t eye_rows[2] = {};
 
+  // Mesh counters, map index 2*eye + ref
+  uint64_t mesh_drops = 0;
+  uint64_t mesh_drops_map[4] = {};
+  bool mesh_flag = false;
+  uint32_t mesh_flag_rows[2] = {};
+  bool mesh_pace[2] = {};
+
   // Filtered codes per forward map index, fixed and double paths
   std::vector<uint16_t> codes[4];
   std::vector<uint16_t> codes_double[4];
 
+  // Double-path luma of each eye, OUT_W x OUT_H
   std::vector<double> luma_double[2];
 
   std::vector<ForwardRecord> forward_positions;

@@ -548,7 +548,7 @@ void test_wide_border(const std::string& scenes, const fdb::BuildParams& build) 
   char where[160] = "";
   const int missing = for_each_scene_job(scenes, [&](const char* scene, int j, const Case& c) {
     const fdb::Result res = fdb::run_frame(c.job, c.ref, build);
-    const fdb::FrameContext ctx{c.job, res.bank, c.ref, c.width, c.height, build.band};
+    const fdb::FrameContext ctx = fdb::frame_context(c.job, res.bank, c.ref, build);
     const fdb::Geometry geometry(c.job, build);
     const int width = c.width;
     const int narrow = int(c.job.narrow & 7);
@@ -557,8 +557,8 @@ void test_wide_border(const std::string& scenes, const fdb::BuildParams& build) 
     for (int e = 0; e < 2; ++e) {
       std::vector<fdb::EyePixel> warped[2];
       for (int r = 0; r < 2; ++r) {
-        uint64_t drops = 0;
-        warped[r] = fdb::reverse_warp(ctx, e, r, res.codes[2 * r + e], drops, {});
+        uint64_t drops = 0, mesh_drops = 0;
+        warped[r] = fdb::reverse_warp(ctx, e, r, res.codes[2 * r + e], drops, mesh_drops, {});
       }
       const auto fixed = fdb::blend(ctx, e, warped[0], warped[1]);
       const auto ideal = fdb::blend_double(ctx, geometry, e, res.codes_double);

@@ -15,7 +15,8 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: fdb_ref [--max-width N] [--band N] [--depth-bits N] [--no-truth] CASE\n");
+               "usage: fdb_ref [--max-width N] [--band N] [--depth-bits N] [--mesh-rows N] "
+               "[--no-truth] CASE\n");
 }
 
 bool exists(const std::string& path) { return bool(std::ifstream(path)); }
@@ -35,6 +36,8 @@ int main(int argc, char** argv) {
       build.band = std::atoi(argv[++i]);
     else if (arg == "--depth-bits" && has_value)
       build.depth_bits = std::atoi(argv[++i]);
+    else if (arg == "--mesh-rows" && has_value)
+      build.mesh_rows = std::atoi(argv[++i]);
     else if (arg == "--no-truth")
       truth = false;
     else if (folder.empty() && arg[0] != '-')
@@ -62,10 +65,15 @@ int main(int argc, char** argv) {
       std::fprintf(stderr, "fdb_ref: job %d would be refused: %s\n", j, error.c_str());
       return 1;
     }
+    if (!fdb::read_mesh(folder, j, job, error)) {
+      std::fprintf(stderr, "fdb_ref: job %d: %s\n", j, error.c_str());
+      return 1;
+    }
     const int width = int(job.width & 0xFFFF);
     const int height = int(job.height & 0xFFFF);
     const size_t luma = size_t(width) * height;
     const size_t chroma = size_t(width) * (height / 2);
+    const size_t out_luma = size_t(fdb::output_width(job)) * fdb::output_height(job);
 
     fdb::RefFrame ref[2];
     for (int r = 0; r < 2; ++r) {
@@ -85,6 +93,9 @@ int main(int argc, char** argv) {
     counters << "BAND_DROPS " << result.band_drops << "\n";
     counters << "WIN_DROPS " << result.win_drops << "\n";
     counters << "POSE " << (result.pose ? 1 : 0) << "\n";
+    counters << "MESH_DROPS " << result.mesh_drops << "\n";
+    counters << "MESH_FLAG " << (result.mesh_flag ? 1 : 0) << "\n";
+    for (int e = 0; e < 2; ++e) counters << "MESH_PACE" << e << " " << result.mesh_pace[e] << "\n";
     for (int e = 0; e < 2; ++e) {
       const std::string stem = tag + "_" + std::to_string(e);
       fdb::write_plane(folder + "/m" + stem + "_y.raw", result.eye[e].luma);
@@ -100,7 +111,7 @@ int main(int argc, char** argv) {
       for (int e = 0; e < 2; ++e) {
         std::vector<uint16_t> true_luma;
         const std::string path = folder + "/t" + tag + "_" + std::to_string(e) + "_y.raw";
-        if (!fdb::read_plane(path, luma, true_luma)) {
+        if (!fdb::read_plane(path, out_luma, true_luma)) {
           std::fprintf(stderr, "fdb_ref: job %d: missing true view %s\n", j, path.c_str());
           return 1;
         }
@@ -114,9 +125,15 @@ int main(int argc, char** argv) {
       std::fprintf(stderr, "fdb_ref: job %d: cannot write outputs\n", j);
       return 1;
     }
-    std::printf("fdb_ref: job %d %dx%d band drops %llu window drops %llu pose %d\n", j, width,
-                height, (unsigned long long)result.band_drops,
-                (unsigned long long)result.win_drops, result.pose ? 1 : 0);
+    std::printf("fdb_ref: job %d %dx%d band drops %llu window drops %llu pose %d", j, width, height,
+                (unsigned long long)result.band_drops, (unsigned long long)result.win_drops,
+                result.pose ? 1 : 0);
+    if (job.mesh_en & 1)
+      std::printf(" mesh %dx%d drops %llu flag %d pace %d %d", fdb::output_width(job),
+                  fdb::output_height(job), (unsigned long long)result.mesh_drops,
+                  result.mesh_flag ? 1 : 0, result.mesh_pace[0] ? 1 : 0,
+                  result.mesh_pace[1] ? 1 : 0);
+    std::printf("\n");
   }
   if (jobs == 0) {
     std::fprintf(stderr, "fdb_ref: no job0.txt in %s\n", folder.c_str());
