@@ -152,6 +152,7 @@ bool read_job(const std::string& path, Job& job, std::string& error) {
 }
 
 bool job_accepted(const Job& job, const BuildParams& build, std::string& reason) {
+  reason.clear();
   const uint32_t width = job.width & 0xFFFF;
   const uint32_t height = job.height & 0xFFFF;
   const uint32_t narrow = job.narrow & 7;

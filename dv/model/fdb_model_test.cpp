@@ -8,7 +8,9 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -617,11 +619,611 @@ void test_wide_border(const std::string& scenes, const fdb::BuildParams& build) 
         decided, wrong_choice, closest, where);
 }
 
+
+// ============================================================================
+// Mesh output grid
+// ============================================================================
+// Knot positions in pixels of one eye as a function of the knot's output pixel
+using KnotMap = std::function<void(int eye, int X, int Y, double& x, double& y)>;
+
+fdb::Job mesh_job(const fdb::Job& base, int out_width, int out_height, const KnotMap& knot) {
+  fdb::Job job = base;
+  job.mesh_en = 1;
+  job.out_width = uint32_t(out_width);
+  job.out_height = uint32_t(out_height);
+  const int columns = fdb::mesh_knot_columns(job);
+  const int rows = fdb::mesh_knot_rows(job);
+  for (int e = 0; e < 2; ++e) {
+    job.plane_addr[10 + e] = uint64_t(0x40000000) + uint64_t(e) * 0x100000;
+    job.plane_stride[10 + e] = uint32_t((8 * columns + 255) / 256 * 256);
+    job.knots[e].assign(2 * size_t(columns) * rows, 0);
+    for (int j = 0; j < rows; ++j)
+      for (int i = 0; i < columns; ++i) {
+        double x, y;
+        knot(e, fdb::CELL * i, fdb::CELL * j, x, y);
+        const size_t k = 2 * (size_t(j) * columns + i);
+        job.knots[e][k] = int32_t(std::llround(std::ldexp(x, fdb::KNOT_FRAC)));
+        job.knots[e][k + 1] = int32_t(std::llround(std::ldexp(y, fdb::KNOT_FRAC)));
+      }
+  }
+  return job;
+}
+
+void identity_knot(int, int X, int Y, double& x, double& y) {
+  x = X;
+  y = Y;
+}
+
+bool same_planes(const fdb::Result& a, const fdb::Result& b) {
+  for (int e = 0; e < 2; ++e)
+    if (a.eye[e].luma != b.eye[e].luma || a.eye[e].chroma != b.eye[e].chroma) return false;
+  return true;
+}
+
+// Mesh counters rebuilt from the knots in double, row by row as the rules state
+struct MeshExpect {
+  uint64_t drops[2] = {};
+  int flag_rows = 0;
+  bool pace[2] = {};
+  long outside = 0;
+};
+
+MeshExpect expect_mesh(const fdb::Job& job, const fdb::BuildParams& build) {
+  MeshExpect expect;
+  const int width = int(job.width), height = int(job.height);
+  const int out_width = fdb::output_width(job), out_height = fdb::output_height(job);
+  const int columns = fdb::mesh_knot_columns(job);
+  const int zrows = build.mesh_rows + 4;
+  for (int e = 0; e < 2; ++e) {
+    const auto knot_y = [&](int i, int j) {
+      const double raw = job.knots[e][2 * (size_t(j) * columns + i) + 1];
+      return std::min(std::max(raw, -1048576.0), 1048575.0) / 256.0;
+    };
+    int release = 0;
+    bool first = true;
+    double lead_max = 0.0;
+    for (int y = 0; y < out_height; ++y) {
+      const int j = y / 32;
+      const double fy = (y % 32) / 32.0;
+      double lo = INFINITY, hi = -INFINITY;
+      for (int i = 0; i < columns; ++i) {
+        const double row = std::floor(knot_y(i, j) * (1 - fy) + knot_y(i, j + 1) * fy + 0.5);
+        lo = std::min(lo, row);
+        hi = std::max(hi, row);
+      }
+      const bool lit = hi >= 0 && lo <= height - 1;
+      const int y_lo = int(std::min(std::max(lo, 0.0), height - 1.0));
+      const int y_hi = int(std::min(std::max(hi, 0.0), height - 1.0));
+      int lo_eff = 0, y_top = -1;
+      if (lit) {
+        expect.flag_rows += y_hi - y_lo >= zrows || y_lo < release;
+        lo_eff = std::max(y_lo, release);
+        y_top = std::min(y_hi, lo_eff + zrows - 1);
+        release = lo_eff;
+        const double lead = double(y_lo) * width - double(y) * out_width;
+        if (!first && lead < lead_max - build.mesh_rows / 2.0 * width) expect.pace[e] = true;
+        lead_max = first ? lead : std::max(lead_max, lead);
+        first = false;
+      }
+      for (int x = 0; x < out_width; ++x) {
+        double px, py;
+        fdb::mesh_position_double(job, e, x, y, px, py);
+        const double col = std::floor(px + 0.5), row = std::floor(py + 0.5);
+        if (col < 0 || col >= width || row < 0 || row >= height) {
+          ++expect.outside;
+          continue;
+        }
+        if (row < lo_eff || row > y_top) expect.drops[e] += 2;
+      }
+    }
+  }
+  return expect;
+}
+
+bool counters_match(const fdb::Result& res, const MeshExpect& expect, std::string& text) {
+  char line[200];
+  std::snprintf(line, sizeof line, "drops %llu %llu expected %llu %llu, flag rows %u expected %d, "
+                "pace %d %d expected %d %d",
+                (unsigned long long)(res.mesh_drops_map[0] + res.mesh_drops_map[1]),
+                (unsigned long long)(res.mesh_drops_map[2] + res.mesh_drops_map[3]),
+                (unsigned long long)expect.drops[0], (unsigned long long)expect.drops[1],
+                res.mesh_flag_rows[0] + res.mesh_flag_rows[1], expect.flag_rows, res.mesh_pace[0],
+                res.mesh_pace[1], expect.pace[0], expect.pace[1]);
+  text = line;
+  return res.mesh_drops_map[0] + res.mesh_drops_map[1] == expect.drops[0] &&
+         res.mesh_drops_map[2] + res.mesh_drops_map[3] == expect.drops[1] &&
+         res.mesh_drops == expect.drops[0] + expect.drops[1] &&
+         int(res.mesh_flag_rows[0] + res.mesh_flag_rows[1]) == expect.flag_rows &&
+         res.mesh_flag == (expect.flag_rows > 0) && res.mesh_pace[0] == expect.pace[0] &&
+         res.mesh_pace[1] == expect.pace[1];
+}
+
+void test_mesh_identity(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "mesh_identity", "scene missing");
+    return;
+  }
+  const fdb::Result off = fdb::run_frame(c.job, c.ref, build);
+  const fdb::Job job = mesh_job(c.job, c.width, c.height, identity_knot);
+  const fdb::Result on = fdb::run_frame(job, c.ref, build);
+  bool same_double = true;
+  for (int e = 0; e < 2; ++e) same_double = same_double && off.luma_double[e] == on.luma_double[e];
+  check(same_planes(off, on) && same_double && on.win_drops == off.win_drops &&
+            on.mesh_drops == 0 && !on.mesh_flag && !on.mesh_pace[0] && !on.mesh_pace[1] &&
+            !off.mesh_pace[0] && !off.mesh_pace[1],
+        "mesh_identity", "planes equal %d, double luma equal %d, window drops %llu and %llu, "
+        "mesh drops %llu, flag %d, pace %d %d", same_planes(off, on), same_double,
+        (unsigned long long)off.win_drops, (unsigned long long)on.win_drops,
+        (unsigned long long)on.mesh_drops, on.mesh_flag, on.mesh_pace[0], on.mesh_pace[1]);
+}
+
+// An offset by whole pixels moves every reverse-warped pixel, and every pixel
+// that the blender leaves valid, by the same offset.
+void test_mesh_shift(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "mesh_shift", "scene missing");
+    return;
+  }
+  const int shift_x = 32, shift_y = 6;
+  fdb::Options options;
+  options.run_double = false;
+  const fdb::Result off = fdb::run_frame(c.job, c.ref, build, options);
+  const fdb::Job job = mesh_job(c.job, c.width, c.height, [&](int, int X, int Y, double& x, double& y) {
+    x = X + shift_x;
+    y = Y + shift_y;
+  });
+  const fdb::Result on = fdb::run_frame(job, c.ref, build, options);
+  const fdb::FrameContext ctx_off = fdb::frame_context(c.job, off.bank, c.ref, build);
+  const fdb::FrameContext ctx_on = fdb::frame_context(job, on.bank, c.ref, build);
+
+  long warped_diff = 0, outside_wrong = 0, valid_diff = 0, black_wrong = 0, compared = 0;
+  for (int e = 0; e < 2; ++e) {
+    std::vector<fdb::EyePixel> before[2], after[2];
+    for (int r = 0; r < 2; ++r) {
+      uint64_t win = 0, mesh = 0;
+      before[r] = fdb::reverse_warp(ctx_off, e, r, off.codes[2 * r + e], win, mesh, {});
+      after[r] = fdb::reverse_warp(ctx_on, e, r, on.codes[2 * r + e], win, mesh, {});
+    }
+    const auto blended = fdb::blend(ctx_on, e, after[0], after[1]);
+    for (int y = 0; y < c.height; ++y)
+      for (int x = 0; x < c.width; ++x) {
+        const size_t k = size_t(y) * c.width + x;
+        const bool outside = x + shift_x >= c.width || y + shift_y >= c.height;
+        if (outside) {
+          outside_wrong += !after[0][k].outside || !after[1][k].outside;
+          black_wrong += on.eye[e].luma[k] != 0;
+          if (x % 2 == 0 && y % 2 == 0)
+            black_wrong += on.eye[e].chroma[size_t(y / 2) * c.width + x] != 512 ||
+                           on.eye[e].chroma[size_t(y / 2) * c.width + x + 1] != 512;
+          continue;
+        }
+        const size_t moved = size_t(y + shift_y) * c.width + x + shift_x;
+        for (int r = 0; r < 2; ++r) {
+          const fdb::EyePixel& a = after[r][k];
+          const fdb::EyePixel& b = before[r][moved];
+          warped_diff += a.outside || a.valid != b.valid || a.y != b.y || a.cb != b.cb ||
+                         a.cr != b.cr || a.q != b.q;
+        }
+        if (blended[k].valid) {
+          ++compared;
+          valid_diff += on.eye[e].luma[k] != off.eye[e].luma[moved];
+        }
+      }
+  }
+  check(warped_diff == 0 && outside_wrong == 0 && black_wrong == 0 && valid_diff == 0 &&
+            compared > 0 && on.mesh_drops == 0 && !on.mesh_flag,
+        "mesh_shift", "offset (%d, %d): %ld warped pixels differ, %ld outside pixels not marked, "
+        "%ld not black, %ld of %ld valid pixels differ, mesh drops %llu", shift_x, shift_y,
+        warped_diff, outside_wrong, black_wrong, valid_diff, compared,
+        (unsigned long long)on.mesh_drops);
+}
+
+// Bilinear interpolation of knots spaced 32 pixels apart is exact with 18
+// fraction bits, so the double path must agree at every pixel.
+void test_mesh_exact() {
+  std::mt19937_64 rng(31);
+  long pixels = 0, off_grid = 0, differ = 0, knots = 0, knot_wrong = 0, identity_wrong = 0;
+  for (int trial = 0; trial < 12; ++trial) {
+    fdb::Job job;
+    job.width = 64 * (2 + int(rng() % 6));
+    job.height = 2 * (20 + int(rng() % 100));
+    job.mesh_en = 1;
+    job.out_width = 64 * (1 + int(rng() % (job.width / 64)));
+    job.out_height = 2 * (1 + int(rng() % (job.height / 2)));
+    const size_t count = 2 * size_t(fdb::mesh_knot_columns(job)) * fdb::mesh_knot_rows(job);
+    for (int e = 0; e < 2; ++e) {
+      job.knots[e].resize(count);
+      for (int32_t& k : job.knots[e]) k = int32_t(int64_t(rng() % (1u << 22)) - (1 << 21));
+    }
+    const int columns = fdb::mesh_knot_columns(job);
+    for (int e = 0; e < 2; ++e)
+      for (int y = 0; y < int(job.out_height); ++y)
+        for (int x = 0; x < int(job.out_width); ++x) {
+          int64_t fx, fy;
+          double dx, dy;
+          fdb::mesh_position_fixed(job, e, x, y, fx, fy);
+          fdb::mesh_position_double(job, e, x, y, dx, dy);
+          const double sx = std::ldexp(dx, fdb::MESH_FRAC), sy = std::ldexp(dy, fdb::MESH_FRAC);
+          ++pixels;
+          off_grid += sx != std::floor(sx) || sy != std::floor(sy);
+          differ += double(fx) != sx || double(fy) != sy;
+          if (x % 32 == 0 && y % 32 == 0) {
+            const size_t k = 2 * (size_t(y / 32) * columns + x / 32);
+            const auto sat = [](int32_t v) { return std::min(std::max(v, -(1 << 20)), (1 << 20) - 1); };
+            ++knots;
+            knot_wrong += fx != int64_t(sat(job.knots[e][k])) * 1024 ||
+                          fy != int64_t(sat(job.knots[e][k + 1])) * 1024;
+          }
+        }
+
+    // The mesh off gives p = (X, Y) whatever the knots hold
+    fdb::Job off = job;
+    off.mesh_en = 0;
+    off.width = job.out_width;
+    off.height = job.out_height;
+    for (int y = 0; y < int(off.height); y += 3)
+      for (int x = 0; x < int(off.width); x += 5) {
+        int64_t fx, fy;
+        fdb::mesh_position_fixed(off, 1, x, y, fx, fy);
+        identity_wrong += fx != int64_t(x) << fdb::MESH_FRAC || fy != int64_t(y) << fdb::MESH_FRAC;
+      }
+  }
+  check(pixels > 0 && off_grid == 0 && differ == 0 && knots > 0 && knot_wrong == 0 &&
+            identity_wrong == 0,
+        "mesh_exact", "%ld pixels, %ld double positions off the 2^-18 grid, %ld fixed positions "
+        "differ from double, %ld of %ld knots wrong, %ld identity positions wrong", pixels,
+        off_grid, differ, knot_wrong, knots, identity_wrong);
+}
+
+void test_mesh_saturation() {
+  fdb::Job job;
+  job.width = 128;
+  job.height = 64;
+  job.mesh_en = 1;
+  job.out_width = 64;
+  job.out_height = 64;
+  const int32_t top = (1 << 20) - 1, bottom = -(1 << 20);
+  struct Knot {
+    int index;
+    int32_t raw[2];
+    int64_t held[2];
+  };
+  const Knot knots[] = {
+      {0, {INT32_MAX, INT32_MIN}, {top, bottom}},
+      {1, {1 << 20, -(1 << 20) - 1}, {top, bottom}},
+      {3, {top, bottom}, {top, bottom}},
+      {4, {-(1 << 24), 1 << 24}, {bottom, top}},
+      {2, {123456, -654321}, {123456, -654321}},
+  };
+  for (int e = 0; e < 2; ++e) {
+    job.knots[e].assign(2 * 9, 0);
+    for (const Knot& k : knots) {
+      job.knots[e][2 * k.index] = k.raw[0];
+      job.knots[e][2 * k.index + 1] = k.raw[1];
+    }
+  }
+  int wrong = 0, checked = 0;
+  for (const Knot& k : knots) {
+    const int X = 32 * (k.index % 3), Y = 32 * (k.index / 3);
+    if (X >= int(job.out_width)) continue;
+    int64_t fx, fy;
+    double dx, dy;
+    fdb::mesh_position_fixed(job, 1, X, Y, fx, fy);
+    fdb::mesh_position_double(job, 1, X, Y, dx, dy);
+    ++checked;
+    wrong += fx != k.held[0] * 1024 || fy != k.held[1] * 1024 || dx != k.held[0] / 256.0 ||
+             dy != k.held[1] / 256.0;
+  }
+
+  // Knot 2 lies at X = 64, past the last pixel, and enters pixel 63 only
+  int64_t fx, fy;
+  fdb::mesh_position_fixed(job, 0, 63, 0, fx, fy);
+  const int64_t expect_x = 32 * (32 * int64_t(top)) + 31 * (32 * int64_t(123456) - 32 * int64_t(top));
+  const int64_t expect_y =
+      32 * (32 * int64_t(bottom)) + 31 * (32 * int64_t(-654321) - 32 * int64_t(bottom));
+  ++checked;
+  wrong += fx != expect_x || fy != expect_y;
+  check(wrong == 0 && checked == 5, "mesh_saturation",
+        "%d of %d knot positions not saturated to 21 bits", wrong, checked);
+}
+
+// Outside pixels must act as the frame edge in the blender's expansion and in
+// the hole filler, so a frame framed by outside pixels fills as it does alone.
+void test_mesh_outside_fill() {
+  const int width = 64, height = 24, left = 4, right = 2, top = 2, bottom = 4;
+  const int padded_width = width + left + right, padded_height = height + top + bottom;
+  std::mt19937_64 rng(17);
+  long differ = 0, black_wrong = 0, holes = 0;
+  for (int trial = 0; trial < 40; ++trial) {
+    fdb::Job job;
+    job.expand = uint32_t(rng() % 4);
+    job.narrow = 1 + uint32_t(rng() % 4);
+    job.blend_thr = 16 * uint32_t(rng() % 40);
+    job.bg_thr = 16 * uint32_t(rng() % 40);
+    fdb::Bank bank;
+    bank.weight[0] = uint32_t(rng() % 1025);
+    bank.weight[1] = uint32_t(rng() % 1025);
+    for (bool& d : bank.dir_left) d = rng() % 2;
+
+    std::vector<fdb::EyePixel> plain[2], framed[2];
+    for (int r = 0; r < 2; ++r) {
+      plain[r].resize(size_t(width) * height);
+      framed[r].resize(size_t(padded_width) * padded_height);
+      for (auto& p : framed[r]) p.outside = true;
+      for (int y = 0; y < height; ++y)
+        for (int x = 0; x < width; ++x) {
+          fdb::EyePixel p;
+          p.valid = rng() % 100 < 70;
+          if (p.valid) {
+            p.y = int(rng() % 1024);
+            if (x % 2 == 0 && y % 2 == 0) {
+              p.cb = int(rng() % 1024);
+              p.cr = int(rng() % 1024);
+            }
+            p.q = int64_t(16 * (100 + rng() % 400));
+          }
+          holes += !p.valid;
+          plain[r][size_t(y) * width + x] = p;
+          framed[r][size_t(y + top) * padded_width + x + left] = p;
+        }
+    }
+    fdb::Job plain_job = job, framed_job = job;
+    plain_job.width = width;
+    plain_job.height = height;
+    framed_job.width = padded_width;
+    framed_job.height = padded_height;
+    fdb::BuildParams build;
+    for (int e = 0; e < 2; ++e) {
+      const fdb::FrameContext plain_ctx = fdb::frame_context(plain_job, bank, nullptr, build);
+      const fdb::FrameContext framed_ctx = fdb::frame_context(framed_job, bank, nullptr, build);
+      const fdb::EyeFrame a = fdb::hole_fill(plain_ctx, fdb::blend(plain_ctx, e, plain[0], plain[1]));
+      const fdb::EyeFrame b =
+          fdb::hole_fill(framed_ctx, fdb::blend(framed_ctx, e, framed[0], framed[1]));
+      for (int y = 0; y < padded_height; ++y)
+        for (int x = 0; x < padded_width; ++x) {
+          const bool inside = y >= top && y < top + height && x >= left && x < left + width;
+          const uint16_t luma = b.luma[size_t(y) * padded_width + x];
+          const bool site = x % 2 == 0 && y % 2 == 0;
+          const uint16_t cb = site ? b.chroma[size_t(y / 2) * padded_width + x] : 0;
+          const uint16_t cr = site ? b.chroma[size_t(y / 2) * padded_width + x + 1] : 0;
+          if (!inside) {
+            black_wrong += luma != 0 || (site && (cb != 512 || cr != 512));
+            continue;
+          }
+          const int px = x - left, py = y - top;
+          differ += luma != a.luma[size_t(py) * width + px];
+          if (site)
+            differ += cb != a.chroma[size_t(py / 2) * width + px] ||
+                      cr != a.chroma[size_t(py / 2) * width + px + 1];
+        }
+    }
+  }
+  check(holes > 0 && differ == 0 && black_wrong == 0, "mesh_outside_fill",
+        "%ld samples differ from the frame without its outside border, %ld outside samples not "
+        "black, %ld holes", differ, black_wrong, holes);
+}
+
+// Counters of meshes that exceed the ring, go back, sit at the ring's limit
+// or fall behind the forward path, against the rules rebuilt in the test
+void test_mesh_counters(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "mesh_counters", "scene missing");
+    return;
+  }
+  const int zrows = build.mesh_rows + 4;
+  const double centre_x = c.width / 2.0, centre_y = c.height / 2.0;
+  struct Kind {
+    const char* name;
+    int out_width, out_height;
+    KnotMap knot;
+    int want_drops;  // 1 some, 0 none, -1 either, and the same for the others
+    int want_flag;
+    int want_pace0, want_pace1;
+  };
+  const double slope = (zrows + 12.0) / c.width;
+  const Kind kinds[] = {
+      {"mesh_drops_rolled", c.width, c.height,
+       [&](int, int X, int Y, double& x, double& y) {
+         x = X;
+         y = Y + slope * (X - centre_x);
+       },
+       1, 1, -1, -1},
+      {"mesh_drops_back", c.width, c.height,
+       [&](int e, int X, int Y, double& x, double& y) {
+         x = X;
+         y = (e == 0 && Y >= 128) ? Y - 48 : Y;
+       },
+       1, 1, -1, 0},
+      {"mesh_zrows", c.width, c.height,
+       [&](int, int X, int Y, double& x, double& y) {
+         x = X;
+         y = X == c.width ? Y + zrows - 1 : Y;
+       },
+       0, 0, 0, 0},
+      {"mesh_zrows1", c.width, c.height,
+       [&](int, int X, int Y, double& x, double& y) {
+         x = X;
+         y = X == c.width ? Y + zrows : Y;
+       },
+       -1, 1, 0, 0},
+      {"mesh_pace_magnify", c.width, c.height,
+       [&](int e, int X, int Y, double& x, double& y) {
+         const double zoom = e == 0 ? 0.5 : 1.0;
+         x = centre_x + zoom * (X - centre_x);
+         y = centre_y + zoom * (Y - centre_y);
+       },
+       0, 0, 1, 0},
+      {"mesh_pace_minify", c.width / 2, c.height / 2,
+       [&](int, int X, int Y, double& x, double& y) {
+         x = 2.0 * X;
+         y = 2.0 * Y;
+       },
+       0, 0, 0, 0},
+      {"mesh_pace_identity", c.width, c.height, identity_knot, 0, 0, 0, 0},
+  };
+  fdb::Options options;
+  options.run_double = false;
+  for (const Kind& kind : kinds) {
+    const fdb::Job job = mesh_job(c.job, kind.out_width, kind.out_height, kind.knot);
+    const fdb::Result res = fdb::run_frame(job, c.ref, build, options);
+    const MeshExpect expect = expect_mesh(job, build);
+    std::string text;
+    const bool match = counters_match(res, expect, text);
+    const bool drops_ok = kind.want_drops < 0 || (res.mesh_drops > 0) == (kind.want_drops > 0);
+    const bool flag_ok = res.mesh_flag == (kind.want_flag > 0);
+    const bool pace_ok = (kind.want_pace0 < 0 || res.mesh_pace[0] == (kind.want_pace0 > 0)) &&
+                         (kind.want_pace1 < 0 || res.mesh_pace[1] == (kind.want_pace1 > 0));
+    const bool rows_ok = res.eye_rows[0] == uint32_t(kind.out_height) &&
+                         res.eye[0].luma.size() == size_t(kind.out_width) * kind.out_height;
+    check(match && drops_ok && flag_ok && pace_ok && rows_ok, kind.name, "%s, %ld outside pixels",
+          text.c_str(), expect.outside);
+  }
+}
+
+void test_mesh_projection(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(404);
+  long compared = 0, over = 0, integer_diff = 0, integer_checked = 0, ok_mismatch = 0;
+  double worst = 0.0;
+  for (int trial = 0; trial < 120; ++trial) {
+    fdb::BuildParams build = base_build;
+    build.depth_bits = 8 + int(rng() % 5);
+    const int width = 64 * (1 + int(rng() % 32));
+    const int height = 2 * (1 + int(rng() % 1024));
+    const fdb::Job job = random_job(rng, width, height);
+    const fdb::Bank bank = fdb::generate_bank(job, build);
+    const fdb::Geometry geometry(job, build);
+    const int code_max = (1 << build.depth_bits) - 1;
+    for (int k = 0; k < 2000; ++k) {
+      const int map = int(rng() % 4);
+      const int code = 1 + int(rng() % code_max);
+
+      // Integer p equals the release evaluator, also off the frame
+      const int x = int(rng() % (width + 200)) - 100, y = int(rng() % (height + 200)) - 100;
+      const fdb::ProjFixed a = fdb::project_fixed(bank.rev[map], x, y, code);
+      const fdb::ProjFixed b = fdb::project_fixed_mesh(
+          bank.rev[map], int64_t(x) << fdb::MESH_FRAC, int64_t(y) << fdb::MESH_FRAC, code);
+      ++integer_checked;
+      integer_diff += a.ok != b.ok || a.u != b.u || a.v != b.v || a.tx != b.tx ||
+                      a.ty != b.ty || a.w != b.w;
+
+      // Fractional p within 1/32 px of the double path
+      const int64_t fx = int64_t(rng() % (uint64_t(width) << fdb::MESH_FRAC));
+      const int64_t fy = int64_t(rng() % (uint64_t(height) << fdb::MESH_FRAC));
+      const fdb::ProjFixed pos = fdb::project_fixed_mesh(bank.rev[map], fx, fy, code);
+      const fdb::PosDouble ref = geometry.reverse(map / 2, map % 2, std::ldexp(double(fx), -18),
+                                                  std::ldexp(double(fy), -18), code);
+      if (!ref.ok || ref.u < -width || ref.u > 2.0 * width || ref.v < -height ||
+          ref.v > 2.0 * height)
+        continue;
+      if (!pos.ok) {
+        ++ok_mismatch;
+        continue;
+      }
+      const double err =
+          std::max(std::fabs(pos.u / 256.0 - ref.u), std::fabs(pos.v / 256.0 - ref.v));
+      ++compared;
+      over += err > 1.0 / 32;
+      worst = std::max(worst, err);
+    }
+  }
+  check(integer_diff == 0 && integer_checked > 0, "mesh_integer_p",
+        "%ld of %ld reverse evaluations at integer p differ from the release evaluator",
+        integer_diff, integer_checked);
+  check(over == 0 && ok_mismatch == 0 && compared > 100000, "mesh_positions_1_32",
+        "%ld positions at fractional p, %ld beyond 1/32 px, %ld not projected, worst %.5f px",
+        compared, over, ok_mismatch, worst);
+}
+
+void test_mesh_push(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "mesh_push_checks", "scene missing");
+    return;
+  }
+  const fdb::Job good = mesh_job(c.job, c.width / 2, c.height / 2, identity_knot);
+  struct Bad {
+    const char* what;
+    std::function<void(fdb::Job&)> change;
+  };
+  const Bad bad[] = {
+      {"width 96", [](fdb::Job& j) { j.out_width = 96; }},
+      {"width 0", [](fdb::Job& j) { j.out_width = 0; }},
+      {"width above frame", [&](fdb::Job& j) { j.out_width = uint32_t(c.width + 64); }},
+      {"odd height", [](fdb::Job& j) { j.out_height = 33; }},
+      {"height above frame", [&](fdb::Job& j) { j.out_height = uint32_t(c.height + 2); }},
+      {"mesh base", [](fdb::Job& j) { j.plane_addr[11] += 64; }},
+      {"mesh stride alignment", [](fdb::Job& j) { j.plane_stride[10] += 8; }},
+      {"mesh stride short", [](fdb::Job& j) { j.plane_stride[10] = 0; }},
+  };
+  std::string reason, refused_wrongly;
+  int accepted_bad = 0;
+  for (const Bad& b : bad) {
+    fdb::Job job = good;
+    b.change(job);
+    if (fdb::job_accepted(job, build, reason)) {
+      ++accepted_bad;
+      refused_wrongly += std::string(" ") + b.what;
+    }
+  }
+  // Garbage output size and mesh planes pass while the mesh is off
+  fdb::Job off = good;
+  off.mesh_en = 0;
+  off.out_width = 17;
+  off.out_height = 0xFFFF;
+  off.plane_addr[10] = 3;
+  off.plane_stride[11] = 5;
+  const bool good_ok = fdb::job_accepted(good, build, reason);
+  const bool off_ok = fdb::job_accepted(off, build, reason);
+  check(good_ok && off_ok && accepted_bad == 0, "mesh_push_checks",
+        "good job accepted %d, mesh off with garbage accepted %d, %d bad jobs accepted%s", good_ok,
+        off_ok, accepted_bad, refused_wrongly.c_str());
+}
+
+// Job and knot files written and read back, and older job files without the
+// mesh keys read as the mesh off
+void test_mesh_files(const std::string& scenes) {
+  const Case c = load_case(scenes + "/general");
+  if (!c.loaded) {
+    check(false, "mesh_case_files", "scene missing");
+    return;
+  }
+  const std::string folder = scenes + "/mesh_files";
+  std::string command = "mkdir -p '" + folder + "'";
+  const bool made = std::system(command.c_str()) == 0;
+  const fdb::Job job = mesh_job(c.job, 192, 130, [](int e, int X, int Y, double& x, double& y) {
+    x = 1.5 * X - 20.25 + e;
+    y = 0.75 * Y + 3.125;
+  });
+  bool written = made && fdb::write_job(folder + "/job0.txt", job);
+  for (int e = 0; e < 2; ++e)
+    written = written && fdb::write_knots(folder + "/k0_" + std::to_string(e) + ".raw", job.knots[e]);
+  fdb::Job back;
+  std::string error;
+  const bool read = fdb::read_job(folder + "/job0.txt", back, error) &&
+                    fdb::read_mesh(folder, 0, back, error);
+  const bool same = read && back.mesh_en == 1 && back.out_width == 192 && back.out_height == 130 &&
+                    back.plane_addr[10] == job.plane_addr[10] &&
+                    back.plane_stride[11] == job.plane_stride[11] &&
+                    back.knots[0] == job.knots[0] && back.knots[1] == job.knots[1];
+
+  // The release job file of the scene has none of the mesh keys
+  fdb::Job old;
+  const bool old_read = fdb::read_job(scenes + "/general/job0.txt", old, error);
+  const bool old_off = old_read && old.mesh_en == 0 && old.out_width == old.width &&
+                       old.out_height == old.height && fdb::output_width(old) == c.width;
+  check(written && same && old_off, "mesh_case_files",
+        "written %d, read back equal %d, release job file reads as the mesh off %d %s", written,
+        same, old_off, error.c_str());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: fdb_model_test SCENES [--band N] [--depth-bits N]\n");
+    std::fprintf(stderr, "usage: fdb_model_test SCENES [--band N] [--depth-bits N] [--mesh-rows N]\n");
     return 2;
   }
   const std::string scenes = argv[1];
@@ -630,6 +1232,7 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg == "--band") build.band = std::atoi(argv[i + 1]);
     if (arg == "--depth-bits") build.depth_bits = std::atoi(argv[i + 1]);
+    if (arg == "--mesh-rows") build.mesh_rows = std::atoi(argv[i + 1]);
   }
 
   test_recip();
@@ -644,6 +1247,15 @@ int main(int argc, char** argv) {
   test_psnr(scenes, build);
   test_invalid_row(scenes, build);
   test_wide_border(scenes, build);
+  test_mesh_identity(scenes, build);
+  test_mesh_shift(scenes, build);
+  test_mesh_exact();
+  test_mesh_saturation();
+  test_mesh_outside_fill();
+  test_mesh_counters(scenes, build);
+  test_mesh_projection(build);
+  test_mesh_push(scenes, build);
+  test_mesh_files(scenes);
 
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
