@@ -759,7 +759,9 @@ void test_mesh_identity(const std::string& scenes, const fdb::BuildParams& build
 }
 
 // An offset by whole pixels moves every reverse-warped pixel, and every pixel
-// that the blender leaves valid, by the same offset.
+// that the blender leaves valid, by the same offset. Blended pixels within the
+// expansion width of a side edge are left out, because the frame edge and the
+// outside area count as valid there while the unshifted frame has pixels.
 void test_mesh_shift(const std::string& scenes, const fdb::BuildParams& build) {
   const Case c = load_case(scenes + "/general");
   if (!c.loaded) {
@@ -806,7 +808,8 @@ void test_mesh_shift(const std::string& scenes, const fdb::BuildParams& build) {
           warped_diff += a.outside || a.valid != b.valid || a.y != b.y || a.cb != b.cb ||
                          a.cr != b.cr || a.q != b.q;
         }
-        if (blended[k].valid) {
+        const int reach = int(c.job.expand & 3);
+        if (blended[k].valid && x >= reach && x + shift_x < c.width - reach) {
           ++compared;
           valid_diff += on.eye[e].luma[k] != off.eye[e].luma[moved];
         }
@@ -1137,6 +1140,42 @@ void test_mesh_projection(const fdb::BuildParams& base_build) {
         compared, over, ok_mismatch, worst);
 }
 
+// The sums at a fractional p are floored to the formats of an integer pixel as
+// whole row sums, never term by term and never rounded. W shows it directly.
+void test_mesh_reduction() {
+  const int64_t half = int64_t(1) << (fdb::MESH_FRAC - 1);
+  struct Probe {
+    int64_t h0_x, h0_y, h1_x, x, y;
+    int code;
+  };
+  const Probe probes[] = {
+      {3, -3, 0, half + 5, half, 1},      // sum 15, terms 1.5 and -1.5
+      {1, 0, 0, half, 0, 1},              // exactly half a unit
+      {-1, 0, 0, half, 0, 1},             // minus half a unit
+      {5, 7, 0, 3 * half + 1, half - 1, 1},
+      {0, 0, 1, half, 0, 6},              // increment row, times the code
+      {0, 0, -3, half + 1, 0, 9},
+  };
+  int wrong = 0;
+  for (const Probe& probe : probes) {
+    fdb::Map map;
+    map.h0[0] = int64_t(1) << 28;
+    map.h0[4] = int64_t(1) << 28;
+    map.h0[8] = int64_t(1) << 44;
+    map.h0[6] = probe.h0_x;
+    map.h0[7] = probe.h0_y;
+    map.h1[6] = probe.h1_x;
+    const fdb::ProjFixed pos = fdb::project_fixed_mesh(map, probe.x, probe.y, probe.code);
+    const auto floor_div = [](int64_t a, int shift) { return a >> shift; };
+    const int64_t a2 = (int64_t(1) << 44) +
+                       floor_div(probe.h0_x * probe.x + probe.h0_y * probe.y, fdb::MESH_FRAC);
+    const int64_t b2 = floor_div(probe.h1_x * probe.x, fdb::MESH_FRAC);
+    wrong += pos.w != a2 + probe.code * b2;
+  }
+  check(wrong == 0, "mesh_reduction_floor",
+        "%d of 6 probes give another W than the floored row sums", wrong);
+}
+
 void test_mesh_push(const std::string& scenes, const fdb::BuildParams& build) {
   const Case c = load_case(scenes + "/general");
   if (!c.loaded) {
@@ -1190,7 +1229,7 @@ void test_mesh_files(const std::string& scenes) {
     check(false, "mesh_case_files", "scene missing");
     return;
   }
-  const std::string folder = scenes + "/mesh_files";
+  const std::string folder = scenes + "_mesh_files";
   std::string command = "mkdir -p '" + folder + "'";
   const bool made = std::system(command.c_str()) == 0;
   const fdb::Job job = mesh_job(c.job, 192, 130, [](int e, int X, int Y, double& x, double& y) {
@@ -1254,6 +1293,7 @@ int main(int argc, char** argv) {
   test_mesh_outside_fill();
   test_mesh_counters(scenes, build);
   test_mesh_projection(build);
+  test_mesh_reduction();
   test_mesh_push(scenes, build);
   test_mesh_files(scenes);
 

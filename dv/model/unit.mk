@@ -9,6 +9,7 @@ MODEL_CXXFLAGS   ?= -std=c++17 -O2 -Wall -Wextra -Werror -ffp-contract=off
 MODEL_PYTHON     ?= python3
 MODEL_BAND       ?= 32
 MODEL_DEPTH_BITS ?= 12
+MODEL_MESH_ROWS  ?= 32
 MODEL_SCENES     := $(MODEL_BUILD)/scenes_b$(MODEL_BAND)_d$(MODEL_DEPTH_BITS)
 
 MODEL_SOURCES    := fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp
@@ -48,6 +49,8 @@ scenes-model: $(MODEL_SCENES)/.done
 
 test-model: $(MODEL_BUILD)/fdb_ref $(MODEL_BUILD)/fdb_model_test $(MODEL_SCENES)/.done
 	@set -e; for scene in $(MODEL_SCENES)/*/; do \
-	  $(MODEL_BUILD)/fdb_ref --band $(MODEL_BAND) --depth-bits $(MODEL_DEPTH_BITS) $$scene; \
+	  $(MODEL_BUILD)/fdb_ref --band $(MODEL_BAND) --depth-bits $(MODEL_DEPTH_BITS) \
+	    --mesh-rows $(MODEL_MESH_ROWS) $$scene; \
 	done
-	$(MODEL_BUILD)/fdb_model_test $(MODEL_SCENES) --band $(MODEL_BAND) --depth-bits $(MODEL_DEPTH_BITS)
+	$(MODEL_BUILD)/fdb_model_test $(MODEL_SCENES) --band $(MODEL_BAND) --depth-bits $(MODEL_DEPTH_BITS) \
+	  --mesh-rows $(MODEL_MESH_ROWS)
