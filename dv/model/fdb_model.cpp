@@ -300,9 +300,9 @@ MeshFrame mesh_frame(const Job& job, const BuildParams& build) {
         window.y_top = std::min(range.y_hi, window.lo_eff + zrows - 1);
         release = window.lo_eff;
 
-        // Pace against the forward path with a slack of MESH_ROWS / 2 rows, doubled to stay integer
+        // Pace against the forward path with the ring slack of the build
         const int64_t lead = range.y_lo * width - int64_t(y) * out_width;
-        if (!first && 2 * lead < 2 * lead_max - build.mesh_rows * width) frame.pace[e] = true;
+        if (!first && lead < lead_max - int64_t(pace_slack(build)) * width) frame.pace[e] = true;
         lead_max = first ? lead : std::max(lead_max, lead);
         first = false;
       }

@@ -22,6 +22,12 @@ struct BuildParams {
   int mesh_rows  = 32;
 };
 
+// Rows a mesh may fall behind the forward path before it holds a shared ring
+inline int pace_slack(const BuildParams& build) {
+  const int wide = build.band > 16 ? build.band : 16;
+  return build.band - 1 < wide - 8 ? build.band - 1 : wide - 8;
+}
+
 constexpr int MAX_HEIGHT     = 2048;
 constexpr int MAP_XY_FRAC    = 28;
 constexpr int MAP_H1_XY_FRAC = 40;

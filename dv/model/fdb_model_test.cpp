@@ -701,7 +701,8 @@ MeshExpect expect_mesh(const fdb::Job& job, const fdb::BuildParams& build) {
         y_top = std::min(y_hi, lo_eff + zrows - 1);
         release = lo_eff;
         const double lead = double(y_lo) * width - double(y) * out_width;
-        if (!first && lead < lead_max - build.mesh_rows / 2.0 * width) expect.pace[e] = true;
+        if (!first && lead < lead_max - double(std::min(build.band - 1, std::max(build.band, 16) - 8)) * width)
+          expect.pace[e] = true;
         lead_max = first ? lead : std::max(lead_max, lead);
         first = false;
       }
