@@ -252,8 +252,8 @@ module fdb_wr_pack
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      last_x_r   <= X_BITS'(bank.job.width - 1'b1);
-      last_t_r   <= bank.job.height - 1'b1;
+      last_x_r   <= X_BITS'(bank.job.out_width - 1'b1);
+      last_t_r   <= bank.job.out_height - 1'b1;
       y_stride_r <= bank.job.plane[PLANE_Y].stride;
       c_stride_r <= bank.job.plane[PLANE_C].stride;
       y_row_r    <= bank.job.plane[PLANE_Y].addr;

@@ -119,9 +119,13 @@ module tb_wr;
   // ==========================================================================
   // Frame list and expected memory
   // ==========================================================================
+  // The planes are OUT_W x OUT_H (width, height); the eye view of the job
+  // (view_width, view_height) may be larger and must not be used.
   typedef struct {
     int                       width;
     int                       height;
+    int                       view_width;
+    int                       view_height;
     logic [AXI_ADDR_BITS-1:0] base[4];
     int                       stride[4];
   } frame_t;
@@ -152,8 +156,10 @@ module tb_wr;
 
   task automatic add_frame(int f, int width, int height);
     frame_t fr;
-    fr.width  = width;
-    fr.height = height;
+    fr.width       = width;
+    fr.height      = height;
+    fr.view_width  = width;
+    fr.view_height = height;
     for (int p = 0; p < 4; p++) begin
       fr.base[p]   = (AXI_ADDR_BITS'(gen * MAX_FRAMES + f) << 24) | (AXI_ADDR_BITS'(p) << 22)
                    | AXI_ADDR_BITS'(int'(rand32() % 64) << 8);
@@ -217,11 +223,14 @@ module tb_wr;
         load_delay <= load_delay - 1;
       end else if (next_load < num_frames && !bank[next_load%2].valid) begin
         bank_t bk;
-        bk            = '0;
-        bk.valid      = 1'b1;
-        bk.job.seq    = SEQ_BITS'(next_load);
-        bk.job.width  = DIM_BITS'(frames[next_load].width);
-        bk.job.height = DIM_BITS'(frames[next_load].height);
+        bk                = '0;
+        bk.valid          = 1'b1;
+        bk.job.seq        = SEQ_BITS'(next_load);
+        bk.job.width      = DIM_BITS'(frames[next_load].view_width);
+        bk.job.height     = DIM_BITS'(frames[next_load].view_height);
+        bk.job.mesh_en    = frames[next_load].view_width != frames[next_load].width;
+        bk.job.out_width  = DIM_BITS'(frames[next_load].width);
+        bk.job.out_height = DIM_BITS'(frames[next_load].height);
         for (int p = 0; p < 4; p++) begin
           bk.job.plane[int'(PLANE_E0_Y)+p].addr   = frames[next_load].base[p];
           bk.job.plane[int'(PLANE_E0_Y)+p].stride = frames[next_load].stride[p];
@@ -520,15 +529,28 @@ module tb_wr;
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  task automatic restart(int count, int width_max, int height_max, bit fixed_width);
+  // With grid set, each frame writes an output grid narrower and shorter
+  // than its eye view, down to 64 pixels by two rows.
+  task automatic restart(int count, int width_max, int height_max, bit fixed_width,
+                         bit grid = 1'b0);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     gen++;
     num_frames = count;
     clear_expected();
     for (int f = 0; f < count; f++) begin
-      add_frame(f, fixed_width ? width_max : 64 * (1 + int'(rand32() % (width_max / 64))),
-                2 * (1 + int'(rand32() % (height_max / 2))));
+      if (grid) begin
+        int out_width;
+        int out_height;
+        out_width  = 64 * (1 + int'(rand32() % (width_max / 64 - 1)));
+        out_height = (rand32() % 4 == 0) ? 2 : 2 * (1 + int'(rand32() % (height_max / 2)));
+        add_frame(f, out_width, out_height);
+        frames[f].view_width  = out_width + 64 * (1 + int'(rand32() % ((MAX_WIDTH - out_width) / 64)));
+        frames[f].view_height = out_height + 2 * int'(rand32() % 1000);
+      end else begin
+        add_frame(f, fixed_width ? width_max : 64 * (1 + int'(rand32() % (width_max / 64))),
+                  2 * (1 + int'(rand32() % (height_max / 2))));
+      end
     end
     for (int e = 0; e < 2; e++) begin
       accepted[e]     = 0;
@@ -635,6 +657,14 @@ module tb_wr;
     end
     score("frozen channels");
     $display("tb_wr: %0d cycles with AW, W and B stalled together", all_stalled);
+
+    // Output grid smaller than the eye view
+    freeze_mode  = 1'b0;
+    idle_percent = IDLE_PERCENT;
+    restart(20, TEST_WIDTH, 8, 1'b0, 1'b1);
+    wait_done(20);
+    check_all_written();
+    score("output grid");
 
     $display("tb_wr: %0d bursts, %0d error responses, %0d row counter updates, %0d checks", bursts,
              err_total, row_updates, checks);
