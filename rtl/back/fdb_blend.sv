@@ -103,8 +103,8 @@ module fdb_blend
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      last_x_r   <= X_BITS'(bank.job.width - 1'b1);
-      last_t_r   <= bank.job.height - 1'b1;
+      last_x_r   <= X_BITS'(bank.job.out_width - 1'b1);
+      last_t_r   <= bank.job.out_height - 1'b1;
       w0_r       <= bank.weight[EYE];
       w1_r       <= WEIGHT_BITS'(WEIGHT_ONE) - bank.weight[EYE];
       thr_r      <= bank.job.blend_thr;
@@ -210,6 +210,8 @@ module fdb_blend
   // ==========================================================================
   // Hole expansion
   // ==========================================================================
+  // An outside pixel is neither valid nor a hole, like a position beyond
+  // the frame edge, so it neither spreads a hole nor takes one.
   logic [1:0][LOOK-2:0] hist_r;
   logic [1:0]           hole;
   logic [1:0]           keep;
@@ -217,12 +219,12 @@ module fdb_blend
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       logic expanded;
-      hole[r]  = !win_r[0].pix[r].valid;
+      hole[r]  = !win_r[0].pix[r].valid && !win_r[0].pix[r].outside;
       expanded = hole[r];
       for (int k = 1; k < LOOK; k++) begin
         if (k <= int'(expand_r)) begin
           if (dir_left_r[r]) begin
-            expanded = expanded || (in_row[k] && !win_r[k].pix[r].valid);
+            expanded = expanded || (in_row[k] && !win_r[k].pix[r].valid && !win_r[k].pix[r].outside);
           end else begin
             expanded = expanded || hist_r[r][k-1];
           end
@@ -399,7 +401,10 @@ module fdb_blend
 
     cand        = (|s3_keep_r) ? s3_keep_r : {s3_pix_r[1].valid, s3_pix_r[0].valid};
 
-    if ((w0_r == WEIGHT_BITS'(WEIGHT_ONE)) && s3_pix_r[0].valid) begin
+    if (s3_pix_r[0].outside) begin
+      result         = '0;
+      result.outside = 1'b1;
+    end else if ((w0_r == WEIGHT_BITS'(WEIGHT_ONE)) && s3_pix_r[0].valid) begin
       result = s3_pix_r[0];
     end else if ((w1_r == WEIGHT_BITS'(WEIGHT_ONE)) && s3_pix_r[1].valid) begin
       result = s3_pix_r[1];
@@ -454,6 +459,15 @@ module fdb_blend
     ))
     else $error("reference %0d pixel changed while stalled", r);
   end
+  a_outside_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    join_fire |-> (i_pix[0].outside == i_pix[1].outside))
+  else $error("the two references disagree on an outside pixel");
+  a_outside_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (join_fire && i_pix[0].outside) |-> (i_pix[0] == i_pix[1]) && !i_pix[0].valid
+        && ({i_pix[0].y, i_pix[0].cb, i_pix[0].cr, i_pix[0].q} == '0))
+  else $error("outside pixel with other fields set");
   a_out_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> out_ready)
   else $error("blended pixel with no output space");
@@ -472,8 +486,11 @@ module fdb_blend
   else $error("window overflow");
   a_hole_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !o_pix.valid) |-> (o_pix == '0))
-  else $error("hole with nonzero fields");
+    (o_valid && !o_pix.valid) |-> ({o_pix.y, o_pix.cb, o_pix.cr, o_pix.q} == '0))
+  else $error("hole or outside pixel with nonzero fields");
+  a_outside_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && o_pix.outside) |-> !o_pix.valid)
+  else $error("pixel both outside and valid");
   a_no_ready_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> (o_pix_ready == 2'b00))
   else $error("pixel accepted outside a frame");

@@ -69,9 +69,13 @@ module tb_blend;
   // ==========================================================================
   // Frames and reference model
   // ==========================================================================
+  // A frame is OUT_W x OUT_H pixels (width, height). The eye view of the job
+  // (view_width, view_height) is larger on output grid frames.
   typedef struct {
     int                     width;
     int                     height;
+    int                     view_width;
+    int                     view_height;
     logic [WEIGHT_BITS-1:0] weight;
     logic [QDEPTH_BITS-1:0] thr;
     logic [1:0]             expand;
@@ -93,19 +97,27 @@ module tb_blend;
 
   function automatic epix_t random_pix(int q_base);
     epix_t p;
-    p.valid = 1'b1;
-    p.y     = PIX_BITS'(rand32());
-    p.cb    = PIX_BITS'(rand32());
-    p.cr    = PIX_BITS'(rand32());
-    p.q     = QDEPTH_BITS'(q_base + int'(rand32() % 256));
+    p.outside = 1'b0;
+    p.valid   = 1'b1;
+    p.y       = PIX_BITS'(rand32());
+    p.cb      = PIX_BITS'(rand32());
+    p.cr      = PIX_BITS'(rand32());
+    p.q       = QDEPTH_BITS'(q_base + int'(rand32() % 256));
     return p;
   endfunction
 
-  task automatic make_frame(int f, bit full_width);
+  task automatic make_frame(int f, bit full_width, bit grid);
     frame_t fr;
     int     q_base;
-    fr.width  = full_width ? MAX_W : 64 * (1 + int'(rand32() % (MAX_W / 64)));
-    fr.height = full_width ? MAX_H : 2 * (1 + int'(rand32() % (MAX_H / 2)));
+    fr.width       = full_width ? MAX_W : 64 * (1 + int'(rand32() % (MAX_W / 64)));
+    fr.height      = full_width ? MAX_H : 2 * (1 + int'(rand32() % (MAX_H / 2)));
+    fr.view_width  = fr.width;
+    fr.view_height = fr.height;
+    if (grid) begin
+      fr.width       = 64 * (1 + int'(rand32() % (MAX_W / 64 - 1)));
+      fr.view_width  = fr.width + 64 * (1 + int'(rand32() % ((MAX_WIDTH - fr.width) / 64)));
+      fr.view_height = fr.height + 2 * int'(rand32() % 1000);
+    end
     case (rand32() % 4)
       0: fr.weight = 11'd0;
       1: fr.weight = 11'd512;
@@ -138,6 +150,10 @@ module tb_blend;
       end
     end
 
+    if (grid) begin
+      add_outside(f);
+    end
+
     for (int t = 0; t < fr.height; t++) begin
       for (int x = 0; x < fr.width; x++) begin
         expected[f][t*fr.width+x] = model(f, x, t);
@@ -145,11 +161,56 @@ module tb_blend;
     end
   endtask
 
+  // Outside pixels, the same in both references: rows entirely outside,
+  // lens-like margins at both ends, scattered runs of outside pixels, and
+  // rows that hold only outside pixels and holes.
+  task automatic add_outside(int f);
+    int    w;
+    epix_t outside_pix;
+    w                   = frames[f].width;
+    outside_pix         = '0;
+    outside_pix.outside = 1'b1;
+    for (int t = 0; t < frames[f].height; t++) begin
+      int mode;
+      int left;
+      int right;
+      mode  = int'(rand32() % 6);
+      left  = int'(rand32() % (w / 2));
+      right = int'(rand32() % (w / 2));
+      for (int x = 0; x < w; x++) begin
+        bit outside;
+        int i;
+        i = t * w + x;
+        case (mode)
+          0: outside = 1'b1;
+          1: outside = (x < left) || (x >= w - right);
+          2: outside = (x < left);
+          3: outside = chance(20);
+          4: outside = chance(60);
+          default: begin
+            outside = chance(50);
+            if (!outside) begin
+              source[f][0][i] = '0;
+              source[f][1][i] = '0;
+            end
+          end
+        endcase
+        if (outside) begin
+          source[f][0][i] = outside_pix;
+          source[f][1][i] = outside_pix;
+        end
+      end
+    end
+  endtask
+
+  // Outside pixels, like positions beyond the row, are no holes.
   function automatic bit is_hole(int f, int r, int x, int t);
+    epix_t p;
     if (x < 0 || x >= frames[f].width) begin
       return 1'b0;
     end
-    return !source[f][r][t*frames[f].width+x].valid;
+    p = source[f][r][t*frames[f].width+x];
+    return !p.valid && !p.outside;
   endfunction
 
   function automatic epix_t model(int f, int x, int t);
@@ -160,6 +221,12 @@ module tb_blend;
     int    w1;
     w0 = int'(frames[f].weight);
     w1 = 1024 - w0;
+    if (source[f][0][t*frames[f].width+x].outside) begin
+      epix_t o;
+      o         = '0;
+      o.outside = 1'b1;
+      return o;
+    end
     for (int r = 0; r < 2; r++) begin
       bit xh;
       p[r] = source[f][r][t*frames[f].width+x];
@@ -188,6 +255,7 @@ module tb_blend;
       if (d > longint'(frames[f].thr) || -d > longint'(frames[f].thr)) begin
         return (d > 0) ? p[0] : p[1];
       end
+      b.outside = 1'b0;
       b.valid = 1'b1;
       b.y = PIX_BITS'((w0 * int'(p[0].y) + w1 * int'(p[1].y) + 512) >> 10);
       b.cb = PIX_BITS'((w0 * int'(p[0].cb) + w1 * int'(p[1].cb) + 512) >> 10);
@@ -220,8 +288,11 @@ module tb_blend;
       bk                    = '0;
       bk.valid              = 1'b1;
       bk.job.seq            = SEQ_BITS'(next_load);
-      bk.job.width          = DIM_BITS'(frames[next_load].width);
-      bk.job.height         = DIM_BITS'(frames[next_load].height);
+      bk.job.width          = DIM_BITS'(frames[next_load].view_width);
+      bk.job.height         = DIM_BITS'(frames[next_load].view_height);
+      bk.job.mesh_en        = frames[next_load].view_width != frames[next_load].width;
+      bk.job.out_width      = DIM_BITS'(frames[next_load].width);
+      bk.job.out_height     = DIM_BITS'(frames[next_load].height);
       bk.job.blend_thr      = frames[next_load].thr;
       bk.job.expand         = frames[next_load].expand;
       bk.weight[EYE]        = frames[next_load].weight;
@@ -335,12 +406,12 @@ module tb_blend;
   int passed = 0;
   int failed = 0;
 
-  task automatic restart(int count, bit full_width);
+  task automatic restart(int count, bit full_width, bit grid = 1'b0);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     num_frames = count;
     for (int f = 0; f < count; f++) begin
-      make_frame(f, full_width);
+      make_frame(f, full_width, grid);
     end
     produced  = 0;
     first_out = -1;
@@ -402,6 +473,12 @@ module tb_blend;
     score("full rate");
     $display("tb_blend: %0d pixels in %0d cycles, %.3f pixels per clock", produced,
              last_out - first_out + 1, real'(produced) / real'(last_out - first_out + 1));
+
+    idle_percent  = 20;
+    stall_percent = BP_PERCENT;
+    restart(MAX_FRAMES, 1'b0, 1'b1);
+    wait_frames(MAX_FRAMES);
+    score("outside pixels on an output grid");
 
     $display("tb_blend: %0d pixels checked", checks);
     $display("blend: %0d passed, %0d failed", passed, failed);
