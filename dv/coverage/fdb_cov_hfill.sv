@@ -36,14 +36,14 @@ module fdb_cov_hfill #(
 
 endmodule
 
-bind fdb_hfill fdb_cov_hfill #(
+bind fdb_hfill_fill fdb_cov_hfill #(
     .LEN_BITS(X_BITS + 1)
 ) u_cov_hfill (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_start    (yrun_pop),
+    .i_start    (o_yrun_pop),
     .i_has_left (has_left),
     .i_has_right(has_right),
     .i_len      (len),
-    .i_narrow   (narrow_r)
+    .i_narrow   (i_narrow)
 );

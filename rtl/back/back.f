@@ -7,4 +7,5 @@ rtl/back/fdb_hfill_interp.sv
 rtl/back/fdb_hfill_runq.sv
 rtl/back/fdb_hfill_track.sv
 rtl/back/fdb_hfill_in.sv
+rtl/back/fdb_hfill_fill.sv
 rtl/back/fdb_hfill.sv

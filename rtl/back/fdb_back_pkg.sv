@@ -68,7 +68,7 @@ package fdb_back_pkg;
     qdepth_t           q;
   } crun_t;
 
-  // Filled row above, luma and chroma
+  // Run border, luma and chroma
   typedef struct packed {
     pix_t    y;
     qdepth_t q;
@@ -79,5 +79,19 @@ package fdb_back_pkg;
     pix_t    cr;
     qdepth_t q;
   } cfill_t;
+
+  // Filled row above, black at outside pixels
+  typedef struct packed {
+    logic    outside;
+    pix_t    y;
+    qdepth_t q;
+  } yabove_t;
+
+  typedef struct packed {
+    logic    outside;
+    pix_t    cb;
+    pix_t    cr;
+    qdepth_t q;
+  } cabove_t;
 
 endpackage

@@ -21,16 +21,6 @@ module fdb_hfill
   localparam int LEVEL_BITS = $clog2(OUT_DEPTH + 1);
   localparam int YRUN_DEPTH = 2 * MAX_WIDTH;
   localparam int CRUN_DEPTH = MAX_WIDTH;
-  localparam int DELAY = FILL_INTERP_LAT;
-  localparam int LIM_BITS = X_BITS + 1;
-  localparam logic [PIX_BITS-1:0] CHROMA_ZERO = PIX_BITS'(512);
-
-  typedef enum logic [1:0] {
-    WIDE_UP    = 2'd0,
-    WIDE_LEFT  = 2'd1,
-    WIDE_RIGHT = 2'd2,
-    WIDE_BACK  = 2'd3
-  } wide_e;
 
   // ==========================================================================
   // Row entry and run table
@@ -168,7 +158,7 @@ module fdb_hfill
       if (start) begin
         active_r <= 1'b1;
         t_r      <= '0;
-        need_r   <= (bank.job.height > DIM_BITS'(2)) ? 2'd3 : 2'd2;
+        need_r   <= (bank.job.out_height > DIM_BITS'(2)) ? 2'd3 : 2'd2;
       end else if (issue) begin
         if (row_end) begin
           t_r         <= t_r + 1'b1;
@@ -185,8 +175,8 @@ module fdb_hfill
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      last_x_r  <= X_BITS'(bank.job.width - 1'b1);
-      last_t_r  <= bank.job.height - 1'b1;
+      last_x_r  <= X_BITS'(bank.job.out_width - 1'b1);
+      last_t_r  <= bank.job.out_height - 1'b1;
       narrow_r  <= bank.job.narrow;
       cnarrow_r <= 3'((4'(bank.job.narrow) + 4'd1) >> 1);
       bg_thr_r  <= bank.job.bg_thr;
@@ -214,15 +204,15 @@ module fdb_hfill
     end
   end
 
-  logic   [    FILL_SLOTS-1:0][$bits(epix_t)-1:0] line_rdata;
-  logic   [$bits(yfill_t)-1:0]                    yfill_rdata;
-  logic   [$bits(cfill_t)-1:0]                    cfill_rdata;
-  logic                                           yfill_wen;
-  logic   [        X_BITS-1:0]                    yfill_waddr;
-  yfill_t                                         yfill_wdata;
-  logic                                           cfill_wen;
-  logic   [        X_BITS-2:0]                    cfill_waddr;
-  cfill_t                                         cfill_wdata;
+  logic    [     FILL_SLOTS-1:0][$bits(epix_t)-1:0] line_rdata;
+  logic    [$bits(yabove_t)-1:0]                    yfill_rdata;
+  logic    [$bits(cabove_t)-1:0]                    cfill_rdata;
+  logic                                             yfill_wen;
+  logic    [         X_BITS-1:0]                    yfill_waddr;
+  yabove_t                                          yfill_wdata;
+  logic                                             cfill_wen;
+  logic    [         X_BITS-2:0]                    cfill_waddr;
+  cabove_t                                          cfill_wdata;
 
   for (genvar k = 0; k < FILL_SLOTS; k++) begin : g_line
     fdb_ram_1r1w #(
@@ -240,7 +230,7 @@ module fdb_hfill
   end
 
   fdb_ram_1r1w #(
-      .WIDTH($bits(yfill_t)),
+      .WIDTH($bits(yabove_t)),
       .DEPTH(MAX_WIDTH)
   ) u_yfill (
       .i_clk  (i_clk),
@@ -253,7 +243,7 @@ module fdb_hfill
   );
 
   fdb_ram_1r1w #(
-      .WIDTH($bits(cfill_t)),
+      .WIDTH($bits(cabove_t)),
       .DEPTH(MAX_WIDTH / 2)
   ) u_cfill (
       .i_clk  (i_clk),
@@ -303,18 +293,18 @@ module fdb_hfill
 
   // RAM read data are registered before any use, because a macro read
   // followed by the run check does not fit in one clock.
-  logic                                         d1_valid_r;
-  logic [    FILL_SLOTS-1:0][$bits(epix_t)-1:0] d1_line_r;
-  logic [$bits(yfill_t)-1:0]                    d1_yfill_r;
-  logic [$bits(cfill_t)-1:0]                    d1_cfill_r;
-  logic [        X_BITS-1:0]                    d1_x_r;
-  logic [FILL_SLOT_BITS-1:0]                    d1_slot1_r;
-  logic [FILL_SLOT_BITS-1:0]                    d1_slot2_r;
-  logic                                         d1_first_r;
-  logic                                         d1_up_r;
-  logic                                         d1_down1_r;
-  logic                                         d1_down2_r;
-  logic                                         d1_site_r;
+  logic                                          d1_valid_r;
+  logic [     FILL_SLOTS-1:0][$bits(epix_t)-1:0] d1_line_r;
+  logic [$bits(yabove_t)-1:0]                    d1_yfill_r;
+  logic [$bits(cabove_t)-1:0]                    d1_cfill_r;
+  logic [         X_BITS-1:0]                    d1_x_r;
+  logic [ FILL_SLOT_BITS-1:0]                    d1_slot1_r;
+  logic [ FILL_SLOT_BITS-1:0]                    d1_slot2_r;
+  logic                                          d1_first_r;
+  logic                                          d1_up_r;
+  logic                                          d1_down1_r;
+  logic                                          d1_down2_r;
+  logic                                          d1_site_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,10 +329,10 @@ module fdb_hfill
     d1_site_r  <= e1_site_r;
   end
 
-  // The hole flag runs from the centre's valid bit through both run
-  // trackers to the fill class, so its select has a copy of its own. The
+  // The hole flag runs from the centre's valid and outside bits through both
+  // run trackers to the fill class, so their select has a copy of its own. The
   // data fields share the other copies, to keep each under 64 loads.
-  localparam int CENTRE_VALID = 0;
+  localparam int CENTRE_CLASS = 0;
   localparam int CENTRE_Y = 1;
   localparam int CENTRE_CHROMA = 2;
   localparam int CENTRE_Q = 3;
@@ -357,370 +347,79 @@ module fdb_hfill
 
   assign d1_pix = d1_line_r;
 
-  epix_t  centre;
+  epix_t   centre;
   // Chroma of the row below the centre is never a candidate.
   /* verilator lint_off UNUSEDSIGNAL */
-  epix_t  down1;
+  epix_t   down1;
   /* verilator lint_on UNUSEDSIGNAL */
-  epix_t  down2;
-  yfill_t up;
-  cfill_t cup;
+  epix_t   down2;
+  yabove_t up;
+  cabove_t cup;
 
-  assign centre.valid = d1_pix[d1_slot_r[CENTRE_VALID]].valid;
-  assign centre.y     = d1_pix[d1_slot_r[CENTRE_Y]].y;
-  assign centre.cb    = d1_pix[d1_slot_r[CENTRE_CHROMA]].cb;
-  assign centre.cr    = d1_pix[d1_slot_r[CENTRE_CHROMA]].cr;
-  assign centre.q     = d1_pix[d1_slot_r[CENTRE_Q]].q;
+  assign centre.outside = d1_pix[d1_slot_r[CENTRE_CLASS]].outside;
+  assign centre.valid   = d1_pix[d1_slot_r[CENTRE_CLASS]].valid;
+  assign centre.y       = d1_pix[d1_slot_r[CENTRE_Y]].y;
+  assign centre.cb      = d1_pix[d1_slot_r[CENTRE_CHROMA]].cb;
+  assign centre.cr      = d1_pix[d1_slot_r[CENTRE_CHROMA]].cr;
+  assign centre.q       = d1_pix[d1_slot_r[CENTRE_Q]].q;
 
-  assign down1        = epix_t'(d1_line_r[d1_slot1_r]);
-  assign down2        = epix_t'(d1_line_r[d1_slot2_r]);
-  assign up           = yfill_t'(d1_yfill_r);
-  assign cup          = cfill_t'(d1_cfill_r);
+  assign down1          = epix_t'(d1_line_r[d1_slot1_r]);
+  assign down2          = epix_t'(d1_line_r[d1_slot2_r]);
+  assign up             = yabove_t'(d1_yfill_r);
+  assign cup            = cabove_t'(d1_cfill_r);
 
-  // Luma run
-  logic              hole;
-  logic              has_left;
-  logic              has_right;
-  logic   [X_BITS:0] len;
-  // Only narrow runs read the distances, which are then 1 to 4.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [X_BITS:0] dist_left;
-  logic   [X_BITS:0] dist_right;
-  /* verilator lint_on UNUSEDSIGNAL */
-  yfill_t            left_now;
-  yfill_t            right;
+  // ==========================================================================
+  // Run tracking and fill
+  // ==========================================================================
+  logic    [X_BITS-1:0] fill_x;
+  logic                 fill_site;
+  logic                 fill_outside;
+  opix_t                result;
+  qdepth_t              result_q;
 
-  assign hole = !centre.valid;
-
-  fdb_hfill_track #(
-      .LEN_BITS (X_BITS + 1),
-      .DATA_BITS($bits(yfill_t))
-  ) u_track_y (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_step         (d1_valid_r),
-      .i_first        (d1_first_r),
-      .i_hole         (hole),
-      .i_data         ({centre.y, centre.q}),
-      .i_rec_has_right(yrun.has_right),
-      .i_rec_len      (yrun.len),
-      .i_rec_data     ({yrun.y, yrun.q}),
-      .o_pop          (yrun_pop),
-      .o_has_left     (has_left),
-      .o_has_right    (has_right),
-      .o_len          (len),
-      .o_dist_left    (dist_left),
-      .o_dist_right   (dist_right),
-      .o_left         (left_now),
-      .o_right        (right)
+  fdb_hfill_fill u_fill (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (d1_valid_r),
+      .i_x        (d1_x_r),
+      .i_first    (d1_first_r),
+      .i_site     (d1_site_r),
+      .i_up_row   (d1_up_r),
+      .i_down1_row(d1_down1_r),
+      .i_down2_row(d1_down2_r),
+      .i_centre   (centre),
+      .i_down1    (down1),
+      .i_down2    (down2),
+      .i_up       (up),
+      .i_cup      (cup),
+      .i_yrun     (yrun),
+      .o_yrun_pop (yrun_pop),
+      .i_crun     (crun),
+      .o_crun_pop (crun_pop),
+      .i_narrow   (narrow_r),
+      .i_cnarrow  (cnarrow_r),
+      .i_bg_thr   (bg_thr_r),
+      .o_valid    (push),
+      .o_x        (fill_x),
+      .o_site     (fill_site),
+      .o_outside  (fill_outside),
+      .o_pix      (result),
+      .o_q        (result_q)
   );
 
-  // Chroma run, advanced on chroma sites only
-  logic                site;
-  logic                chas_left;
-  logic                chas_right;
-  logic   [X_BITS-1:0] clen;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [X_BITS-1:0] cdist_left;
-  logic   [X_BITS-1:0] cdist_right;
-  /* verilator lint_on UNUSEDSIGNAL */
-  cfill_t              cleft_now;
-  cfill_t              cright;
+  // Filled rows
+  assign yfill_wen           = push;
+  assign yfill_waddr         = fill_x;
+  assign yfill_wdata.outside = fill_outside;
+  assign yfill_wdata.y       = result.y;
+  assign yfill_wdata.q       = result_q;
 
-  assign site = d1_valid_r && d1_site_r;
-
-  fdb_hfill_track #(
-      .LEN_BITS (X_BITS),
-      .DATA_BITS($bits(cfill_t))
-  ) u_track_c (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_step         (site),
-      .i_first        (d1_first_r),
-      .i_hole         (hole),
-      .i_data         ({centre.cb, centre.cr, centre.q}),
-      .i_rec_has_right(crun.has_right),
-      .i_rec_len      (crun.len),
-      .i_rec_data     ({crun.cb, crun.cr, crun.q}),
-      .o_pop          (crun_pop),
-      .o_has_left     (chas_left),
-      .o_has_right    (chas_right),
-      .o_len          (clen),
-      .o_dist_left    (cdist_left),
-      .o_dist_right   (cdist_right),
-      .o_left         (cleft_now),
-      .o_right        (cright)
-  );
-
-  // ==========================================================================
-  // Stage 2: candidates and fill class
-  // ==========================================================================
-  logic                                                       e2_valid_r;
-  logic    [    X_BITS-1:0]                                   e2_x_r;
-  logic                                                       e2_site_r;
-  epix_t                                                      e2_centre_r;
-  logic                                                       e2_narrow_r;
-  wide_e                                                      e2_wide_r;
-  logic                                                       e2_up_r;
-  yfill_t                                                     e2_left_r;
-  yfill_t                                                     e2_right_r;
-  yfill_t                                                     e2_above_r;
-  logic                                                       e2_cnarrow_r;
-  wide_e                                                      e2_cwide_r;
-  cfill_t                                                     e2_cleft_r;
-  cfill_t                                                     e2_cright_r;
-  pix_t                                                       e2_cabove_cb_r;
-  pix_t                                                       e2_cabove_cr_r;
-  logic    [FILL_CANDS-1:0]                                   e2_present_r;
-  logic    [FILL_CANDS-1:0][FILL_DIST_BITS-1:0]               e2_dist_r;
-  qdepth_t [FILL_CANDS-1:0]                                   e2_q_r;
-  logic    [FILL_CANDS-1:0][               0:0][PIX_BITS-1:0] e2_val_r;
-  logic    [FILL_CANDS-1:0]                                   e2_cpresent_r;
-  logic    [FILL_CANDS-1:0][FILL_DIST_BITS-1:0]               e2_cdist_r;
-  qdepth_t [FILL_CANDS-1:0]                                   e2_cq_r;
-  logic    [FILL_CANDS-1:0][               1:0][PIX_BITS-1:0] e2_cval_r;
-
-  function automatic wide_e wide_class(input logic has_l, input logic has_r);
-    if (!has_l && !has_r) begin
-      return WIDE_UP;
-    end
-    if (!has_l) begin
-      return WIDE_RIGHT;
-    end
-    if (!has_r) begin
-      return WIDE_LEFT;
-    end
-    return WIDE_BACK;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e2_valid_r <= 1'b0;
-    end else begin
-      e2_valid_r <= d1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic   down1_ok;
-    logic   down2_ok;
-    yfill_t below;
-
-    down1_ok = d1_down1_r && down1.valid;
-    down2_ok = d1_down2_r && down2.valid;
-    below.y  = down1_ok ? down1.y : down2.y;
-    below.q  = down1_ok ? down1.q : down2.q;
-
-    e2_x_r <= d1_x_r;
-    e2_site_r <= d1_site_r;
-    e2_centre_r <= centre;
-    e2_up_r <= d1_up_r;
-    e2_above_r <= up;
-    e2_cabove_cb_r <= cup.cb;
-    e2_cabove_cr_r <= cup.cr;
-
-    // Luma
-    e2_narrow_r <= has_left && has_right && (len <= LIM_BITS'(narrow_r));
-    e2_wide_r <= wide_class(has_left, has_right);
-    e2_left_r <= left_now;
-    e2_right_r <= right;
-
-    e2_present_r <= {down1_ok || down2_ok, d1_up_r, 1'b1, 1'b1};
-    e2_dist_r[0] <= FILL_DIST_BITS'(dist_left);
-    e2_dist_r[1] <= FILL_DIST_BITS'(dist_right);
-    e2_dist_r[2] <= FILL_DIST_BITS'(1);
-    e2_dist_r[3] <= down1_ok ? FILL_DIST_BITS'(1) : FILL_DIST_BITS'(2);
-    // Absent candidates are zeroed so that no unknown RAM word reaches the
-    // weighted sums, where a zero weight would not mask it in simulation.
-    e2_q_r[0] <= left_now.q;
-    e2_q_r[1] <= right.q;
-    e2_q_r[2] <= d1_up_r ? up.q : '0;
-    e2_q_r[3] <= (down1_ok || down2_ok) ? below.q : '0;
-    e2_val_r[0] <= left_now.y;
-    e2_val_r[1] <= right.y;
-    e2_val_r[2] <= d1_up_r ? up.y : '0;
-    e2_val_r[3] <= (down1_ok || down2_ok) ? below.y : '0;
-
-    // Chroma
-    e2_cnarrow_r <= chas_left && chas_right && (clen <= X_BITS'(cnarrow_r));
-    e2_cwide_r <= wide_class(chas_left, chas_right);
-    e2_cleft_r <= cleft_now;
-    e2_cright_r <= cright;
-    e2_cpresent_r <= {down2_ok, d1_up_r, 1'b1, 1'b1};
-    e2_cdist_r <= {
-      FILL_DIST_BITS'(1),
-      FILL_DIST_BITS'(1),
-      FILL_DIST_BITS'(cdist_right),
-      FILL_DIST_BITS'(cdist_left)
-    };
-    e2_cq_r[0] <= cleft_now.q;
-    e2_cq_r[1] <= cright.q;
-    e2_cq_r[2] <= d1_up_r ? cup.q : '0;
-    e2_cq_r[3] <= down2_ok ? down2.q : '0;
-    e2_cval_r[0] <= {cleft_now.cr, cleft_now.cb};
-    e2_cval_r[1] <= {cright.cr, cright.cb};
-    e2_cval_r[2] <= d1_up_r ? {cup.cr, cup.cb} : '0;
-    e2_cval_r[3] <= down2_ok ? {down2.cr, down2.cb} : '0;
-  end
-
-  // ==========================================================================
-  // Narrow fill
-  // ==========================================================================
-  logic    [0:0][PIX_BITS-1:0] interp_y;
-  qdepth_t                     interp_q;
-  logic    [1:0][PIX_BITS-1:0] interp_c;
-  // The chroma fill keeps the depth of the luma fill at its site.
-  /* verilator lint_off UNUSEDSIGNAL */
-  qdepth_t                     interp_cq;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  fdb_hfill_interp #(
-      .NCH(1)
-  ) u_interp_y (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (e2_valid_r),
-      .i_present(e2_present_r),
-      .i_dist   (e2_dist_r),
-      .i_q      (e2_q_r),
-      .i_val    (e2_val_r),
-      .i_bg_thr (bg_thr_r),
-      .o_val    (interp_y),
-      .o_qmin   (interp_q)
-  );
-
-  fdb_hfill_interp #(
-      .NCH(2)
-  ) u_interp_c (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (e2_valid_r),
-      .i_present(e2_cpresent_r),
-      .i_dist   (e2_cdist_r),
-      .i_q      (e2_cq_r),
-      .i_val    (e2_cval_r),
-      .i_bg_thr (bg_thr_r),
-      .o_val    (interp_c),
-      .o_qmin   (interp_cq)
-  );
-
-  // ==========================================================================
-  // Stage 3: pass-through and wide fill
-  // ==========================================================================
-  typedef struct packed {
-    logic [X_BITS-1:0] x;
-    logic              site;
-    logic              use_interp;
-    logic              use_cinterp;
-    pix_t              y;
-    qdepth_t           q;
-    pix_t              cb;
-    pix_t              cr;
-  } direct_t;
-
-  direct_t    direct;
-  direct_t    delay_r[DELAY];
-  logic [DELAY-1:0] delay_valid_r;
-
-  always_comb begin
-    yfill_t border;
-    pix_t   cborder_cb;
-    pix_t   cborder_cr;
-    logic   left_back;
-    logic   cleft_back;
-
-    left_back  = e2_left_r.q < e2_right_r.q;
-    cleft_back = e2_cleft_r.q < e2_cright_r.q;
-
-    unique case (e2_wide_r)
-      WIDE_UP:    border = e2_up_r ? e2_above_r : '0;
-      WIDE_LEFT:  border = e2_left_r;
-      WIDE_RIGHT: border = e2_right_r;
-      default:    border = left_back ? e2_left_r : e2_right_r;
-    endcase
-
-    unique case (e2_cwide_r)
-      WIDE_UP: begin
-        cborder_cb = e2_up_r ? e2_cabove_cb_r : CHROMA_ZERO;
-        cborder_cr = e2_up_r ? e2_cabove_cr_r : CHROMA_ZERO;
-      end
-      WIDE_LEFT: begin
-        cborder_cb = e2_cleft_r.cb;
-        cborder_cr = e2_cleft_r.cr;
-      end
-      WIDE_RIGHT: begin
-        cborder_cb = e2_cright_r.cb;
-        cborder_cr = e2_cright_r.cr;
-      end
-      default: begin
-        cborder_cb = cleft_back ? e2_cleft_r.cb : e2_cright_r.cb;
-        cborder_cr = cleft_back ? e2_cleft_r.cr : e2_cright_r.cr;
-      end
-    endcase
-
-    direct             = '0;
-    direct.x           = e2_x_r;
-    direct.site        = e2_site_r;
-    direct.use_interp  = !e2_centre_r.valid && e2_narrow_r;
-    direct.use_cinterp = !e2_centre_r.valid && e2_cnarrow_r;
-    if (e2_centre_r.valid) begin
-      direct.y  = e2_centre_r.y;
-      direct.q  = e2_centre_r.q;
-      direct.cb = e2_centre_r.cb;
-      direct.cr = e2_centre_r.cr;
-    end else begin
-      direct.y  = border.y;
-      direct.q  = border.q;
-      direct.cb = cborder_cb;
-      direct.cr = cborder_cr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delay_valid_r <= '0;
-    end else begin
-      delay_valid_r <= {delay_valid_r[DELAY-2:0], e2_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    delay_r[0] <= direct;
-    for (int s = 1; s < DELAY; s++) begin
-      delay_r[s] <= delay_r[s-1];
-    end
-  end
-
-  // ==========================================================================
-  // Final selection and filled rows
-  // ==========================================================================
-  direct_t last;
-  opix_t   result;
-  qdepth_t result_q;
-
-  assign last = delay_r[DELAY-1];
-  assign push = delay_valid_r[DELAY-1];
-
-  always_comb begin
-    result   = '0;
-    result.y = last.use_interp ? interp_y[0] : last.y;
-    result_q = last.use_interp ? interp_q : last.q;
-    if (last.site) begin
-      result.cb = last.use_cinterp ? interp_c[0] : last.cb;
-      result.cr = last.use_cinterp ? interp_c[1] : last.cr;
-    end
-  end
-
-  assign yfill_wen      = push;
-  assign yfill_waddr    = last.x;
-  assign yfill_wdata.y  = result.y;
-  assign yfill_wdata.q  = result_q;
-
-  assign cfill_wen      = push && last.site;
-  assign cfill_waddr    = last.x[X_BITS-1:1];
-  assign cfill_wdata.cb = result.cb;
-  assign cfill_wdata.cr = result.cr;
-  assign cfill_wdata.q  = result_q;
+  assign cfill_wen           = push && fill_site;
+  assign cfill_waddr         = fill_x[X_BITS-1:1];
+  assign cfill_wdata.outside = fill_outside;
+  assign cfill_wdata.cb      = result.cb;
+  assign cfill_wdata.cr      = result.cr;
+  assign cfill_wdata.q       = result_q;
 
   // ==========================================================================
   // Output queue
@@ -755,11 +454,6 @@ module fdb_hfill
   a_crun_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) crun_pop |-> crun_valid)
   else $error("chroma run record missing");
-  a_narrow_dist :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (e2_valid_r && !e2_centre_r.valid && e2_narrow_r)
-    |-> (e2_dist_r[0] inside {[1:4]}) && (e2_dist_r[1] inside {[1:4]}))
-  else $error("narrow fill distance out of range");
   a_raddr_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     line_raddr_r == {FILL_SLOTS{x_r}} && yfill_raddr_r == x_r && cfill_raddr_r == x_r[X_BITS-1:1])

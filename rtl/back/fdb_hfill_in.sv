@@ -80,8 +80,8 @@ module fdb_hfill_in
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      last_x_r <= X_BITS'(bank.job.width - 1'b1);
-      last_t_r <= bank.job.height - 1'b1;
+      last_x_r <= X_BITS'(bank.job.out_width - 1'b1);
+      last_t_r <= bank.job.out_height - 1'b1;
     end
   end
 
@@ -99,20 +99,21 @@ module fdb_hfill_in
   // ==========================================================================
   // Luma runs
   // ==========================================================================
-  // A record is written when its run ends, at the valid pixel that closes it
-  // or at the row end, so it carries the right border.
+  // A record is written when its run ends, at the valid or outside pixel
+  // that closes it or at the row end, so it carries the right border. An
+  // outside pixel closes a run as the row end does, with no border.
   logic            hole;
   logic            run_r;
   logic [X_BITS:0] len_r;
   logic [X_BITS:0] len_cur;
 
-  assign hole    = !i_pix.valid;
+  assign hole    = !i_pix.valid && !i_pix.outside;
   assign len_cur = run_r ? len_r + 1'b1 : (X_BITS + 1)'(1);
 
   always_comb begin
     o_yrun_push      = fire && (hole ? row_end : run_r);
     o_yrun           = '0;
-    o_yrun.has_right = !hole;
+    o_yrun.has_right = i_pix.valid;
     o_yrun.len       = hole ? len_cur : len_r;
     o_yrun.y         = i_pix.y;
     o_yrun.q         = i_pix.q;
@@ -146,7 +147,7 @@ module fdb_hfill_in
   always_comb begin
     o_crun_push      = fire && site && (hole ? site_last : crun_r);
     o_crun           = '0;
-    o_crun.has_right = !hole;
+    o_crun.has_right = i_pix.valid;
     o_crun.len       = hole ? clen_cur : clen_r;
     o_crun.cb        = i_pix.cb;
     o_crun.cr        = i_pix.cr;
@@ -181,6 +182,12 @@ module fdb_hfill_in
   a_hole_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && hole) |-> (i_pix == '0))
   else $error("hole with nonzero fields");
+  a_outside_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fire && i_pix.outside) |-> (i_pix == epix_t
+'{outside: 1'b1, default: '0}
+  ))
+  else $error("outside pixel with other fields set");
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ module fdb_hfill_track #(
     input  logic                 i_step,
     input  logic                 i_first,
     input  logic                 i_hole,
+    input  logic                 i_outside,
     input  logic [DATA_BITS-1:0] i_data,
     input  logic                 i_rec_has_right,
     input  logic [ LEN_BITS-1:0] i_rec_len,
@@ -26,6 +27,7 @@ module fdb_hfill_track #(
 );
 
   logic                 run_r;
+  logic                 outside_r;
   logic                 has_left_r;
   logic                 has_right_r;
   logic [ LEN_BITS-1:0] len_r;
@@ -35,15 +37,16 @@ module fdb_hfill_track #(
   logic [DATA_BITS-1:0] right_r;
   logic                 start;
 
-  // A run starts at a hole that opens the row or follows a valid pixel. Its
-  // record, written when the run entered, gives the length and the right
-  // border, and the left border is the last valid pixel passed.
+  // A run starts at a hole that opens the row or follows a valid or outside
+  // pixel. Its record, written when the run entered, gives the length and
+  // the right border, and the left border is the last valid pixel passed.
+  // A run that follows an outside pixel has no left border.
   assign start = i_step && i_hole && (i_first || !run_r);
   assign o_pop = start;
 
   always_comb begin
     if (start) begin
-      o_has_left   = !i_first;
+      o_has_left   = !i_first && !outside_r;
       o_has_right  = i_rec_has_right;
       o_len        = i_rec_len;
       o_dist_left  = LEN_BITS'(1);
@@ -63,9 +66,11 @@ module fdb_hfill_track #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r <= 1'b0;
+      run_r     <= 1'b0;
+      outside_r <= 1'b0;
     end else if (i_step) begin
-      run_r <= i_hole;
+      run_r     <= i_hole;
+      outside_r <= i_outside;
     end
   end
 
@@ -82,5 +87,14 @@ module fdb_hfill_track #(
       end
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_hole_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !(i_hole && i_outside))
+  else $error("pixel both a hole and outside");
+`endif
 
 endmodule

@@ -9,5 +9,6 @@ rtl/back/fdb_hfill_interp.sv
 rtl/back/fdb_hfill_runq.sv
 rtl/back/fdb_hfill_track.sv
 rtl/back/fdb_hfill_in.sv
+rtl/back/fdb_hfill_fill.sv
 rtl/back/fdb_hfill.sv
 dv/unit/hfill/tb_hfill.sv

@@ -72,9 +72,13 @@ module tb_hfill;
   // ==========================================================================
   // Frames
   // ==========================================================================
+  // A frame is OUT_W x OUT_H pixels (width, height). The eye view of the job
+  // (view_width, view_height) is larger on output grid frames.
   typedef struct {
     int width;
     int height;
+    int view_width;
+    int view_height;
     int narrow;
     int bg_thr;
   } frame_t;
@@ -96,11 +100,12 @@ module tb_hfill;
 
   function automatic epix_t solid(int q);
     epix_t p;
-    p.valid = 1'b1;
-    p.y     = PIX_BITS'(rand32());
-    p.cb    = PIX_BITS'(rand32());
-    p.cr    = PIX_BITS'(rand32());
-    p.q     = QDEPTH_BITS'(q);
+    p.outside = 1'b0;
+    p.valid   = 1'b1;
+    p.y       = PIX_BITS'(rand32());
+    p.cb      = PIX_BITS'(rand32());
+    p.cr      = PIX_BITS'(rand32());
+    p.q       = QDEPTH_BITS'(q);
     return p;
   endfunction
 
@@ -167,10 +172,17 @@ module tb_hfill;
     endcase
   endtask
 
-  task automatic make_frame(int f, bit full_width);
+  task automatic make_frame(int f, bit full_width, bit grid);
     frame_t fr;
-    fr.width  = full_width ? MAX_W : 64 * range(1, MAX_W / 64);
-    fr.height = full_width ? MAX_H : 2 * range(1, MAX_H / 2);
+    fr.width       = full_width ? MAX_W : 64 * range(1, MAX_W / 64);
+    fr.height      = full_width ? MAX_H : 2 * range(1, MAX_H / 2);
+    fr.view_width  = fr.width;
+    fr.view_height = fr.height;
+    if (grid) begin
+      fr.width       = 64 * range(1, MAX_W / 64 - 1);
+      fr.view_width  = fr.width + 64 * range(1, (MAX_WIDTH - fr.width) / 64);
+      fr.view_height = fr.height + 2 * range(0, 1000);
+    end
     fr.narrow = range(1, 4);
     case (rand32() % 4)
       0: fr.bg_thr = 0;
@@ -181,17 +193,76 @@ module tb_hfill;
     frames[f] = fr;
     for (int t = 0; t < fr.height; t++) begin
       make_row(f, t, (t == 0 && chance(25)) ? 1 : range(0, 5));
+      if (grid) begin
+        add_outside(f, t, range(0, 6));
+      end
     end
     model(f);
+  endtask
+
+  // Outside pixels: a whole row, margins at one or both ends, scattered
+  // runs, outside pixels and holes only, and short hole runs bordered by
+  // outside pixels on one or both sides. Mode 6 leaves the row as it is.
+  task automatic add_outside(int f, int t, int mode);
+    int    w;
+    epix_t outside_pix;
+    w                   = frames[f].width;
+    outside_pix         = '0;
+    outside_pix.outside = 1'b1;
+    case (mode)
+      0: for (int x = 0; x < w; x++) source[f][t*w+x] = outside_pix;
+      1, 2: begin
+        int left;
+        int right;
+        left  = range(0, w / 2);
+        right = (mode == 1) ? range(0, w / 2) : 0;
+        for (int x = 0; x < w; x++) begin
+          if (x < left || x >= w - right) begin
+            source[f][t*w+x] = outside_pix;
+          end
+        end
+      end
+      3: begin
+        int x;
+        x = range(0, 8);
+        while (x < w) begin
+          int len;
+          len = range(1, 6);
+          for (int k = 0; k < len && x + k < w; k++) begin
+            source[f][t*w+x+k] = outside_pix;
+          end
+          x += len + range(1, 12);
+        end
+      end
+      4: for (int x = 0; x < w; x++) source[f][t*w+x] = chance(50) ? outside_pix : '0;
+      5: begin
+        int x;
+        x = range(0, 3);
+        while (x + 7 < w) begin
+          int len;
+          int sides;
+          len = range(1, 5);
+          sides = range(0, 2);
+          source[f][t*w+x] = (sides != 1) ? outside_pix : background();
+          for (int k = 1; k <= len; k++) begin
+            source[f][t*w+x+k] = '0;
+          end
+          source[f][t*w+x+len+1] = (sides != 0) ? outside_pix : background();
+          x += len + range(2, 5);
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  int fill_y [MAX_PIX];
-  int fill_q [MAX_PIX];
-  int fill_cb[MAX_PIX];
-  int fill_cr[MAX_PIX];
+  int fill_y  [MAX_PIX];
+  int fill_q  [MAX_PIX];
+  int fill_cb [MAX_PIX];
+  int fill_cr [MAX_PIX];
+  bit fill_out[MAX_PIX];
 
   function automatic int weight_of(int distance);
     case (distance)
@@ -238,6 +309,12 @@ module tb_hfill;
     return source[f][t*frames[f].width+x];
   endfunction
 
+  // An outside pixel is neither a hole nor a border, like a position beyond
+  // the frame edge.
+  function automatic bit is_hole(int f, int x, int t);
+    return !at(f, x, t).valid && !at(f, x, t).outside;
+  endfunction
+
   task automatic model(int f);
     int w;
     int h;
@@ -255,6 +332,15 @@ module tb_hfill;
       while (x < w) begin
         int a;
         int b;
+        bit has_left;
+        bit has_right;
+        fill_out[t*w+x] = at(f, x, t).outside;
+        if (at(f, x, t).outside) begin
+          fill_y[t*w+x] = 0;
+          fill_q[t*w+x] = 0;
+          x++;
+          continue;
+        end
         if (at(f, x, t).valid) begin
           fill_y[t*w+x] = int'(at(f, x, t).y);
           fill_q[t*w+x] = int'(at(f, x, t).q);
@@ -263,15 +349,18 @@ module tb_hfill;
         end
         a = x;
         b = x;
-        while (b + 1 < w && !at(
+        while (b + 1 < w && is_hole(
             f, b + 1, t
-        ).valid) begin
+        )) begin
           b++;
         end
+        has_left  = a > 0 && at(f, a - 1, t).valid;
+        has_right = b < w - 1 && at(f, b + 1, t).valid;
         for (int p = a; p <= b; p++) begin
           int y;
           int q;
-          if (a > 0 && b < w - 1 && b - a + 1 <= n) begin
+          fill_out[t*w+p] = 1'b0;
+          if (has_left && has_right && b - a + 1 <= n) begin
             int val[4];
             int unused[4];
             int dq[4];
@@ -285,7 +374,7 @@ module tb_hfill;
             dq[1] = int'(at(f, b + 1, t).q);
             distance[1] = b + 1 - p;
             count = 2;
-            if (t > 0) begin
+            if (t > 0 && !fill_out[(t-1)*w+p]) begin
               val[count] = fill_y[(t-1)*w+p];
               dq[count] = fill_q[(t-1)*w+p];
               distance[count] = 1;
@@ -307,13 +396,13 @@ module tb_hfill;
             narrow_count++;
           end else begin
             epix_t border;
-            if (a == 0 && b == w - 1) begin
+            if (!has_left && !has_right) begin
               y = (t > 0) ? fill_y[(t-1)*w+p] : 0;
               q = (t > 0) ? fill_q[(t-1)*w+p] : 0;
             end else begin
-              if (a == 0) begin
+              if (!has_left) begin
                 border = at(f, b + 1, t);
-              end else if (b == w - 1) begin
+              end else if (!has_right) begin
                 border = at(f, a - 1, t);
               end else if (at(f, a - 1, t).q < at(f, b + 1, t).q) begin
                 border = at(f, a - 1, t);
@@ -345,6 +434,14 @@ module tb_hfill;
       while (j < cw) begin
         int a;
         int b;
+        bit has_left;
+        bit has_right;
+        if (at(f, 2 * j, t).outside) begin
+          fill_cb[i*cw+j] = 512;
+          fill_cr[i*cw+j] = 512;
+          j++;
+          continue;
+        end
         if (at(f, 2 * j, t).valid) begin
           fill_cb[i*cw+j] = int'(at(f, 2 * j, t).cb);
           fill_cr[i*cw+j] = int'(at(f, 2 * j, t).cr);
@@ -353,15 +450,17 @@ module tb_hfill;
         end
         a = j;
         b = j;
-        while (b + 1 < cw && !at(
+        while (b + 1 < cw && is_hole(
             f, 2 * (b + 1), t
-        ).valid) begin
+        )) begin
           b++;
         end
+        has_left  = a > 0 && at(f, 2 * (a - 1), t).valid;
+        has_right = b < cw - 1 && at(f, 2 * (b + 1), t).valid;
         for (int p = a; p <= b; p++) begin
           int cb;
           int cr;
-          if (a > 0 && b < cw - 1 && b - a + 1 <= cn) begin
+          if (has_left && has_right && b - a + 1 <= cn) begin
             int vb[4];
             int vr[4];
             int dq[4];
@@ -377,7 +476,7 @@ module tb_hfill;
             dq[1] = int'(at(f, 2 * (b + 1), t).q);
             distance[1] = b + 1 - p;
             count = 2;
-            if (i > 0) begin
+            if (i > 0 && !at(f, 2 * p, t - 2).outside) begin
               vb[count] = fill_cb[(i-1)*cw+p];
               vr[count] = fill_cr[(i-1)*cw+p];
               dq[count] = fill_q[(t-2)*w+2*p];
@@ -394,13 +493,13 @@ module tb_hfill;
             interpolate(count, vb, vr, dq, distance, g, cb, cr, dummy);
           end else begin
             epix_t border;
-            if (a == 0 && b == cw - 1) begin
+            if (!has_left && !has_right) begin
               cb = (i > 0) ? fill_cb[(i-1)*cw+p] : 512;
               cr = (i > 0) ? fill_cr[(i-1)*cw+p] : 512;
             end else begin
-              if (a == 0) begin
+              if (!has_left) begin
                 border = at(f, 2 * (b + 1), t);
-              end else if (b == cw - 1) begin
+              end else if (!has_right) begin
                 border = at(f, 2 * (a - 1), t);
               end else if (at(f, 2 * (a - 1), t).q < at(f, 2 * (b + 1), t).q) begin
                 border = at(f, 2 * (a - 1), t);
@@ -446,15 +545,18 @@ module tb_hfill;
       next_load <= 0;
     end else if (next_load < num_frames && !bank[next_load%2].valid && chance(30)) begin
       bank_t bk;
-      bk               = '0;
-      bk.valid         = 1'b1;
-      bk.job.seq       = SEQ_BITS'(next_load);
-      bk.job.width     = DIM_BITS'(frames[next_load].width);
-      bk.job.height    = DIM_BITS'(frames[next_load].height);
-      bk.job.narrow    = 3'(frames[next_load].narrow);
-      bk.job.bg_thr    = QDEPTH_BITS'(frames[next_load].bg_thr);
-      bk.job.blend_thr = QDEPTH_BITS'(rand32());
-      bk.job.expand    = 2'(rand32());
+      bk                = '0;
+      bk.valid          = 1'b1;
+      bk.job.seq        = SEQ_BITS'(next_load);
+      bk.job.width      = DIM_BITS'(frames[next_load].view_width);
+      bk.job.height     = DIM_BITS'(frames[next_load].view_height);
+      bk.job.mesh_en    = frames[next_load].view_width != frames[next_load].width;
+      bk.job.out_width  = DIM_BITS'(frames[next_load].width);
+      bk.job.out_height = DIM_BITS'(frames[next_load].height);
+      bk.job.narrow     = 3'(frames[next_load].narrow);
+      bk.job.bg_thr     = QDEPTH_BITS'(frames[next_load].bg_thr);
+      bk.job.blend_thr  = QDEPTH_BITS'(rand32());
+      bk.job.expand     = 2'(rand32());
       bank[next_load%2] <= bk;
       next_load         <= next_load + 1;
     end
@@ -559,12 +661,12 @@ module tb_hfill;
   int passed = 0;
   int failed = 0;
 
-  task automatic restart(int count, bit full_width);
+  task automatic restart(int count, bit full_width, bit grid = 1'b0);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     num_frames = count;
     for (int f = 0; f < count; f++) begin
-      make_frame(f, full_width);
+      make_frame(f, full_width, grid);
     end
     produced  = 0;
     first_out = -1;
@@ -628,6 +730,12 @@ module tb_hfill;
     score("full rate");
     $display("tb_hfill: %0d pixels in %0d cycles, %.3f pixels per clock", produced,
              last_out - first_out + 1, real'(produced) / real'(last_out - first_out + 1));
+
+    idle_percent  = 20;
+    stall_percent = BP_PERCENT;
+    restart(MAX_FRAMES, 1'b0, 1'b1);
+    wait_frames(MAX_FRAMES);
+    score("outside pixels on an output grid");
 
     $display("tb_hfill: %0d pixels checked, %0d narrow and %0d wide luma fills modelled", checks,
              narrow_count, wide_count);
