@@ -256,7 +256,7 @@ module fdb_hfill
   );
 
   // ==========================================================================
-  // Stage 1: neighbours and run tracking
+  // Stage 1: neighbour reads
   // ==========================================================================
   logic                      e1_valid_r;
   logic [        X_BITS-1:0] e1_x_r;
@@ -348,10 +348,7 @@ module fdb_hfill
   assign d1_pix = d1_line_r;
 
   epix_t   centre;
-  // Chroma of the row below the centre is never a candidate.
-  /* verilator lint_off UNUSEDSIGNAL */
   epix_t   down1;
-  /* verilator lint_on UNUSEDSIGNAL */
   epix_t   down2;
   yabove_t up;
   cabove_t cup;

@@ -83,15 +83,19 @@ module tb_hfill;
     int bg_thr;
   } frame_t;
 
-  frame_t frames       [MAX_FRAMES];
-  epix_t  source       [MAX_FRAMES] [MAX_PIX];
-  opix_t  expected     [MAX_FRAMES] [MAX_PIX];
+  frame_t frames         [MAX_FRAMES];
+  epix_t  source         [MAX_FRAMES] [MAX_PIX];
+  opix_t  expected       [MAX_FRAMES] [MAX_PIX];
   int     num_frames;
   int     errors = 0;
   int     checks;
   longint cycle;
   int     narrow_count;
   int     wide_count;
+  int     outside_count;
+  int     outside_runs;
+  int     outside_above;
+  int     coutside_above;
 
   function automatic void fail(string msg);
     $display("tb_hfill: FAIL at cycle %0d: %s", cycle, msg);
@@ -338,6 +342,7 @@ module tb_hfill;
         if (at(f, x, t).outside) begin
           fill_y[t*w+x] = 0;
           fill_q[t*w+x] = 0;
+          outside_count++;
           x++;
           continue;
         end
@@ -356,6 +361,9 @@ module tb_hfill;
         end
         has_left  = a > 0 && at(f, a - 1, t).valid;
         has_right = b < w - 1 && at(f, b + 1, t).valid;
+        if ((a > 0 && at(f, a - 1, t).outside) || (b < w - 1 && at(f, b + 1, t).outside)) begin
+          outside_runs++;
+        end
         for (int p = a; p <= b; p++) begin
           int y;
           int q;
@@ -374,6 +382,9 @@ module tb_hfill;
             dq[1] = int'(at(f, b + 1, t).q);
             distance[1] = b + 1 - p;
             count = 2;
+            if (t > 0 && fill_out[(t-1)*w+p]) begin
+              outside_above++;
+            end
             if (t > 0 && !fill_out[(t-1)*w+p]) begin
               val[count] = fill_y[(t-1)*w+p];
               dq[count] = fill_q[(t-1)*w+p];
@@ -476,6 +487,9 @@ module tb_hfill;
             dq[1] = int'(at(f, 2 * (b + 1), t).q);
             distance[1] = b + 1 - p;
             count = 2;
+            if (i > 0 && at(f, 2 * p, t - 2).outside) begin
+              coutside_above++;
+            end
             if (i > 0 && !at(f, 2 * p, t - 2).outside) begin
               vb[count] = fill_cb[(i-1)*cw+p];
               vr[count] = fill_cr[(i-1)*cw+p];
@@ -696,12 +710,16 @@ module tb_hfill;
   endtask
 
   initial begin
-    cycle        = 0;
-    checks       = 0;
-    narrow_count = 0;
-    wide_count   = 0;
-    rst_n        = 1'b0;
-    rst_n_r      = 1'b1;
+    cycle          = 0;
+    checks         = 0;
+    narrow_count   = 0;
+    wide_count     = 0;
+    outside_count  = 0;
+    outside_runs   = 0;
+    outside_above  = 0;
+    coutside_above = 0;
+    rst_n          = 1'b0;
+    rst_n_r        = 1'b1;
     fork
       begin
         repeat (WATCHDOG) @(posedge clk);
@@ -739,6 +757,10 @@ module tb_hfill;
 
     $display("tb_hfill: %0d pixels checked, %0d narrow and %0d wide luma fills modelled", checks,
              narrow_count, wide_count);
+    $display("tb_hfill: %0d outside pixels, %0d luma runs next to one", outside_count,
+             outside_runs);
+    $display("tb_hfill: %0d luma and %0d chroma narrow fills below an outside pixel",
+             outside_above, coutside_above);
     $display("hfill: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1);
