@@ -107,7 +107,7 @@ module fdb_wr_pack_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      width_last_r  <= X_BITS'(i_bank[0].job.width - 1'b1);
+      width_last_r  <= X_BITS'(i_bank[0].job.out_width - 1'b1);
       column_r      <= '0;
       odd_row_r     <= 1'b0;
       chroma_owed_r <= '0;
@@ -325,11 +325,11 @@ module fdb_wr_pack_fv
   // beat is read only once it is in the ring, as the write engine does.
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      assume (i_bank[bank].job.width[5:0] == '0 && i_bank[bank].job.width != '0
-              && int'(i_bank[bank].job.width) <= MAX_WIDTH);
-      assume (!i_bank[bank].job.height[0] && i_bank[bank].job.height != '0);
+      assume (i_bank[bank].job.out_width[5:0] == '0 && i_bank[bank].job.out_width != '0
+              && int'(i_bank[bank].job.out_width) <= MAX_WIDTH);
+      assume (!i_bank[bank].job.out_height[0] && i_bank[bank].job.out_height != '0);
       if (i_rst_n) begin
-        assume (X_BITS'(i_bank[bank].job.width - 1'b1) == width_last_r);
+        assume (X_BITS'(i_bank[bank].job.out_width - 1'b1) == width_last_r);
       end
     end
     if (i_rst_n && i_beat_ren) begin

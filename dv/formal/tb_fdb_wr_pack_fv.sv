@@ -46,8 +46,10 @@ module tb_fdb_wr_pack_fv;
   function automatic job_t random_job();
     job_t job;
     job        = '0;
-    job.height = DIM_BITS'(2 * $urandom_range(1, 3));
-    job.width  = width;
+    job.height     = DIM_BITS'(2 * $urandom_range(1, 3));
+    job.width      = width;
+    job.out_height = job.height;
+    job.out_width  = width;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       job.plane[plane].addr   = {AXI_ADDR_BITS'($urandom), 8'h00};
       job.plane[plane].stride = 32'(MAX_WIDTH * 2 * $urandom_range(1, 2));
