@@ -56,7 +56,6 @@ package fdb_mesh_pkg;
   // ==========================================================================
   localparam int MESH_FIFO_DEPTH = 8;
   localparam int MCREDIT_BITS = $clog2(MESH_FIFO_DEPTH + 1);
-  localparam int PACE_SLACK = MESH_ROWS / 2;
   localparam int PACE_BITS = Y_BITS + X_BITS + 4;
 
   typedef logic signed [PACE_BITS-1:0] pace_t;
