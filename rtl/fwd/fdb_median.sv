@@ -27,6 +27,7 @@ module fdb_median
     output logic  o_med_valid,
     input  logic  i_med_ready,
     output code_t o_med_code,
+    output logic  o_med_last,
     output logic  o_busy
 );
 
@@ -459,10 +460,12 @@ module fdb_median
   sorted_t win_right;
   logic    emit;
   logic    c3_valid_r;
+  logic    c3_last_r;
   code_t   c3_lo_r;
   code_t   c3_mid_r;
   code_t   c3_hi_r;
   logic    c4_valid_r;
+  logic    c4_last_r;
   code_t   c4_code_r;
 
   function automatic code_t max3(input code_t a, input code_t b, input code_t c);
@@ -485,6 +488,7 @@ module fdb_median
     return (hi_ab < c) ? hi_ab : ((lo_ab > c) ? lo_ab : c);
   endfunction
 
+  // The edge repeat after a row's last column is the row's last code.
   assign emit      = c2_valid_r ? (!c2_first_r || pend_r) : pend_r;
   // The right column's select has its own register, because c2_valid_r
   // drives the whole window and arrives late through its buffers.
@@ -519,7 +523,9 @@ module fdb_median
     c3_lo_r   <= max3(win_left_r.lo, win_center_r.lo, win_right.lo);
     c3_mid_r  <= med3(win_left_r.mid, win_center_r.mid, win_right.mid);
     c3_hi_r   <= min3(win_left_r.hi, win_center_r.hi, win_right.hi);
+    c3_last_r <= pend_r;
     c4_code_r <= med3(c3_lo_r, c3_mid_r, c3_hi_r);
+    c4_last_r <= c3_last_r;
   end
 
   // ==========================================================================
@@ -531,17 +537,17 @@ module fdb_median
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_fifo #(
-      .WIDTH(DEPTH_BITS),
+      .WIDTH(DEPTH_BITS + 1),
       .DEPTH(OQ_DEPTH)
   ) u_oq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(c4_valid_r),
       .o_ready(oq_ready),
-      .i_data (c4_code_r),
+      .i_data ({c4_last_r, c4_code_r}),
       .o_valid(o_med_valid),
       .i_ready(i_med_ready),
-      .o_data (o_med_code),
+      .o_data ({o_med_last, o_med_code}),
       .o_level(oq_level)
   );
 
@@ -572,6 +578,8 @@ module fdb_median
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_med_valid && !i_med_ready) |=> o_med_valid && $stable(
       o_med_code
+  ) && $stable(
+      o_med_last
   ))
   else $error("median %0d: output changed while stalled", INDEX);
   a_valid_in_reset :
@@ -581,6 +589,9 @@ module fdb_median
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c2_valid_r && c2_first_r) |-> !c2_last_r)
   else $error("median %0d: row of one column", INDEX);
+  a_last_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c2_valid_r && pend_r) |-> c2_first_r)
+  else $error("median %0d: edge repeat met a column of the same row", INDEX);
   a_right_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_right_r == (c2_valid_r && !c2_first_r))
   else $error("median %0d: window select copy disagrees", INDEX);
