@@ -5,3 +5,4 @@ rtl/rev/fdb_rev_addr.sv
 rtl/rev/fdb_rev_q.sv
 rtl/rev/fdb_rev_interp.sv
 rtl/rev/fdb_rev.sv
+rtl/rev/fdb_zring.sv
