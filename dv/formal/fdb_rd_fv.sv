@@ -28,8 +28,8 @@ module fdb_rd_fv
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
   localparam int STREAM_BITS = 3;
   localparam int SAMPLE_BITS = (DEPTH_BITS > PIX_BITS) ? DEPTH_BITS : PIX_BITS;
-  localparam int ROB_WIDTH = WORD_PIX * SAMPLE_BITS;
   localparam int KIND_DEPTH = 2;
+  localparam int REF_STREAMS = 6;
 
   // Each sample of a beat is stored alike, so the data checks follow the
   // last sample of the watched beat only.
@@ -48,20 +48,22 @@ module fdb_rd_fv
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                        arvalid;
-  slot_t                       arid;
-  logic    [ AXI_LEN_BITS-1:0] arlen;
-  logic                        rready;
-  logic                        rlast;
+  logic                                           arvalid;
+  slot_t                                          arid;
+  logic    [ AXI_LEN_BITS-1:0]                    arlen;
+  logic                                           rready;
+  logic                                           rlast;
 
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [AXI_ADDR_BITS-1:0] araddr;
-  logic    [              2:0] arsize;
-  logic    [              1:0] arburst;
+  logic    [AXI_ADDR_BITS-1:0]                    araddr;
+  logic    [              2:0]                    arsize;
+  logic    [              1:0]                    arburst;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [              1:0] tex_wvalid;
-  tex_wr_t [              1:0] tex_wr;
+  logic    [              1:0]                    tex_wvalid;
+  tex_wr_t [              1:0]                    tex_wr;
+  logic    [              1:0]                    mesh_valid;
+  logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   fdb_rd u_dut (
@@ -93,6 +95,9 @@ module fdb_rd_fv
       .o_tex_crows  (),
       .i_tex_lfree  ('1),
       .i_tex_cfree  ('1),
+      .o_mesh_valid (mesh_valid),
+      .o_mesh_data  (mesh_data),
+      .i_mesh_free  ('1),
       .o_rd_err     (),
       .o_rd_err_bank(),
       .o_busy       ()
@@ -212,6 +217,8 @@ module fdb_rd_fv
   logic    out_seen_r;
   sample_t out_expected_r;
   logic    tex_watch_r;
+  logic    mesh_watch_r;
+  logic    mesh_eye_r;
   logic    tex_ref_r;
   sample_t tex_expected_r;
   sample_t expected;
@@ -222,10 +229,11 @@ module fdb_rd_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seen_r      <= 1'b0;
-      tag_err_r   <= 1'b0;
-      out_watch_r <= 1'b0;
-      tex_watch_r <= 1'b0;
+      seen_r       <= 1'b0;
+      tag_err_r    <= 1'b0;
+      out_watch_r  <= 1'b0;
+      tex_watch_r  <= 1'b0;
+      mesh_watch_r <= 1'b0;
     end else begin
       if (!tagged_r && grant && i_tag) begin
         seen_r    <= 1'b0;
@@ -239,7 +247,9 @@ module fdb_rd_fv
         end
       end
       out_watch_r <= tag_retire && tag_next_r == tag_beat_r;
-      tex_watch_r <= out_watch_r && int'(tag_stream_r) % 3 != KIND_DEPTH;
+      tex_watch_r <= out_watch_r && int'(tag_stream_r) < REF_STREAMS
+                  && int'(tag_stream_r) % 3 != KIND_DEPTH;
+      mesh_watch_r <= out_watch_r && int'(tag_stream_r) >= REF_STREAMS;
     end
     if (tag_beat_fire) begin
       seen_data_r <= i_rd_rdata[CHECK_LSB+:SAMPLE_BITS];
@@ -247,6 +257,7 @@ module fdb_rd_fv
     out_seen_r     <= seen_r;
     out_expected_r <= expected;
     tex_ref_r      <= int'(tag_stream_r) >= 3;
+    mesh_eye_r     <= tag_stream_r[0];
     tex_expected_r <= out_expected_r;
   end
 
@@ -311,9 +322,9 @@ module fdb_rd_fv
                 && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] > tag_beat_r);
   assign watch_in_flight = in_flight[tag_slot_r] && u_dut.fill_beat_r[tag_slot_r] == tag_beat_r;
 
-  assign watch_stored = watch_in_flight ? u_dut.beat_data_r[ROB_WIDTH-1-:SAMPLE_BITS]
+  assign watch_stored = watch_in_flight ? u_dut.beat_data_r[CHECK_LSB+:SAMPLE_BITS]
                                          : u_dut.u_rob.g_flops.mem_r[{tag_slot_r, tag_beat_r}][
-                                           ROB_WIDTH-1-:SAMPLE_BITS];
+                                           CHECK_LSB+:SAMPLE_BITS];
 
   assign data_ok = !tagged_r || (seen_r == arrived && tag_beat_r <= tag_last_r
       && (!issued_r[tag_slot_r] || sent_r[tag_slot_r] <= tag_last_r)
@@ -361,10 +372,13 @@ module fdb_rd_fv
       assert (!out_tag_r || (u_dut.out_valid_r && u_dut.out_stream_r == tag_stream_r
                              && u_dut.out_word_r == {tag_block_r, out_beat_r}));
       p_beat_data :
-      assert (!out_watch_r || u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == out_expected_r);
+      assert (!out_watch_r || u_dut.out_samples[CHECK_LSB+:SAMPLE_BITS] == out_expected_r);
       p_tex_data :
       assert (!tex_watch_r || (tex_wvalid[tex_ref_r]
           && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'(tex_expected_r)));
+      p_mesh_data :
+      assert (!mesh_watch_r || (mesh_valid[mesh_eye_r]
+          && mesh_data[mesh_eye_r][CHECK_LSB+:SAMPLE_BITS] == tex_expected_r));
     end
   end
 `else
@@ -417,18 +431,30 @@ module fdb_rd_fv
   p_beat_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_retire && tag_next_r == tag_beat_r |-> seen_r ##1
-        u_dut.out_samples[ROB_WIDTH-1-:SAMPLE_BITS] == $past(
+        u_dut.out_samples[CHECK_LSB+:SAMPLE_BITS] == $past(
       expected
   ))
   else $error("read engine: beat left with data other than its own");
   p_tex_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) % 3 != KIND_DEPTH |=> ##1
+    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) < REF_STREAMS
+        && int'(tag_stream_r) % 3 != KIND_DEPTH |=> ##1
         tex_wvalid[tex_ref_r]
         && tex_wr[tex_ref_r].data[TWORD_BITS-1-:PIX_BITS] == PIX_BITS'($past(
       expected, 2
   )))
   else $error("read engine: texture beat written to the band with data other than its own");
+  p_mesh_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) >= REF_STREAMS |=> ##1
+        mesh_valid[$past(
+      tag_stream_r[0], 2
+  )] && mesh_data[$past(
+      tag_stream_r[0], 2
+  )][CHECK_LSB+:SAMPLE_BITS] == $past(
+      expected, 2
+  ))
+  else $error("read engine: knot beat delivered with data other than its own");
 `endif
 
 endmodule

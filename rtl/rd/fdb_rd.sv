@@ -5,51 +5,54 @@
 module fdb_rd
   import fdb_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  bank_t   [              1:0]                 i_bank,
-    input  logic    [              1:0]                 i_isp_started,
-    input  logic    [              1:0][  SEQ_BITS-1:0] i_isp_frame,
-    input  logic    [              1:0][          15:0] i_isp_rows,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  bank_t   [              1:0]                    i_bank,
+    input  logic    [              1:0]                    i_isp_started,
+    input  logic    [              1:0][     SEQ_BITS-1:0] i_isp_frame,
+    input  logic    [              1:0][             15:0] i_isp_rows,
     // AXI4 read address
-    output logic                                        o_rd_arvalid,
-    input  logic                                        i_rd_arready,
-    output logic    [   RD_ID_BITS-1:0]                 o_rd_arid,
-    output logic    [AXI_ADDR_BITS-1:0]                 o_rd_araddr,
-    output logic    [ AXI_LEN_BITS-1:0]                 o_rd_arlen,
-    output logic    [              2:0]                 o_rd_arsize,
-    output logic    [              1:0]                 o_rd_arburst,
-    // AXI4 read data, container bits above the sample width are never read
-    input  logic                                        i_rd_rvalid,
-    output logic                                        o_rd_rready,
-    input  logic    [   RD_ID_BITS-1:0]                 i_rd_rid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [AXI_DATA_BITS-1:0]                 i_rd_rdata,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [              1:0]                 i_rd_rresp,
-    input  logic                                        i_rd_rlast,
+    output logic                                           o_rd_arvalid,
+    input  logic                                           i_rd_arready,
+    output logic    [   RD_ID_BITS-1:0]                    o_rd_arid,
+    output logic    [AXI_ADDR_BITS-1:0]                    o_rd_araddr,
+    output logic    [ AXI_LEN_BITS-1:0]                    o_rd_arlen,
+    output logic    [              2:0]                    o_rd_arsize,
+    output logic    [              1:0]                    o_rd_arburst,
+    // AXI4 read data
+    input  logic                                           i_rd_rvalid,
+    output logic                                           o_rd_rready,
+    input  logic    [   RD_ID_BITS-1:0]                    i_rd_rid,
+    input  logic    [AXI_DATA_BITS-1:0]                    i_rd_rdata,
+    input  logic    [              1:0]                    i_rd_rresp,
+    input  logic                                           i_rd_rlast,
     // Depth beats, index 2*ref + eye
-    output logic    [              3:0]                 o_dep_valid,
-    input  logic    [              3:0]                 i_dep_ready,
-    output logic    [              3:0][DWORD_BITS-1:0] o_dep_data,
+    output logic    [              3:0]                    o_dep_valid,
+    input  logic    [              3:0]                    i_dep_ready,
+    output logic    [              3:0][   DWORD_BITS-1:0] o_dep_data,
     // Texture band writes and row counts, per reference
-    output logic    [              1:0]                 o_tex_wvalid,
-    output tex_wr_t [              1:0]                 o_tex_wr,
-    output logic    [              1:0][  ROW_BITS-1:0] o_tex_rows,
-    output logic    [              1:0][  ROW_BITS-1:0] o_tex_crows,
-    input  logic    [              1:0][  ROW_BITS-1:0] i_tex_lfree,
-    input  logic    [              1:0][  ROW_BITS-1:0] i_tex_cfree,
+    output logic    [              1:0]                    o_tex_wvalid,
+    output tex_wr_t [              1:0]                    o_tex_wr,
+    output logic    [              1:0][     ROW_BITS-1:0] o_tex_rows,
+    output logic    [              1:0][     ROW_BITS-1:0] o_tex_crows,
+    input  logic    [              1:0][     ROW_BITS-1:0] i_tex_lfree,
+    input  logic    [              1:0][     ROW_BITS-1:0] i_tex_cfree,
+    // Knot rows, per eye, into space reserved by the mesh unit
+    output logic    [              1:0]                    o_mesh_valid,
+    output logic    [              1:0][AXI_DATA_BITS-1:0] o_mesh_data,
+    input  logic    [              1:0][     ROW_BITS-1:0] i_mesh_free,
     // Status
-    output logic                                        o_rd_err,
-    output logic                                        o_rd_err_bank,
-    output logic                                        o_busy
+    output logic                                           o_rd_err,
+    output logic                                           o_rd_err_bank,
+    output logic                                           o_busy
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int STREAMS = 6;
+  localparam int STREAMS = 8;
   localparam int STREAM_BITS = 3;
+  localparam int REF_STREAMS = 6;
   localparam int KIND_LUMA = 0;
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
@@ -57,15 +60,16 @@ module fdb_rd
   localparam int COUNT_BITS = SLOT_BITS + 1;
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
-  localparam int SAMPLE_BITS = (DEPTH_BITS > PIX_BITS) ? DEPTH_BITS : PIX_BITS;
-  localparam int ROB_WIDTH = WORD_PIX * SAMPLE_BITS;
+  localparam int CONTAINER_BITS = 16;
+  localparam int ROB_WIDTH = AXI_DATA_BITS;
   localparam int ROB_DEPTH = RD_OUTSTANDING * BURST_BEATS;
   localparam int DEP_FIFO_BEATS = 64;
   localparam int DEP_USED_BITS = $clog2(DEP_FIFO_BEATS + 1);
   localparam int DEP_FIFOS = 4;
 
   // ==========================================================================
-  // Streams, index 3*ref + plane kind (same as the job plane index)
+  // Streams, index 3*ref + plane kind (same as the job plane index), then
+  // the knot rows of eye 0 and eye 1
   // ==========================================================================
   logic [STREAMS-1:0]                    stream_request;
   logic [STREAMS-1:0]                    stream_active;
@@ -78,12 +82,17 @@ module fdb_rd
   logic [STREAMS-1:0]                    stream_bank;
 
   for (genvar k = 0; k < STREAMS; k++) begin : g_stream
-    localparam int REF = k / 3;
+    localparam bit MESH = k >= REF_STREAMS;
+    localparam int EYE = k - REF_STREAMS;
+    localparam int REF = MESH ? 0 : k / 3;
     localparam int KIND = k % 3;
+    localparam int PLANE = MESH ? int'(PLANE_E0_M) + EYE : k;
 
     logic [ROW_BITS-1:0] free_limit;
 
-    if (KIND == KIND_LUMA) begin : g_luma
+    if (MESH) begin : g_mesh
+      assign free_limit = i_mesh_free[EYE];
+    end else if (KIND == KIND_LUMA) begin : g_luma
       assign free_limit = i_tex_lfree[REF];
     end else if (KIND == KIND_CHROMA) begin : g_chroma
       assign free_limit = i_tex_cfree[REF];
@@ -92,7 +101,7 @@ module fdb_rd
     end
 
     fdb_rd_stream #(
-        .PLANE(k)
+        .PLANE(PLANE)
     ) u_stream (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -137,7 +146,8 @@ module fdb_rd
 
   always_comb begin
     for (int k = 0; k < STREAMS; k++) begin
-      eligible[k] = stream_request[k] && ((k % 3 != KIND_DEPTH) || dep_space[k/3]);
+      eligible[k] = stream_request[k] && ((k >= REF_STREAMS) || (k % 3 != KIND_DEPTH) ||
+                                          dep_space[k/3]);
     end
   end
 
@@ -172,6 +182,7 @@ module fdb_rd
   logic [    SLOT_BITS-1:0] arid_r;
   logic [AXI_ADDR_BITS-1:0] araddr_r;
   logic [    BEAT_BITS-1:0] arlast_r;
+  logic                     armesh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,6 +203,7 @@ module fdb_rd
       arid_r   <= alloc_ptr_r;
       araddr_r <= stream_addr[grant_index];
       arlast_r <= stream_last_beat[grant_index];
+      armesh_r <= int'(grant_index) >= REF_STREAMS;
     end
   end
 
@@ -232,16 +244,9 @@ module fdb_rd
   logic                      beat_last_r;
   logic                      beat_err_r;
   logic [     ROB_WIDTH-1:0] beat_data_r;
-  logic [     ROB_WIDTH-1:0] beat_data;
   logic [     BEAT_BITS-1:0] fill_beat_r  [RD_OUTSTANDING];
   logic [RD_OUTSTANDING-1:0] done_r;
   logic [RD_OUTSTANDING-1:0] err_r;
-
-  always_comb begin
-    for (int i = 0; i < WORD_PIX; i++) begin
-      beat_data[i*SAMPLE_BITS+:SAMPLE_BITS] = i_rd_rdata[16*i+:SAMPLE_BITS];
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,7 +262,7 @@ module fdb_rd
     beat_id_r   <= i_rd_rid;
     beat_last_r <= i_rd_rlast;
     beat_err_r  <= (i_rd_rresp != AXI_RESP_OKAY);
-    beat_data_r <= beat_data;
+    beat_data_r <= i_rd_rdata;
   end
 
   assign o_rd_rready = rready_r;
@@ -343,6 +348,7 @@ module fdb_rd
   logic [    ROB_WIDTH-1:0] out_samples;
   logic [  STREAM_BITS-1:0] out_ref;
   logic [  STREAM_BITS-1:0] out_kind;
+  logic                     out_mesh;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -365,10 +371,15 @@ module fdb_rd
   // A burst with any error response is delivered as zeros from its first beat.
   assign out_samples = out_err_r ? '0 : rob_rdata;
 
+  // Knot beats take kind 3, which no reference plane has.
   always_comb begin
     out_ref  = '0;
     out_kind = out_stream_r;
-    if (int'(out_stream_r) >= 3) begin
+    out_mesh = int'(out_stream_r) >= REF_STREAMS;
+    if (out_mesh) begin
+      out_ref  = {2'b00, out_stream_r[0]};
+      out_kind = STREAM_BITS'(3);
+    end else if (int'(out_stream_r) >= 3) begin
       out_ref  = STREAM_BITS'(1);
       out_kind = out_stream_r - STREAM_BITS'(3);
     end
@@ -385,7 +396,7 @@ module fdb_rd
 
   always_comb begin
     for (int i = 0; i < WORD_PIX; i++) begin
-      dep_beat[i*DEPTH_BITS+:DEPTH_BITS] = out_samples[i*SAMPLE_BITS+:DEPTH_BITS];
+      dep_beat[i*DEPTH_BITS+:DEPTH_BITS] = out_samples[i*CONTAINER_BITS+:DEPTH_BITS];
     end
   end
 
@@ -448,7 +459,7 @@ module fdb_rd
 
   always_comb begin
     for (int i = 0; i < WORD_PIX; i++) begin
-      tex_beat[i*PIX_BITS+:PIX_BITS] = out_samples[i*SAMPLE_BITS+:PIX_BITS];
+      tex_beat[i*PIX_BITS+:PIX_BITS] = out_samples[i*CONTAINER_BITS+:PIX_BITS];
     end
   end
 
@@ -461,7 +472,8 @@ module fdb_rd
       crows_r     <= '0;
     end else begin
       for (int r = 0; r < 2; r++) begin
-        tex_valid_r[r] <= out_valid_r && (int'(out_ref) == r) && (int'(out_kind) != KIND_DEPTH);
+        tex_valid_r[r] <= out_valid_r && (int'(out_ref) == r) &&
+                          ((int'(out_kind) == KIND_LUMA) || (int'(out_kind) == KIND_CHROMA));
         row_done_r[r]  <= out_valid_r && out_row_last_r && (int'(out_ref) == r) &&
                           (int'(out_kind) == KIND_LUMA);
         crow_done_r[r] <= out_valid_r && out_row_last_r && (int'(out_ref) == r) &&
@@ -488,6 +500,30 @@ module fdb_rd
   assign o_tex_crows  = crows_r;
 
   // ==========================================================================
+  // Knot beats
+  // ==========================================================================
+  // Both eyes share the data register, because one beat retires per clock.
+  logic [              1:0] mesh_valid_r;
+  logic [AXI_DATA_BITS-1:0] mesh_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mesh_valid_r <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        mesh_valid_r[e] <= out_valid_r && out_mesh && (int'(out_ref) == e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mesh_data_r <= out_samples;
+  end
+
+  assign o_mesh_valid = mesh_valid_r;
+  assign o_mesh_data  = {2{mesh_data_r}};
+
+  // ==========================================================================
   // Errors and status
   // ==========================================================================
   logic err_pulse_r;
@@ -505,7 +541,8 @@ module fdb_rd
         err_bank_r <= out_bank_r;
       end
       busy_r <= (|stream_active) || (count_r != '0) || out_valid_r ||
-                (|tex_valid_r) || (|row_done_r) || (|crow_done_r) || !(&dep_empty);
+                (|tex_valid_r) || (|row_done_r) || (|crow_done_r) || !(&dep_empty) ||
+                (|mesh_valid_r);
     end
   end
 
@@ -536,7 +573,8 @@ module fdb_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_arvalid |-> ((o_rd_araddr[7:0] == '0) &&
                       ((o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS - 1)) ||
-                       (o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS / 2 - 1)))))
+                       (o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS / 2 - 1)) ||
+                       (armesh_r && o_rd_arlen < AXI_LEN_BITS'(BURST_BEATS)))))
   else $error("burst not aligned to 256 bytes or of an unexpected length");
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= RD_OUTSTANDING)

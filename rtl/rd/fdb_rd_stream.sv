@@ -29,8 +29,10 @@ module fdb_rd_stream
 
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
-  localparam int KIND = PLANE % 3;
-  localparam int REF = PLANE / 3;
+  localparam int KIND_MESH = 3;
+  localparam bit MESH = (PLANE == int'(PLANE_E0_M)) || (PLANE == int'(PLANE_E1_M));
+  localparam int KIND = MESH ? KIND_MESH : PLANE % 3;
+  localparam int REF = MESH ? 0 : PLANE / 3;
 
   localparam int ROW_BEAT_BITS = WORD_IDX_BITS + 1;
   localparam int ALIGN_BITS = 8;
@@ -138,6 +140,18 @@ module fdb_rd_stream
       end else begin
         rows_left_nxt = bank_sel.job.height;
       end
+
+      // Mesh rows: ceil(OUT_H / 32) + 1 knot rows of ceil((OUT_W / 32 + 1) / 4)
+      // beats, none when the job has no mesh
+      if (KIND == KIND_MESH) begin
+        row_beats_nxt = ROW_BEAT_BITS'(bank_sel.job.out_width >> 7) + 1'b1;
+        remain_nxt    = ROW_BEAT_BITS'(bank_sel.job.out_width >> 7) + 1'b1;
+        rows_left_nxt = (bank_sel.job.out_height + DIM_BITS'(2 * CELL - 1)) >> CELL_LOG2;
+        if (!bank_sel.job.mesh_en) begin
+          active_nxt = 1'b0;
+          frame_nxt  = frame_r + 1'b1;
+        end
+      end
     end
 
     if (grant_r) begin
@@ -170,9 +184,9 @@ module fdb_rd_stream
   // free limit is taken from a register, which is safe because it only
   // moves forward.
   assign isp_ahead = i_isp_frame - isp_frame_r;
-  assign isp_ok     = i_isp_started &&
+  assign isp_ok     = (KIND == KIND_MESH) || (i_isp_started &&
                       ((!isp_ahead[SEQ_BITS-1] && (isp_ahead != '0)) ||
-                       ((isp_ahead == '0) && (i_isp_rows >= need_r)));
+                       ((isp_ahead == '0) && (i_isp_rows >= need_r))));
   assign free_ahead = free_r - run_row_r;
   assign free_ok = (KIND == KIND_DEPTH) || (!free_ahead[ROW_BITS-1] && (free_ahead != '0));
 
@@ -245,6 +259,14 @@ module fdb_rd_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((bank_sel.job.height[0] == 1'b0) && (bank_sel.job.height != '0)))
   else $error("frame height not even and non-zero");
+  a_out_size_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (start && KIND == KIND_MESH && bank_sel.job.mesh_en) |->
+      ((bank_sel.job.out_width[5:0] == '0) && (bank_sel.job.out_width != '0) &&
+       (bank_sel.job.out_width <= bank_sel.job.width) &&
+       (bank_sel.job.out_height[0] == 1'b0) && (bank_sel.job.out_height != '0) &&
+       (bank_sel.job.out_height <= bank_sel.job.height)))
+  else $error("output size out of range for a mesh job");
   a_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((plane_sel.addr[7:0] == '0) && (plane_sel.stride[7:0] == '0)))
@@ -254,7 +276,7 @@ module fdb_rd_stream
   else $error("burst address not on a 256-byte boundary");
   a_remain_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r |-> ((remain_r[1:0] == '0) && (remain_r != '0)))
+    active_r |-> (((KIND == KIND_MESH) || (remain_r[1:0] == '0)) && (remain_r != '0)))
   else $error("beats left in the row not a multiple of four");
 `endif
 

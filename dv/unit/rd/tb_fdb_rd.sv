@@ -55,37 +55,40 @@ module tb_fdb_rd;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  bank_t   [              1:0]                 bank;
-  logic    [              1:0]                 isp_started;
-  logic    [              1:0][  SEQ_BITS-1:0] isp_frame;
-  logic    [              1:0][          15:0] isp_rows;
-  logic                                        arvalid;
-  logic                                        arready;
-  logic    [   RD_ID_BITS-1:0]                 arid;
-  logic    [AXI_ADDR_BITS-1:0]                 araddr;
-  logic    [ AXI_LEN_BITS-1:0]                 arlen;
-  logic    [              2:0]                 arsize;
-  logic    [              1:0]                 arburst;
-  logic                                        rvalid;
-  logic                                        rready;
-  logic    [   RD_ID_BITS-1:0]                 rid;
-  logic    [AXI_DATA_BITS-1:0]                 rdata;
-  logic    [              1:0]                 rresp;
-  logic                                        rlast;
-  logic    [              3:0]                 dep_valid;
-  logic    [              3:0]                 dep_ready;
-  logic    [              3:0][DWORD_BITS-1:0] dep_data;
-  logic    [              1:0]                 tex_wvalid;
-  tex_wr_t [              1:0]                 tex_wr;
-  logic    [              1:0][  ROW_BITS-1:0] tex_rows;
-  logic    [              1:0][  ROW_BITS-1:0] tex_crows;
-  logic    [              1:0][  ROW_BITS-1:0] tex_lfree;
-  logic    [              1:0][  ROW_BITS-1:0] tex_cfree;
-  logic                                        rd_err;
-  logic                                        rd_err_bank;
-  logic                                        busy;
-  int                                          outstanding;
-  int                                          slave_fails;
+  bank_t   [              1:0]                    bank;
+  logic    [              1:0]                    isp_started;
+  logic    [              1:0][     SEQ_BITS-1:0] isp_frame;
+  logic    [              1:0][             15:0] isp_rows;
+  logic                                           arvalid;
+  logic                                           arready;
+  logic    [   RD_ID_BITS-1:0]                    arid;
+  logic    [AXI_ADDR_BITS-1:0]                    araddr;
+  logic    [ AXI_LEN_BITS-1:0]                    arlen;
+  logic    [              2:0]                    arsize;
+  logic    [              1:0]                    arburst;
+  logic                                           rvalid;
+  logic                                           rready;
+  logic    [   RD_ID_BITS-1:0]                    rid;
+  logic    [AXI_DATA_BITS-1:0]                    rdata;
+  logic    [              1:0]                    rresp;
+  logic                                           rlast;
+  logic    [              3:0]                    dep_valid;
+  logic    [              3:0]                    dep_ready;
+  logic    [              3:0][   DWORD_BITS-1:0] dep_data;
+  logic    [              1:0]                    tex_wvalid;
+  tex_wr_t [              1:0]                    tex_wr;
+  logic    [              1:0][     ROW_BITS-1:0] tex_rows;
+  logic    [              1:0][     ROW_BITS-1:0] tex_crows;
+  logic    [              1:0][     ROW_BITS-1:0] tex_lfree;
+  logic    [              1:0][     ROW_BITS-1:0] tex_cfree;
+  logic    [              1:0]                    mesh_valid;
+  logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
+  logic    [              1:0][     ROW_BITS-1:0] mesh_free;
+  logic                                           rd_err;
+  logic                                           rd_err_bank;
+  logic                                           busy;
+  int                                             outstanding;
+  int                                             slave_fails;
 
   fdb_rd u_dut (
       .i_clk        (clk),
@@ -116,6 +119,9 @@ module tb_fdb_rd;
       .o_tex_crows  (tex_crows),
       .i_tex_lfree  (tex_lfree),
       .i_tex_cfree  (tex_cfree),
+      .o_mesh_valid (mesh_valid),
+      .o_mesh_data  (mesh_data),
+      .i_mesh_free  (mesh_free),
       .o_rd_err     (rd_err),
       .o_rd_err_bank(rd_err_bank),
       .o_busy       (busy)
@@ -160,6 +166,19 @@ module tb_fdb_rd;
     return data;
   endfunction
 
+  function automatic logic [AXI_DATA_BITS-1:0] mesh_expected(int job, int plane, int row, int beat);
+    logic   [AXI_DATA_BITS-1:0] data;
+    longint                     address;
+    address = beat_addr(job, plane, row, beat);
+    data    = '0;
+    if (!err_burst.exists(address & ~longint'(255))) begin
+      for (int i = 0; i < 16; i++) begin
+        data[16*i+:16] = mem_word(address + longint'(2 * i));
+      end
+    end
+    return data;
+  endfunction
+
   function automatic logic [DWORD_BITS-1:0] dep_expected(int job, int plane, int row, int word);
     logic   [DWORD_BITS-1:0] data;
     longint                  address;
@@ -178,12 +197,13 @@ module tb_fdb_rd;
   // ==========================================================================
   int dep_done[MAX_JOBS];
   int tex_done[MAX_JOBS];
+  int mesh_done[MAX_JOBS];
   bit released[MAX_JOBS];
   int next_job[2];
   int load_wait[2];
 
   function automatic bit job_complete(int job);
-    return (dep_done[job] == 4) && (tex_done[job] == 4);
+    return (dep_done[job] == 4) && (tex_done[job] == 4) && (mesh_done[job] == 2);
   endfunction
 
   function automatic bank_t make_bank(int job);
@@ -193,12 +213,19 @@ module tb_fdb_rd;
     b.job.seq = SEQ_BITS'(job);
     b.job.width = DIM_BITS'(job_width[job]);
     b.job.height = DIM_BITS'(job_height[job]);
+    b.job.mesh_en = job_mesh[job];
+    b.job.out_width = DIM_BITS'(job_out_width[job]);
+    b.job.out_height = DIM_BITS'(job_out_height[job]);
     for (int r = 0; r < 2; r++) begin
       b.job.isp_frame[r] = SEQ_BITS'(job_isp[job][r]);
     end
-    for (int p = 0; p < PLANES; p++) begin
+    for (int p = 0; p < REF_PLANES; p++) begin
       b.job.plane[p].addr   = AXI_ADDR_BITS'(job_base[job][p]);
       b.job.plane[p].stride = 32'(job_stride[job][p]);
+    end
+    for (int e = 0; e < 2; e++) begin
+      b.job.plane[int'(PLANE_E0_M)+e].addr   = AXI_ADDR_BITS'(job_base[job][REF_PLANES+e]);
+      b.job.plane[int'(PLANE_E0_M)+e].stride = 32'(job_stride[job][REF_PLANES+e]);
     end
     return b;
   endfunction
@@ -304,6 +331,7 @@ module tb_fdb_rd;
   bit     requested      [longint];
   int     bursts;
   longint at_free_limit;
+  longint at_mesh_limit;
   longint first_ar_cycle;
 
   always @(posedge clk) begin
@@ -311,6 +339,7 @@ module tb_fdb_rd;
       requested.delete();
       bursts         = 0;
       at_free_limit  = 0;
+      at_mesh_limit  = 0;
       first_ar_cycle = -1;
     end else if (arvalid) begin
       int job, plane, row, column;
@@ -322,11 +351,27 @@ module tb_fdb_rd;
       check(found, $sformatf("AR address %h outside every plane", araddr));
       if (found) begin
         check(column % 256 == 0, $sformatf("AR %h not on a 256-byte boundary", araddr));
-        check(arlen == 8'd7 || (arlen == 8'd3 && column + 128 == 2 * job_width[job]), $sformatf(
-              "AR %h length %0d not a full burst or a row tail", araddr, arlen));
-        check(column + (int'(arlen) + 1) * 32 <= 2 * job_width[job], $sformatf(
+        if (plane >= REF_PLANES) begin
+          check(arlen == 8'd7 || column + (int'(arlen) + 1) * 32 == row_bytes(job, plane),
+                $sformatf("AR %h length %0d not a full burst or a knot row tail", araddr, arlen));
+        end else begin
+          check(arlen == 8'd7 || (arlen == 8'd3 && column + 128 == 2 * job_width[job]), $sformatf(
+                "AR %h length %0d not a full burst or a row tail", araddr, arlen));
+        end
+        check(column + (int'(arlen) + 1) * 32 <= row_bytes(job, plane), $sformatf(
               "AR %h reads past the row", araddr));
-        if (plane % 3 != 2) begin
+        if (plane >= REF_PLANES) begin
+          longint run;
+          run = longint'(row);
+          for (int j = 0; j < job; j++) begin
+            run += longint'(plane_rows(j, plane));
+          end
+          check(run < longint'(mesh_free[plane-REF_PLANES]), $sformatf(
+                "AR %h knot row %0d at free limit %0d", araddr, run, mesh_free[plane-REF_PLANES]));
+          if (run == longint'(mesh_free[plane-REF_PLANES]) - 1) begin
+            at_mesh_limit++;
+          end
+        end else if (plane % 3 != 2) begin
           longint run;
           longint free_row;
           run = longint'(row);
@@ -340,9 +385,12 @@ module tb_fdb_rd;
             at_free_limit++;
           end
         end
-        check(row_ready(job, plane, row), $sformatf(
+        if (plane < REF_PLANES) begin
+          check(
+              row_ready(job, plane, row), $sformatf(
               "AR %h job %0d plane %0d row %0d before the ISP row is ready", araddr, job, plane, row
               ));
+        end
       end
       check(arsize == AXI_SIZE_32B && arburst == AXI_BURST_INCR, "AR size or burst type");
       check(busy, "AR issued while not busy");
@@ -523,6 +571,75 @@ module tb_fdb_rd;
   end
 
   // ==========================================================================
+  // Mesh consumers
+  // ==========================================================================
+  // Knot rows arrive in order per eye, and jobs without a mesh send none.
+  // Each eye keeps mesh_slack rows of space and frees a row at its own pace.
+  int     mesh_job        [2];
+  int     mesh_row        [2];
+  int     mesh_beat       [2];
+  longint mesh_rows       [2];
+  longint mesh_freed      [2];
+  longint mesh_beats_seen;
+  int     mesh_slack;
+  int     mesh_free_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 2; e++) begin
+        mesh_job[e]   = 0;
+        mesh_row[e]   = 0;
+        mesh_beat[e]  = 0;
+        mesh_rows[e]  = 0;
+        mesh_freed[e] = 0;
+        mesh_free[e] <= ROW_BITS'(mesh_slack);
+      end
+      mesh_beats_seen = 0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        while (mesh_job[e] < job_count && !job_mesh[mesh_job[e]] && mesh_done[mesh_job[e]] < 2) begin
+          mesh_done[mesh_job[e]]++;
+          mesh_job[e]++;
+        end
+        if (mesh_valid[e]) begin
+          int job;
+          int plane;
+          job   = mesh_job[e];
+          plane = REF_PLANES + e;
+          mesh_beats_seen++;
+          check(job < job_count, $sformatf("eye %0d knot beat beyond the last mesh job", e));
+          if (job < job_count) begin
+            check(mesh_data[e] == mesh_expected(job, plane, mesh_row[e], mesh_beat[e]), $sformatf(
+                  "eye %0d job %0d knot row %0d beat %0d data mismatch",
+                  e,
+                  job,
+                  mesh_row[e],
+                  mesh_beat[e]
+                  ));
+            check(mesh_rows[e] < longint'(mesh_free[e]), $sformatf(
+                  "eye %0d knot row %0d delivered beyond the free limit", e, mesh_rows[e]));
+            mesh_beat[e]++;
+            if (mesh_beat[e] == mesh_beats(job)) begin
+              mesh_beat[e] = 0;
+              mesh_row[e]++;
+              mesh_rows[e]++;
+              if (mesh_row[e] == plane_rows(job, plane)) begin
+                mesh_row[e] = 0;
+                mesh_done[job]++;
+                mesh_job[e]++;
+              end
+            end
+          end
+        end
+        if (mesh_freed[e] < mesh_rows[e] && pick(0, 99) < mesh_free_pct) begin
+          mesh_freed[e]++;
+        end
+        mesh_free[e] <= ROW_BITS'(mesh_freed[e] + longint'(mesh_slack));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Error pulses and handshake rules
   // ==========================================================================
   int err_seen [2];
@@ -570,7 +687,7 @@ module tb_fdb_rd;
       if (rd_err) begin
         err_seen[int'(rd_err_bank)]++;
       end
-      if (dep_valid != '0 || tex_wvalid != '0) begin
+      if (dep_valid != '0 || tex_wvalid != '0 || mesh_valid != '0) begin
         check(busy, "output beat while not busy");
       end
     end
@@ -582,15 +699,24 @@ module tb_fdb_rd;
   longint release_cycle;
 
   function automatic void add_job(input int width, input int height);
+    add_mesh_job(width, height, 1'b0, width, height);
+  endfunction
+
+  function automatic void add_mesh_job(input int width, input int height, input bit mesh,
+                                       input int out_width, input int out_height);
     int j;
     int beats;
     j = job_count;
     job_count++;
-    job_width[j]  = width;
-    job_height[j] = height;
-    dep_done[j]   = 0;
-    tex_done[j]   = 0;
-    beats         = 2 * (2 * height + height / 2) * (width / 16);
+    job_width[j]      = width;
+    job_height[j]     = height;
+    job_mesh[j]       = mesh;
+    job_out_width[j]  = out_width;
+    job_out_height[j] = out_height;
+    dep_done[j]       = 0;
+    tex_done[j]       = 0;
+    mesh_done[j]      = 0;
+    beats             = 2 * (2 * height + height / 2) * (width / 16);
     total_beats += longint'(beats);
     for (int r = 0; r < 2; r++) begin
       job_isp[j][r] = int'(SEQ_BITS'(isp_base[r] + SEQ_BITS'(j)));
@@ -598,7 +724,7 @@ module tb_fdb_rd;
     for (int p = 0; p < PLANES; p++) begin
       int blocks;
       int region;
-      blocks = (2 * width + 255) / 256 + pick(0, 3);
+      blocks = (row_bytes(j, p) + 255) / 256 + pick(0, 3);
       region = j * PLANES + p + 1;
       job_base[j][p] = (longint'(region) << 30) + longint'(pick(0, 15) * 256) +
           ((j % 2 == 1) ? (longint'(1) << 39) : 64'd0);
@@ -682,7 +808,23 @@ module tb_fdb_rd;
              job_count, bursts, err_injected[0] + err_injected[1], out_beats, cycle - start);
     $display("rd: %s: %0d texture bursts at the free limit, %0d cycles of full depth FIFOs", name,
              at_free_limit, dep_full);
+    if (mesh_beats_seen != 0) begin
+      $display("rd: %s: %0d knot beats, %0d knot bursts at the free limit, %0d failed knot bursts",
+               name, mesh_beats_seen, at_mesh_limit, mesh_errors());
+    end
   endtask
+
+  function automatic int mesh_errors();
+    int count;
+    count = 0;
+    foreach (err_burst[address]) begin
+      int job, plane, row, column;
+      if (decode(address, job, plane, row, column) && plane >= REF_PLANES) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   function automatic void traffic_random();
     lat_min        = 200;
@@ -695,6 +837,8 @@ module tb_fdb_rd;
     isp_gap_min    = 20;
     isp_gap_max    = 400;
     bank_delay_max = 300;
+    mesh_slack     = 3;
+    mesh_free_pct  = 5;
     isp_all_ready  = 1'b0;
     preload_banks  = 1'b0;
     isp_base[0]    = 16'd0;
@@ -712,6 +856,8 @@ module tb_fdb_rd;
     isp_gap_min    = 1;
     isp_gap_max    = 1;
     bank_delay_max = 0;
+    mesh_slack     = 3;
+    mesh_free_pct  = 100;
     isp_all_ready  = 1'b1;
     preload_banks  = 1'b1;
     isp_base[0]    = 16'd0;
@@ -817,6 +963,24 @@ module tb_fdb_rd;
     finish_session("texture ring", 3000000);
     check(at_free_limit > 0, "texture ring: free limit never reached");
     check(dep_full > 0, "texture ring: depth FIFOs never full");
+
+    // Mesh jobs between jobs without one, slow knot consumers, errors
+    enter_reset();
+    traffic_random();
+    err_pct    = 10;
+    mesh_slack = 1;
+    add_mesh_job(256, 8, 1'b1, 128, 6);
+    add_mesh_job(64, 96, 1'b1, 64, 96);
+    add_mesh_job(128, 6, 1'b0, 128, 6);
+    add_mesh_job(MAX_WIDTH, 6, 1'b1, MAX_WIDTH, 6);
+    add_mesh_job(64, 4, 1'b1, 64, 2);
+    add_mesh_job(MAX_WIDTH, 2, 1'b1, 64, 2);
+    add_mesh_job(192, 4, 1'b0, 64, 2);
+    leave_reset();
+    finish_session("mesh", 3000000);
+    check(mesh_beats_seen > 0, "mesh: no knot beats");
+    check(at_mesh_limit > 0, "mesh: knot free limit never reached");
+    check(mesh_errors() > 0, "mesh: no failed knot burst");
 
     // Throughput with short reads, nothing throttled
     enter_reset();

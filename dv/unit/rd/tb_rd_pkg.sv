@@ -5,7 +5,8 @@
 package tb_rd_pkg;
 
   localparam int MAX_JOBS = 8;
-  localparam int PLANES = 6;
+  localparam int REF_PLANES = 6;
+  localparam int PLANES = 8;  // reference planes, then the meshes of eye 0 and 1
 
   // ==========================================================================
   // Jobs of the running session
@@ -16,6 +17,9 @@ package tb_rd_pkg;
   longint job_base[MAX_JOBS][PLANES];
   longint job_stride[MAX_JOBS][PLANES];
   int job_isp[MAX_JOBS][2];
+  bit job_mesh[MAX_JOBS];
+  int job_out_width[MAX_JOBS];
+  int job_out_height[MAX_JOBS];
 
   // Bursts answered with an error response, by burst address
   bit err_burst[longint];
@@ -35,12 +39,25 @@ package tb_rd_pkg;
     return x[15:0];
   endfunction
 
+  // A mesh has one knot row per 32 output rows and one more below, and
+  // one 8-byte knot per 32 output columns and one more at the right.
   function automatic int plane_rows(int job, int plane);
+    if (plane >= REF_PLANES) begin
+      return job_mesh[job] ? (job_out_height[job] + 31) / 32 + 1 : 0;
+    end
     return (plane % 3 == 1) ? job_height[job] / 2 : job_height[job];
   endfunction
 
   function automatic int row_beats(int job);
     return job_width[job] / 16;
+  endfunction
+
+  function automatic int mesh_beats(int job);
+    return ((job_out_width[job] / 32 + 1) * 8 + 31) / 32;
+  endfunction
+
+  function automatic int row_bytes(int job, int plane);
+    return (plane >= REF_PLANES) ? 32 * mesh_beats(job) : 2 * job_width[job];
   endfunction
 
   function automatic longint beat_addr(int job, int plane, int row, int word);
