@@ -408,6 +408,7 @@ int main(int argc, char** argv) {
       const bool dep_take = dut->i_dep_valid && dut->o_dep_ready;
       const bool out_take = dut->o_med_valid && dut->i_med_ready;
       const int out_code = dut->o_med_code;
+      const bool out_last = dut->o_med_last;
       const bool feed = dut->o_feed;
       const bool drop = dut->o_band_drop;
       holds += dut->o_hold;
@@ -444,6 +445,13 @@ int main(int argc, char** argv) {
         if (!first_out) first_out = cycle;
         last_out = cycle;
         last_progress = cycle;
+        if (out_last != (out_pixel % job.width == (size_t)job.width - 1)) {
+          char text[200];
+          std::snprintf(text, sizeof text, "%s frame %zu pixel %zu: last flag %d", ses.name, out_job, out_pixel, (int)out_last);
+          fail(text);
+        } else {
+          passed++;
+        }
         if (out_code != job.expect[out_pixel]) {
           char text[200];
           std::snprintf(text, sizeof text, "%s frame %zu (%s %dx%d) pixel (%zu, %zu): %d, expected %d",

@@ -20,6 +20,7 @@ module tb_fwd_band
     output logic                                    o_med_valid,
     input  logic                                    i_med_ready,
     output logic [DEPTH_BITS-1:0]                   o_med_code,
+    output logic                                    o_med_last,
     output logic                                    o_feed,
     output logic                                    o_hold,
     output logic                                    o_pf_req,
@@ -141,6 +142,7 @@ module tb_fwd_band
       .o_med_valid(o_med_valid),
       .i_med_ready(i_med_ready),
       .o_med_code (med_code),
+      .o_med_last (o_med_last),
       .o_busy     (med_busy)
   );
 
