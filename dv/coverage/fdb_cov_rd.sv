@@ -8,7 +8,8 @@ module fdb_cov_rd (
     input logic i_full,
     input logic i_early_last,
     input logic i_err_first,
-    input logic i_err_depth
+    input logic i_err_depth,
+    input logic i_err_mesh
 );
 
   c_rd_slots_full :
@@ -21,7 +22,10 @@ module fdb_cov_rd (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_depth);
 
   c_rd_err_texture :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && !i_err_depth);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && !i_err_depth && !i_err_mesh);
+
+  c_rd_err_mesh :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_mesh);
 
 endmodule
 
@@ -33,5 +37,6 @@ bind fdb_rd fdb_cov_rd u_cov_rd (
     .i_full      (int'(count_r) == RD_OUTSTANDING),
     .i_early_last(beat_valid_r && beat_last_r && beat_id_r != retire_ptr_r && !done_r[retire_ptr_r]),
     .i_err_first (out_valid_r && out_first_r && out_err_r),
-    .i_err_depth (int'(out_kind) == KIND_DEPTH)
+    .i_err_depth (int'(out_kind) == KIND_DEPTH),
+    .i_err_mesh  (out_mesh)
 );
