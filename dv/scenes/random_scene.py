@@ -11,6 +11,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mesh_grid  # noqa: E402
 import raycast  # noqa: E402
 
 ROTATION_LIMIT = 10.0
@@ -285,6 +286,47 @@ def draw_case(seed, max_width, band, beyond, edge):
     return frames, scales, bus
 
 
+# ============================================================================
+# Meshes
+# ============================================================================
+MESH_KINDS = ("off", "identity", "radial", "pincushion", "minify", "partial", "rolled", "zrows",
+              "back", "offset40", "guard", "drawn")
+
+
+def drawn_mesh(rng, width, height):
+    """Output size drawn at random, an affine map with a small roll and a radial term."""
+    out_width = 64 * int(rng.integers(1, width // 64 + 1))
+    out_height = 2 * int(rng.integers(1, height // 2 + 1))
+    scale = rng.uniform(0.8, 1.1) * np.array([width / out_width, height / out_height])
+    roll = math.radians(rng.uniform(-2.0, 2.0))
+    k = rng.uniform(-0.05, 0.05)
+    shift = rng.uniform(-0.05, 0.05, 2) * np.array([width, height])
+    cx, cy = out_width / 2.0, out_height / 2.0
+
+    def func(x, y):
+        u, v = (x - cx) * scale[0], (y - cy) * scale[1]
+        gain = 1.0 + k * (u * u + v * v) / (height / 2.0) ** 2
+        return (width / 2.0 + shift[0] + gain * (math.cos(roll) * u - math.sin(roll) * v),
+                height / 2.0 + shift[1] + gain * (math.sin(roll) * u + math.cos(roll) * v))
+    knots = mesh_grid.quantize(func, out_width, out_height)
+    return mesh_grid.Mesh("drawn", out_width, out_height, [knots, knots.copy()],
+                          "scale %.2f, roll %.2f deg, k %.3f" % (scale[1], math.degrees(roll), k))
+
+
+def draw_meshes(seed, frames, mesh_rows):
+    """Mesh kind and output size per job, from a stream of their own so that the scene stays that of
+    the seed without a mesh."""
+    rng = np.random.default_rng([seed, 1])
+    for frame in frames:
+        kind = str(rng.choice(MESH_KINDS))
+        if kind == "drawn":
+            frame.mesh = drawn_mesh(rng, frame.width, frame.height)
+        else:
+            frame.mesh = mesh_grid.make_mesh("identity" if kind == "off" else kind, frame.width,
+                                             frame.height, mesh_rows)
+        frame.mesh_en = kind != "off"
+
+
 def harness_options(bus):
     return "--read-latency %d:%d --write-stall %d --isp %s" % (
         bus["latency_min"], bus["latency_max"], bus["write_stall"], bus["isp"])
@@ -300,12 +342,16 @@ def main():
     parser.add_argument("--beyond-band", action="store_true", help="draw poses that leave the band")
     parser.add_argument("--edge", action="store_true",
                         help="small frames with near panels whose holes reach the frame edges")
+    parser.add_argument("--mesh", action="store_true", help="draw a mesh and output size per job")
+    parser.add_argument("--mesh-rows", type=int, default=32, help="MESH_ROWS of the build")
     args = parser.parse_args()
     if args.edge and args.beyond_band:
         parser.error("--edge keeps the poses inside the band")
 
     frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.beyond_band,
                                     args.edge)
+    if args.mesh:
+        draw_meshes(args.seed, frames, args.mesh_rows)
     raycast.write_case(args.out, frames, args.depth_bits)
     with open(os.path.join(args.out, "options.txt"), "w") as out:
         out.write(harness_options(bus) + "\n")
@@ -317,6 +363,13 @@ def main():
           % (args.seed, len(frames), first.width, first.height, first.cams[0].fx,
              "/".join("%.2f" % s for s in scales), bound, bus["latency_min"], bus["latency_max"],
              bus["write_stall"], bus["isp"]))
+    for j, frame in enumerate(frames):
+        if frame.mesh is not None:
+            print("random_scene: job %d %s mesh, output %dx%d%s" % (
+                j, frame.mesh.kind if frame.mesh_en else "disabled",
+                frame.mesh.out_width if frame.mesh_en else frame.width,
+                frame.mesh.out_height if frame.mesh_en else frame.height,
+                ", " + frame.mesh.note if frame.mesh_en and frame.mesh.note else ""))
     return 0
 
 

@@ -10,7 +10,11 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mesh_grid  # noqa: E402
+
 NUM_PLANES = 10
+MESH_PLANES = 12
 PIX_MAX = 1023
 FOCAL_MIN = 64.0
 ROT_MAX = 10.0
@@ -90,6 +94,9 @@ class Camera:
     def rays(self, width, height):
         """Rig-frame ray directions scaled so that camera z grows by one per unit."""
         ys, xs = np.mgrid[0:height, 0:width].astype(float)
+        return self.rays_at(xs, ys)
+
+    def rays_at(self, xs, ys):
         cam = np.stack([(xs - self.cx) / self.fx, (ys - self.cy) / self.fy, np.ones_like(xs)], -1)
         return cam @ self.rot.T
 
@@ -152,8 +159,13 @@ def texture(material, s, t):
 # ============================================================================
 # Rendering
 # ============================================================================
-def render(camera, surfaces, width, height, near, far, depth_bits):
-    dirs = camera.rays(width, height)
+def render(camera, surfaces, width, height, near, far, depth_bits, points=None):
+    """Planes of a camera, or with points (x and y arrays) its view at those positions."""
+    if points is None:
+        dirs = camera.rays(width, height)
+    else:
+        dirs = camera.rays_at(*points)
+        height, width = points[0].shape
     origin = camera.trans
     best = np.full((height, width), np.inf)
     luma = np.full((height, width), 64.0)
@@ -204,6 +216,8 @@ class Frame:
         self.expand = expand
         self.narrow = narrow
         self.invalid_rows = {}
+        self.mesh = None
+        self.mesh_en = False
 
 
 def job_lines(frame, index, depth_bits):
@@ -228,10 +242,25 @@ def job_lines(frame, index, depth_bits):
     # Every plane gets its own 256-byte aligned region, distinct per job
     stride = (2 * frame.width + 255) // 256 * 256
     region = (stride * frame.height + 0xFFFF) // 0x10000 * 0x10000
-    base = 0x10_0000_0000 // 16 + index * NUM_PLANES * region
+    planes = NUM_PLANES if frame.mesh is None else MESH_PLANES
+    base = 0x10_0000_0000 // 16 + index * planes * region
     for p in range(NUM_PLANES):
         lines.append("PLANE%d_ADDR 0x%x" % (p, base + p * region))
         lines.append("PLANE%d_STRIDE %d" % (p, stride))
+    if frame.mesh is None:
+        return lines
+
+    # Mesh planes: eye 1's stride has a spare 256 bytes so that both layouts are exercised
+    mesh = frame.mesh
+    out_width = mesh.out_width if frame.mesh_en else frame.width
+    out_height = mesh.out_height if frame.mesh_en else frame.height
+    columns, _ = mesh_grid.knot_count(out_width, out_height)
+    knot_stride = (columns * mesh_grid.KNOT_BYTES + 255) // 256 * 256
+    lines += ["MESH_EN %d" % int(frame.mesh_en), "OUT_WIDTH %d" % out_width,
+              "OUT_HEIGHT %d" % out_height]
+    for e in range(2):
+        lines.append("PLANE%d_ADDR 0x%x" % (10 + e, base + (10 + e) * region))
+        lines.append("PLANE%d_STRIDE %d" % (10 + e, knot_stride + 256 * e))
     return lines
 
 
@@ -251,8 +280,27 @@ def write_case(folder, frames, depth_bits):
                 depth.astype("<u2").tofile(stem + "_d.raw")
             else:
                 stem = os.path.join(folder, "t%d_%d" % (j, c - 2))
+                if frame.mesh_en:
+                    luma, chroma = mesh_truth(frame, cam, c - 2, depth_bits)
+                    mesh_grid.write_knots(os.path.join(folder, "k%d_%d.raw" % (j, c - 2)),
+                                          frame.mesh.knots[c - 2])
             luma.astype("<u2").tofile(stem + "_y.raw")
             chroma.astype("<u2").tofile(stem + "_c.raw")
+
+
+def mesh_truth(frame, cam, eye, depth_bits):
+    """True eye view at p(X, Y) of every output pixel, black where p rounds outside the view."""
+    mesh = frame.mesh
+    px, py = mesh_grid.positions(mesh.knots[eye], mesh.out_width, mesh.out_height)
+    luma, chroma, _ = render(cam, frame.surfaces, frame.width, frame.height,
+                             q_unsigned(frame.near, 16) / 65536.0, q_unsigned(frame.far, 16) / 65536.0,
+                             depth_bits, points=(px, py))
+    dark = mesh_grid.outside(px, py, frame.width, frame.height)
+    luma[dark] = 0
+    sites = dark[0::2, 0::2]
+    chroma = chroma.reshape(mesh.out_height // 2, mesh.out_width // 2, 2)
+    chroma[sites] = 512
+    return luma, chroma.reshape(mesh.out_height // 2, mesh.out_width)
 
 
 # ============================================================================
@@ -434,6 +482,29 @@ def scene_invalid_row(args):
     return [frame]
 
 
+# ============================================================================
+# Mesh scenes
+# ============================================================================
+MESH_POSES = [(7.0, -2.5, 1.5, (12.0, -6.0, -18.0)), (-6.0, -2.0, 2.0, (15.0, -5.0, -10.0)),
+              (9.0, 1.0, 0.5, (30.0, 2.0, 20.0))]
+
+
+def scene_mesh(args):
+    """One job per kind of --mesh; the kind "off" is a job with the mesh disabled."""
+    width, height = args.width or 256, args.height or 128
+    kinds = (args.mesh or "identity").split(",")
+    frames = []
+    for k, kind in enumerate(kinds):
+        cams = sized_rig(width, height, args.band, MESH_POSES[k % 3], 700.0, 6000.0)
+        frame = Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
+                                 box_yaw=30.0 + 10 * k), width, height, 700.0, 6000.0)
+        frame.mesh_en = kind != "off"
+        frame.mesh = mesh_grid.make_mesh("identity" if kind == "off" else kind, width, height,
+                                         args.mesh_rows)
+        frames.append(frame)
+    return frames
+
+
 SCENES = {
     "general": scene_general,
     "multiframe": scene_multiframe,
@@ -442,6 +513,7 @@ SCENES = {
     "band_edge": scene_band_edge,
     "full_pose": scene_full_pose,
     "invalid_row": scene_invalid_row,
+    "mesh": scene_mesh,
 }
 
 
@@ -455,14 +527,26 @@ def main():
                         "band_edge and full_pose scenes")
     parser.add_argument("--height", type=int, help="frame height, with --width")
     parser.add_argument("--frames", type=int, default=3, help="multiframe jobs, with --width")
+    parser.add_argument("--mesh-rows", type=int, default=32, help="MESH_ROWS of the build")
+    parser.add_argument("--mesh", help="mesh kinds of the mesh scene's jobs, comma separated, of "
+                        + ", ".join(("off",) + mesh_grid.KINDS))
     args = parser.parse_args()
     if args.width and not args.height:
         parser.error("--width needs --height")
+    for kind in (args.mesh or "").split(","):
+        if kind and kind != "off" and kind not in mesh_grid.KINDS:
+            parser.error("unknown mesh kind %s" % kind)
     for name in args.scene or sorted(SCENES):
         frames = SCENES[name](args)
         write_case(os.path.join(args.out, name), frames, args.depth_bits)
         print("raycast: %s, %d frame(s) of %dx%d" % (name, len(frames), frames[0].width,
                                                     frames[0].height))
+        for j, frame in enumerate(frames):
+            if frame.mesh_en:
+                print("raycast: job %d %s mesh, output %dx%d%s, %s"
+                      % (j, frame.mesh.kind, frame.mesh.out_width, frame.mesh.out_height,
+                         ", " + frame.mesh.note if frame.mesh.note else "",
+                         mesh_grid.summary(frame.mesh, frame.width, frame.height, args.mesh_rows)))
     return 0
 
 
