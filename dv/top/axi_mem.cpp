@@ -172,7 +172,7 @@ void AxiMemory::accept_read(const ReadPins& pins) {
     if (!tracker.ready(owner)) early = true;
   }
   if (outside)
-    TB_ERROR("AXI AR: burst at 0x%llx (%u beats) reads outside the reference planes",
+    TB_ERROR("AXI AR: burst at 0x%llx (%u beats) reads outside the reference and mesh planes",
              (unsigned long long)pins.araddr, burst.beats);
   if (early) {
     stats.early_reads++;
@@ -185,6 +185,11 @@ void AxiMemory::accept_read(const ReadPins& pins) {
     if (int(read_errors_per_slot.size()) <= first.slot) read_errors_per_slot.resize(first.slot + 1, 0);
     read_errors_per_slot[first.slot]++;
   }
+  if (first.slot >= 0 && plane_is_mesh(first.plane)) {
+    stats.mesh_bursts++;
+    if (burst.error_beat >= 0) stats.mesh_errors++;
+  }
+  if (on_read && first.slot >= 0) on_read(first);
   stats.read_bursts++;
   bursts.push_back(std::move(burst));
 }

@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <set>
 #include <vector>
 
@@ -67,6 +68,7 @@ struct MemStats {
   uint64_t read_bursts = 0, read_beats = 0, read_errors = 0;
   uint64_t write_bursts = 0, write_beats = 0, write_errors = 0;
   uint64_t read_bytes_outside = 0, write_bytes_outside = 0, early_reads = 0;
+  uint64_t mesh_bursts = 0, mesh_errors = 0;
 };
 
 class AxiMemory {
@@ -76,6 +78,7 @@ public:
   std::set<BurstKey> read_errors;   // chosen read bursts answered with SLVERR
   std::set<BurstKey> write_errors;  // chosen write bursts answered with SLVERR
   std::vector<int> read_errors_per_slot, write_errors_per_slot;
+  std::function<void(const ByteOwner&)> on_read;  // first byte of every accepted read burst
 
   AxiMemory(PlaneTracker& tracker, Random& random) : tracker(tracker), random(random) {}
 

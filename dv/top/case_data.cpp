@@ -4,6 +4,8 @@
 #include "case_data.h"
 
 #include <cmath>
+#include <algorithm>
+#include <climits>
 #include <cstring>
 #include <fstream>
 #include <sstream>
@@ -118,10 +120,13 @@ void Job::build_maps(int depth_bits) {
   }
 }
 
-// Position from the model's double path: evaluators 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r
+// Position from the model's double path: evaluators 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r. A
+// reverse evaluator of a mesh job reports output pixel (x, y) and evaluates the view at p(x, y).
 bool Job::model_position(int index, int x, int y, int code, double& u, double& v) const {
-  fdb::PosDouble p = index < 4 ? geometry->forward(index / 2, index % 2, x, y, code)
-                               : geometry->reverse((index - 4) / 2, (index - 4) % 2, x, y, code);
+  double px = x, py = y;
+  if (index >= 4 && mesh_en) fdb::mesh_position_double(model_job, (index - 4) / 2, x, y, px, py);
+  fdb::PosDouble p = index < 4 ? geometry->forward(index / 2, index % 2, px, py, code)
+                               : geometry->reverse((index - 4) / 2, (index - 4) % 2, px, py, code);
   u = p.u;
   v = p.v;
   return p.ok;
@@ -145,6 +150,88 @@ static void cross_check_maps(const Job& job) {
           if (a) worst = std::max(worst, std::max(std::fabs(u0 - u1), std::fabs(v0 - v1)));
         }
   if (worst > 1e-6) TB_ERROR("job %d: harness and model double maps differ by %.3g px", job.index, worst);
+}
+
+// ----------------------------------------------------------------------------
+// Mesh rows
+// ----------------------------------------------------------------------------
+constexpr int KNOT_BITS = 21;
+constexpr int KNOT_FRAC = 8;
+constexpr int CELL_LOG2 = 5;
+
+static int64_t floor_shift(int64_t value, int bits) {
+  int64_t unit = int64_t(1) << bits;
+  return value >= 0 ? value / unit : -((-value + unit - 1) / unit);
+}
+
+static int64_t knot_value(const std::vector<uint8_t>& knots, int row_bytes, int i, int j, int axis) {
+  size_t at = size_t(j) * row_bytes + size_t(i) * 8 + size_t(axis) * 4;
+  int64_t value = int32_t(uint32_t(knots[at]) | (uint32_t(knots[at + 1]) << 8) | (uint32_t(knots[at + 2]) << 16) |
+                          (uint32_t(knots[at + 3]) << 24));
+  const int64_t limit = int64_t(1) << (KNOT_BITS - 1);
+  return std::min(std::max(value, -limit), limit - 1);
+}
+
+// Knot column values of output row Y, 13 fraction bits, x and y interleaved
+static std::vector<int64_t> knot_columns_at(const std::vector<uint8_t>& knots, int columns, int row_bytes, int y) {
+  int j = y >> CELL_LOG2, fy = y & ((1 << CELL_LOG2) - 1);
+  std::vector<int64_t> column(2 * size_t(columns));
+  for (int i = 0; i < columns; i++)
+    for (int axis = 0; axis < 2; axis++) {
+      int64_t top = knot_value(knots, row_bytes, i, j, axis);
+      int64_t below = knot_value(knots, row_bytes, i, j + 1, axis);
+      column[2 * i + axis] = (top << CELL_LOG2) + fy * (below - top);
+    }
+  return column;
+}
+
+std::vector<MeshRow> mesh_rows(const std::vector<uint8_t>& knots, int columns, int row_bytes, int out_height,
+                               int height) {
+  const int frac = KNOT_FRAC + CELL_LOG2;
+  std::vector<MeshRow> rows(static_cast<size_t>(out_height));
+  for (int y = 0; y < out_height; y++) {
+    std::vector<int64_t> column = knot_columns_at(knots, columns, row_bytes, y);
+    int64_t lo = INT64_MAX, hi = INT64_MIN;
+    for (int i = 0; i < columns; i++) {
+      int64_t r = floor_shift(column[2 * i + 1] + (int64_t(1) << (frac - 1)), frac);
+      lo = std::min(lo, r);
+      hi = std::max(hi, r);
+    }
+    MeshRow& row = rows[y];
+    row.lit = hi >= 0 && lo <= height - 1;
+    row.y_lo = int(std::min<int64_t>(std::max<int64_t>(lo, 0), height - 1));
+    row.y_hi = int(std::min<int64_t>(std::max<int64_t>(hi, 0), height - 1));
+  }
+  return rows;
+}
+
+// Output pixels of one eye whose p rounds outside the W x H view
+static int outside_count(const std::vector<uint8_t>& knots, int columns, int row_bytes, int out_width,
+                         int out_height, int width, int height) {
+  const int frac = KNOT_FRAC + 2 * CELL_LOG2;
+  int count = 0;
+  for (int y = 0; y < out_height; y++) {
+    std::vector<int64_t> column = knot_columns_at(knots, columns, row_bytes, y);
+    for (int x = 0; x < out_width; x++) {
+      int i = x >> CELL_LOG2, fx = x & ((1 << CELL_LOG2) - 1);
+      int64_t p[2];
+      for (int axis = 0; axis < 2; axis++)
+        p[axis] = (column[2 * i + axis] << CELL_LOG2) + fx * (column[2 * (i + 1) + axis] - column[2 * i + axis]);
+      int64_t rx = floor_shift(p[0] + (int64_t(1) << (frac - 1)), frac);
+      int64_t ry = floor_shift(p[1] + (int64_t(1) << (frac - 1)), frac);
+      count += rx < 0 || rx > width - 1 || ry < 0 || ry > height - 1;
+    }
+  }
+  return count;
+}
+
+// Reference row from which output row Y's latency counts: the hole filler needs rows Y + 1 and Y + 2
+int Job::reference_row(int eye, int row) const {
+  auto top = [&](int y) { return ranges[eye][y].lit ? ranges[eye][y].y_hi : 0; };
+  int ref = top(row);
+  if (row + 1 < out_height) ref = std::max(ref, top(row + 1) - 1);
+  if (row + 2 < out_height) ref = std::max(ref, top(row + 2) - 2);
+  return std::min(height - 1, ref);
 }
 
 // ----------------------------------------------------------------------------
@@ -264,8 +351,24 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   reg(0x214, (value("EXPAND") & 3) | ((value("NARROW") & 7) << 4));
   // ISP_FRAME (0x218) is written by the harness from its own frame plan.
 
+  // output grid
+  job.mesh_keys = job.values.count("MESH_EN") != 0;
+  job.out_width = job.width;
+  job.out_height = job.height;
+  if (job.mesh_keys) {
+    job.mesh_en = value("MESH_EN") & 1;
+    job.out_width = int(value("OUT_WIDTH"));
+    job.out_height = int(value("OUT_HEIGHT"));
+    reg(0x2E0, (uint64_t(job.out_height) << 16) | uint64_t(job.out_width));
+    reg(0x2E4, job.mesh_en ? 1 : 0);
+  }
+  if (job.mesh_en) {
+    job.knot_columns = job.out_width / 32 + 1;
+    job.knot_rows = (job.out_height + 31) / 32 + 1;
+  }
+
   // planes
-  for (int p = 0; p < NUM_PLANES; p++) {
+  for (int p = 0; p < (job.mesh_keys ? NUM_PLANES : NUM_OLD_PLANES); p++) {
     std::string name = "PLANE" + std::to_string(p) + "_";
     job.plane[p].addr = value(name + "ADDR");
     job.plane[p].stride = uint32_t(value(name + "STRIDE"));
@@ -286,6 +389,7 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   model_build.max_width = FDB_MAX_WIDTH;
   model_build.band = FDB_BAND;
   model_build.depth_bits = FDB_DEPTH_BITS;
+  model_build.mesh_rows = FDB_MESH_ROWS;
   job.geometry = std::make_shared<fdb::Geometry>(model_job, model_build);
   job.bank = fdb::generate_bank(model_job, model_build);
   job.build_maps(FDB_DEPTH_BITS);
@@ -301,15 +405,64 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
     if (!read_raw(stem + "_c.raw", job.image[3 * r + 1], chroma_bytes)) return false;
     if (!read_raw(stem + "_d.raw", job.image[3 * r + 2], luma_bytes)) return false;
   }
+
+  // Knots go into memory row by row at the plane's stride, each row padded to whole beats. The
+  // ranges, outside pixels and model positions use the expected folder's knots where it has them,
+  // which are those of a case whose failed mesh bursts read as zero.
+  const size_t knot_bytes = size_t(job.knot_columns) * 8;
+  for (int e = 0; job.mesh_en && e < 2; e++) {
+    const int p = FIRST_MESH_PLANE + e;
+    std::string name = "/k" + tag + "_" + std::to_string(e) + ".raw";
+    std::vector<uint8_t> packed;
+    if (!read_raw(dir + name, packed, knot_bytes * job.knot_rows)) return false;
+    job.image[p].assign(size_t(job.plane_rows(p)) * job.row_bytes(p), 0);
+    for (int row = 0; row < job.knot_rows; row++)
+      std::copy(packed.begin() + row * knot_bytes, packed.begin() + (row + 1) * knot_bytes,
+                job.image[p].begin() + size_t(row) * job.row_bytes(p));
+  }
+  job.model_job = model_job;
+  if (job.mesh_en) {
+    std::string knot_dir = std::ifstream(expect_dir + "/k" + tag + "_0.raw") ? expect_dir : dir;
+    if (!fdb::read_mesh(knot_dir, j, job.model_job, problem)) {
+      TB_ERROR("model cannot read the knots of job %d in %s: %s", j, knot_dir.c_str(), problem.c_str());
+      return false;
+    }
+    for (int e = 0; e < 2; e++) {
+      std::vector<uint8_t> seen;
+      if (!read_raw(knot_dir + "/k" + tag + "_" + std::to_string(e) + ".raw", seen, knot_bytes * job.knot_rows))
+        return false;
+      int row_bytes = int(knot_bytes);
+      job.ranges[e] = mesh_rows(seen, job.knot_columns, row_bytes, job.out_height, job.height);
+      std::vector<fdb::MeshRange> model_ranges = fdb::mesh_ranges(job.model_job, e);
+      for (int y = 0; y < job.out_height; y++) {
+        const MeshRow& mine = job.ranges[e][y];
+        if (y >= int(model_ranges.size()) || model_ranges[y].lit != mine.lit ||
+            (mine.lit && (model_ranges[y].y_lo != mine.y_lo || model_ranges[y].y_hi != mine.y_hi))) {
+          TB_ERROR("job %d eye %d row %d: harness and model disagree on the row range", j, e, y);
+          break;
+        }
+      }
+      job.outside_pixels +=
+          outside_count(seen, job.knot_columns, row_bytes, job.out_width, job.out_height, job.width, job.height);
+    }
+  } else {
+    for (int e = 0; e < 2; e++) {
+      job.ranges[e].resize(size_t(job.height));
+      for (int y = 0; y < job.height; y++) job.ranges[e][y] = MeshRow{true, y, y};
+    }
+  }
   if (!need_expected) return true;
 
   // expected outputs and true views
+  const size_t out_luma_bytes = size_t(job.out_width) * job.out_height * 2;
+  const size_t out_chroma_bytes = out_luma_bytes / 2;
   std::vector<uint8_t> bytes;
   for (int e = 0; e < 2; e++) {
     std::string eye = std::to_string(e);
-    if (!read_raw(expect_dir + "/m" + tag + "_" + eye + "_y.raw", job.image[6 + 2 * e], luma_bytes)) return false;
-    if (!read_raw(expect_dir + "/m" + tag + "_" + eye + "_c.raw", job.image[7 + 2 * e], chroma_bytes)) return false;
-    if (!read_raw(expect_dir + "/t" + tag + "_" + eye + "_y.raw", bytes, luma_bytes)) return false;
+    if (!read_raw(expect_dir + "/m" + tag + "_" + eye + "_y.raw", job.image[6 + 2 * e], out_luma_bytes)) return false;
+    if (!read_raw(expect_dir + "/m" + tag + "_" + eye + "_c.raw", job.image[7 + 2 * e], out_chroma_bytes))
+      return false;
+    if (!read_raw(expect_dir + "/t" + tag + "_" + eye + "_y.raw", bytes, out_luma_bytes)) return false;
     job.truth_y[e] = bytes_to_u16(bytes);
   }
 
@@ -329,5 +482,16 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   job.psnr_double[1] = std::stod(counters["PSNR_DOUBLE_E1"]);
   job.psnr_fixed[0] = std::stod(counters["PSNR_FIXED_E0"]);
   job.psnr_fixed[1] = std::stod(counters["PSNR_FIXED_E1"]);
+
+  // mesh counters, absent from the results of a model run without the mesh
+  auto optional = [&](const char* name) { return counters.count(name) ? std::stoll(counters[name], nullptr, 0) : 0; };
+  if (job.mesh_en && !counters.count("MESH_DROPS")) {
+    TB_ERROR("m%d_counters.txt of a mesh job lacks MESH_DROPS", j);
+    return false;
+  }
+  job.mesh_drops = optional("MESH_DROPS");
+  job.mesh_flag = optional("MESH_FLAG") != 0;
+  job.mesh_pace[0] = optional("MESH_PACE0") != 0;
+  job.mesh_pace[1] = optional("MESH_PACE1") != 0;
   return true;
 }

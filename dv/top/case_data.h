@@ -29,6 +29,13 @@ struct PlaneDesc {
   uint32_t stride = 0;
 };
 
+// Clamped, rounded pinhole row range of one output row
+struct MeshRow {
+  bool lit = false;
+  int y_lo = 0;
+  int y_hi = 0;
+};
+
 // Double-precision map of one evaluator: (X, Y, W) = (h0 + d * h1) * (x, y, 1)
 struct DoubleMap {
   Mat3 h0;
@@ -46,20 +53,39 @@ struct Job {
   int width = 0, height = 0;
   PlaneDesc plane[NUM_PLANES];
 
-  std::vector<uint8_t> image[NUM_PLANES];     // reference inputs and expected eye planes
+  // Output grid. A job file without MESH_EN names no mesh register, and the harness writes none.
+  bool mesh_keys = false;
+  bool mesh_en = false;
+  int out_width = 0, out_height = 0;
+  int knot_columns = 0, knot_rows = 0;
+  std::vector<MeshRow> ranges[2];  // per eye, from the knots the block is expected to see
+  int outside_pixels = 0;          // luma samples of both eyes whose p rounds outside the view
+
+  std::vector<uint8_t> image[NUM_PLANES];  // reference inputs, expected eye planes, knots in memory
   std::vector<uint16_t> truth_y[2];
 
-  int64_t band_drops = 0, win_drops = 0;
-  bool pose = false;
+  int64_t band_drops = 0, win_drops = 0, mesh_drops = 0;
+  bool pose = false, mesh_flag = false, mesh_pace[2] = {false, false};
   double psnr_double[2] = {0, 0};
   double psnr_fixed[2] = {0, 0};
 
   DoubleMap map[8];  // 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r
   std::shared_ptr<fdb::Geometry> geometry;  // the model's double path
   fdb::Bank bank;                            // the model's table bank
+  fdb::Job model_job;                        // with the knots the block is expected to see
 
-  int plane_rows(int p) const { return plane_is_chroma(p) ? height / 2 : height; }
-  int row_bytes() const { return 2 * width; }
+  int plane_rows(int p) const {
+    if (plane_is_mesh(p)) return mesh_en ? knot_rows : 0;
+    int rows = plane_is_eye(p) ? out_height : height;
+    return plane_is_chroma(p) ? rows / 2 : rows;
+  }
+  // Mesh rows are read in whole 32-byte beats.
+  int row_bytes(int p) const {
+    if (plane_is_mesh(p)) return (knot_columns * 8 + 31) / 32 * 32;
+    return 2 * (plane_is_eye(p) ? out_width : width);
+  }
+  int eye_rows(int index) const { return index >= 4 ? out_height : height; }
+  int reference_row(int eye, int row) const;
   void build_maps(int depth_bits);
   bool model_position(int index, int x, int y, int code, double& u, double& v) const;
 };
@@ -67,5 +93,7 @@ struct Job {
 // Loads job{j}.txt, its planes and, when need_expected is set, the model outputs from expect_dir
 bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job& job, bool need_expected);
 bool read_raw(const std::string& path, std::vector<uint8_t>& bytes, size_t expected_size);
+std::vector<MeshRow> mesh_rows(const std::vector<uint8_t>& knots, int columns, int row_bytes, int out_height,
+                               int height);
 double psnr_y(const std::vector<uint16_t>& a, const std::vector<uint16_t>& b);
 std::vector<uint16_t> bytes_to_u16(const std::vector<uint8_t>& bytes);

@@ -37,7 +37,7 @@ public:
     jobs.push_back(job);
     count.emplace_back();
     written.emplace_back();
-    for (int p = 0; p < NUM_PLANES; p++) count.back()[p].assign(size_t(job->plane_rows(p)) * job->row_bytes(), 0);
+    for (int p = 0; p < NUM_PLANES; p++) count.back()[p].assign(size_t(job->plane_rows(p)) * job->row_bytes(p), 0);
     for (int k = 0; k < 4; k++) written.back()[k].assign(job->image[6 + k].size(), 0);
   }
 
@@ -46,18 +46,20 @@ public:
 
   // Attributes one read byte: the earliest job covering the address that has not read it yet.
   bool read_byte(uint64_t addr, ByteOwner& owner, uint8_t& data) {
-    if (!locate(addr, 0, NUM_REF_PLANES, owner)) return false;
-    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes() + owner.column;
+    if (!locate(addr, false, owner)) return false;
+    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes(owner.plane) + owner.column;
     uint8_t& n = count[owner.slot][owner.plane][index];
-    if (n) TB_ERROR("reference byte 0x%llx (%s row %d) read twice", (unsigned long long)addr, plane_name(owner.plane), owner.row);
+    if (n)
+      TB_ERROR("%s byte 0x%llx (%s row %d) read twice", plane_is_mesh(owner.plane) ? "mesh" : "reference",
+               (unsigned long long)addr, plane_name(owner.plane), owner.row);
     n++;
     data = jobs[owner.slot]->image[owner.plane][index];
     return true;
   }
 
   bool write_byte(uint64_t addr, uint8_t data, ByteOwner& owner) {
-    if (!locate(addr, 6, NUM_PLANES, owner)) return false;
-    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes() + owner.column;
+    if (!locate(addr, true, owner)) return false;
+    size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes(owner.plane) + owner.column;
     uint8_t& n = count[owner.slot][owner.plane][index];
     if (n) TB_ERROR("eye byte 0x%llx (%s row %d) written twice", (unsigned long long)addr, plane_name(owner.plane), owner.row);
     n++;
@@ -65,7 +67,9 @@ public:
     return true;
   }
 
+  // Mesh reads wait for no ISP row.
   bool ready(const ByteOwner& owner) const {
+    if (plane_is_mesh(owner.plane)) return true;
     int luma_row = plane_is_chroma(owner.plane) ? 2 * owner.row + 1 : owner.row;
     return row_ready(plane_reference(owner.plane), owner.slot, luma_row);
   }
@@ -85,19 +89,21 @@ private:
   std::vector<std::array<std::vector<uint8_t>, NUM_PLANES>> count;
   std::vector<std::array<std::vector<uint8_t>, 4>> written;
 
-  bool locate(uint64_t addr, int first_plane, int end_plane, ByteOwner& owner) const {
+  // Eye planes for writes, reference and mesh planes for reads
+  bool locate(uint64_t addr, bool eye, ByteOwner& owner) const {
     ByteOwner last;
     for (int slot = 0; slot < int(jobs.size()); slot++) {
       const Job* j = jobs[slot];
-      for (int p = first_plane; p < end_plane; p++) {
+      for (int p = 0; p < NUM_PLANES; p++) {
+        if (plane_is_eye(p) != eye) continue;
         const PlaneDesc& d = j->plane[p];
         if (addr < d.addr || d.stride == 0) continue;
         uint64_t offset = addr - d.addr;
         uint64_t row = offset / d.stride;
         uint64_t column = offset % d.stride;
-        if (row >= uint64_t(j->plane_rows(p)) || column >= uint64_t(j->row_bytes())) continue;
+        if (row >= uint64_t(j->plane_rows(p)) || column >= uint64_t(j->row_bytes(p))) continue;
         ByteOwner o{slot, p, int(row), int(column)};
-        if (!count[slot][p][row * j->row_bytes() + column]) {
+        if (!count[slot][p][row * j->row_bytes(p) + column]) {
           owner = o;
           return true;
         }

@@ -114,7 +114,7 @@ int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distanc
     uint64_t seen_rows = 0;
     if (slot < int(counts.size()))
       for (uint16_t n : counts[slot]) seen_rows += n;
-    if (seen_rows < uint64_t(tracker->job(slot)->height)) return slot;
+    if (seen_rows < uint64_t(tracker->job(slot)->eye_rows(index))) return slot;
   }
   return best;
 }
@@ -122,23 +122,24 @@ int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distanc
 // Every evaluator must announce each row of a frame exactly once.
 void PosMonitor::check_row_count(int index, int slot) {
   const Job& job = *tracker->job(slot);
-  std::vector<uint16_t> counts(size_t(job.height), 0);
+  const int height = job.eye_rows(index);
+  std::vector<uint16_t> counts(size_t(height), 0);
   if (slot < int(announced[index].size()) && !announced[index][slot].empty()) counts = announced[index][slot];
   uint64_t total = 0;
   int repeated = -1, missing = -1;
-  for (int y = 0; y < job.height; y++) {
+  for (int y = 0; y < height; y++) {
     total += counts[y];
     if (counts[y] > 1 && repeated < 0) repeated = y;
     if (counts[y] == 0 && missing < 0) missing = y;
   }
-  if (total == uint64_t(job.height) && repeated < 0) return;
+  if (total == uint64_t(height) && repeated < 0) return;
   char detail[96] = "";
   if (repeated >= 0)
     std::snprintf(detail, sizeof(detail), ", row %d announced %u times", repeated, unsigned(counts[repeated]));
   else if (missing >= 0)
     std::snprintf(detail, sizeof(detail), ", row %d never announced", missing);
   TB_ERROR("evaluator %d job %d: %llu row announcements in a %d-row frame%s", index, slot,
-           (unsigned long long)total, job.height, detail);
+           (unsigned long long)total, height, detail);
 }
 
 void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapFormat& format) {
@@ -175,9 +176,10 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
 
   auto& counts = announced[index];
   if (int(counts.size()) <= best) counts.resize(best + 1);
-  if (counts[best].empty()) counts[best].assign(size_t(job.height), 0);
-  if (row_y < job.height) counts[best][row_y]++;
-  else TB_ERROR("evaluator %d job %d: row %d announced in a %d-row frame", index, best, row_y, job.height);
+  const int height = job.eye_rows(index);
+  if (counts[best].empty()) counts[best].assign(size_t(height), 0);
+  if (row_y < height) counts[best][row_y]++;
+  else TB_ERROR("evaluator %d job %d: row %d announced in a %d-row frame", index, best, row_y, height);
 
   rows[index].push_back(Announced{row_y, best});
   if (rows[index].size() > 64) rows[index].pop_front();

@@ -24,6 +24,9 @@ struct Kind {
 #ifndef FDB_DEPTH_BITS
 #define FDB_DEPTH_BITS 12
 #endif
+#ifndef FDB_MESH_ROWS
+#define FDB_MESH_ROWS 32
+#endif
 
 // ----------------------------------------------------------------------------
 // Error log
@@ -97,15 +100,22 @@ struct BuildParams {
   int max_width = FDB_MAX_WIDTH;
   int band = FDB_BAND;
   int depth_bits = FDB_DEPTH_BITS;
+  int mesh_rows = FDB_MESH_ROWS;
 };
 
-// Planes: 0 R0_Y, 1 R0_C, 2 R0_D, 3 R1_Y, 4 R1_C, 5 R1_D, 6 E0_Y, 7 E0_C, 8 E1_Y, 9 E1_C
-constexpr int NUM_PLANES = 10;
+// Planes: 0 R0_Y, 1 R0_C, 2 R0_D, 3 R1_Y, 4 R1_C, 5 R1_D, 6 E0_Y, 7 E0_C, 8 E1_Y, 9 E1_C,
+// 10 E0_M, 11 E1_M
+constexpr int NUM_PLANES = 12;
 constexpr int NUM_REF_PLANES = 6;
+constexpr int FIRST_EYE_PLANE = 6;
+constexpr int FIRST_MESH_PLANE = 10;
+constexpr int NUM_OLD_PLANES = 10;  // planes of a job file that names no mesh
 inline bool plane_is_chroma(int plane) { return plane == 1 || plane == 4 || plane == 7 || plane == 9; }
+inline bool plane_is_eye(int plane) { return plane >= FIRST_EYE_PLANE && plane < FIRST_MESH_PLANE; }
+inline bool plane_is_mesh(int plane) { return plane >= FIRST_MESH_PLANE && plane < NUM_PLANES; }
 inline int plane_reference(int plane) { return plane / 3; }
 inline const char* plane_name(int plane) {
-  static const char* names[NUM_PLANES] = {"R0_Y", "R0_C", "R0_D", "R1_Y", "R1_C",
-                                          "R1_D", "E0_Y", "E0_C", "E1_Y", "E1_C"};
+  static const char* names[NUM_PLANES] = {"R0_Y", "R0_C", "R0_D", "R1_Y", "R1_C", "R1_D",
+                                          "E0_Y", "E0_C", "E1_Y", "E1_C", "E0_M", "E1_M"};
   return (plane >= 0 && plane < NUM_PLANES) ? names[plane] : "?";
 }

@@ -36,10 +36,16 @@ enum : uint32_t {
   REG_CNT_WR_ERR = 0x02C,
   REG_CNT_REFUSED = 0x030,
   REG_CNT_FRAMES = 0x034,
+  REG_CNT_MESH = 0x038,
+  REG_MESH_STATUS = 0x03C,
   REG_DONE_INFO = 0x040,
   REG_EYE0_ROWS = 0x048,
   REG_ISP0 = 0x050,
+  REG_BUILD_MESH = 0x058,
   REG_ISP_FRAME = 0x218,
+  REG_PLANE10 = 0x2C0,
+  REG_OUT_SIZE = 0x2E0,
+  REG_MESH = 0x2E4,
   REG_UNMAPPED = 0x3FC,
 };
 
@@ -73,6 +79,9 @@ struct Options {
   bool check_frame_time = false;
   bool expect_identity = false;
   bool expect_rotation = false;
+  bool garbage_out_size = false;
+  bool check_mesh_ahead = false;
+  bool pace_targets = false;  // frame time and latency checked also where the mesh falls behind
   uint32_t pos_mask = 0xFF;
   uint32_t read_latency_min = 0, read_latency_max = 0;
   int write_stall_percent = -1;
@@ -120,6 +129,9 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--check-frame-time") o.check_frame_time = true;
     else if (a == "--expect-identity") o.expect_identity = true;
     else if (a == "--expect-rotation") o.expect_rotation = true;
+    else if (a == "--garbage-out-size") o.garbage_out_size = true;
+    else if (a == "--check-mesh-ahead") o.check_mesh_ahead = true;
+    else if (a == "--pace-targets") o.pace_targets = true;
     else if (a == "--pos-mask") o.pos_mask = std::strtoul(next(), nullptr, 0);
     else if (a == "--read-latency") {
       if (std::sscanf(next(), "%u:%u", &o.read_latency_min, &o.read_latency_max) != 2 ||
@@ -163,13 +175,14 @@ static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
   for (const BurstKey& key : o.read_errors) {
     int slot, plane, row, chunk;
     std::tie(slot, plane, row, chunk) = key;
-    if (slot >= int(jobs.size()) || plane >= NUM_REF_PLANES || row >= jobs[slot].plane_rows(plane)) {
+    bool readable = plane < NUM_REF_PLANES || plane_is_mesh(plane);
+    if (slot >= int(jobs.size()) || !readable || row >= jobs[slot].plane_rows(plane)) {
       std::fprintf(stderr, "read error %d:%d:%d:%d is outside the case\n", slot, plane, row, chunk);
       return 1;
     }
     Job& job = jobs[slot];
-    size_t begin = size_t(row) * job.row_bytes() + size_t(chunk) * 256;
-    size_t end = std::min(begin + 256, size_t(row + 1) * job.row_bytes());
+    size_t begin = size_t(row) * job.row_bytes(plane) + size_t(chunk) * 256;
+    size_t end = std::min(begin + 256, size_t(row + 1) * job.row_bytes(plane));
     if (begin >= end) {
       std::fprintf(stderr, "read error chunk %d is past the row end\n", chunk);
       return 1;
@@ -182,6 +195,21 @@ static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
       std::string name = o.prepare_dir + "/r" + std::to_string(job.index) + "_" + std::to_string(p / 3) + suffix[p % 3];
       std::ofstream out(name, std::ios::binary);
       out.write(reinterpret_cast<const char*>(job.image[p].data()), std::streamsize(job.image[p].size()));
+      if (!out) {
+        std::fprintf(stderr, "cannot write %s\n", name.c_str());
+        return 1;
+      }
+    }
+
+  // knots without the beat padding of memory
+  for (const Job& job : jobs)
+    for (int e = 0; job.mesh_en && e < 2; e++) {
+      const int p = FIRST_MESH_PLANE + e;
+      std::string name = o.prepare_dir + "/k" + std::to_string(job.index) + "_" + std::to_string(e) + ".raw";
+      std::ofstream out(name, std::ios::binary);
+      for (int row = 0; row < job.knot_rows; row++)
+        out.write(reinterpret_cast<const char*>(job.image[p].data()) + size_t(row) * job.row_bytes(p),
+                  std::streamsize(job.knot_columns) * 8);
       if (!out) {
         std::fprintf(stderr, "cannot write %s\n", name.c_str());
         return 1;
@@ -211,7 +239,9 @@ public:
     pos_monitor().code_max = (1 << build.depth_bits) - 1;
     isp.skew = opt.isp_skew;
     isp.may_start = [this](int frame) { return frame_gate(frame); };
+    mem.on_read = [this](const ByteOwner& owner) { watch_mesh_read(owner); };
     row_time = 1.1 * jobs[0].width;
+    for (const Job& job : jobs) mesh_case |= job.mesh_keys;
   }
 
   int run();
@@ -257,6 +287,12 @@ private:
   double worst_psnr_margin = 1e9;
   uint64_t frames_compared = 0, mismatches = 0;
 
+  // output grid
+  bool mesh_case = false;        // some job names the mesh registers, which are then checked
+  bool mesh_ahead_late[2] = {false, false};
+  uint64_t mesh_ahead_bursts = 0;
+  uint64_t cover_outside = 0, cover_drops = 0, cover_ring_limit = 0, cover_pace = 0, cover_smaller = 0;
+
   void start_reset(int cycles);
   void tick();
   void check_reset_outputs();
@@ -273,6 +309,7 @@ private:
   void plan_isp();
   uint32_t job_seq(int slot) const { return uint32_t(slot) & 0xFFFF; }
   void summary();
+  void watch_mesh_read(const ByteOwner& owner);
   void idle_poll(uint32_t status, Phase next);
   uint32_t expected_flags(int slot) const;
 };
@@ -302,6 +339,14 @@ bool Harness::frame_gate(int frame) {
   if (phase == Phase::Reset) return false;
   if (opt.late_from < 0 || frame < opt.late_from) return true;
   return frame - 1 < pushed && reads_complete(frame - 1);
+}
+
+// Mesh reads wait for no ISP row, so the first job's knot rows 0 and 1 must be requested before its
+// reference row 0 is ready when the ISP starts late.
+void Harness::watch_mesh_read(const ByteOwner& owner) {
+  if (!plane_is_mesh(owner.plane) || owner.slot != 0 || owner.row > 1 || reset_done_once) return;
+  mesh_ahead_bursts++;
+  if (isp.row_ready(0, 0, 0) && isp.row_ready(1, 0, 0)) mesh_ahead_late[owner.plane - FIRST_MESH_PLANE] = true;
 }
 
 // ----------------------------------------------------------------------------
@@ -468,7 +513,7 @@ void Harness::watch_eye_rows() {
     if (seq != eye_seq[e]) {
       int old_slot = int(eye_seq[e]);
       if (seq != ((eye_seq[e] + 1) & 0xFFFF)) TB_ERROR("eye %d: sequence went from 0x%04x to 0x%04x", e, eye_seq[e], seq);
-      if (eye_seq[e] != 0xFFFF && old_slot < pushed && eye_rows[e] != uint32_t(jobs[old_slot % jobs.size()].height))
+      if (eye_seq[e] != 0xFFFF && old_slot < pushed && eye_rows[e] != uint32_t(tracker.job(old_slot)->out_height))
         TB_ERROR("eye %d: job %d left at %u rows", e, old_slot, eye_rows[e]);
       if (rows != 1) TB_ERROR("eye %d: job %d starts at %u rows, expected 1", e, slot, rows);
     } else {
@@ -479,11 +524,13 @@ void Harness::watch_eye_rows() {
       TB_ERROR("eye %d: rows reported for job %d, which was never pushed", e, slot);
     } else {
       const Job& job = *tracker.job(slot);
-      if (int(rows) > job.height) TB_ERROR("eye %d: %u rows of a %d-row frame", e, rows, job.height);
-      for (int t = first; t < int(rows) && t < job.height; t++) {
-        uint64_t ready = std::max(isp.row_done_cycle(0, slot, t), isp.row_done_cycle(1, slot, t));
-        if (!isp.row_done_cycle(0, slot, t) || !isp.row_done_cycle(1, slot, t)) {
-          TB_ERROR("eye %d job %d: row %d complete before reference row %d was ready", e, slot, t, t);
+      if (int(rows) > job.out_height) TB_ERROR("eye %d: %u rows of a %d-row frame", e, rows, job.out_height);
+      for (int t = first; t < int(rows) && t < job.out_height; t++) {
+        // With a mesh a row whose range exceeds the ring can complete before its reference row.
+        int source = job.reference_row(e, t);
+        uint64_t ready = std::max(isp.row_done_cycle(0, slot, source), isp.row_done_cycle(1, slot, source));
+        if (!isp.row_done_cycle(0, slot, source) || !isp.row_done_cycle(1, slot, source)) {
+          if (!job.mesh_en) TB_ERROR("eye %d job %d: row %d complete before reference row %d was ready", e, slot, t, source);
           continue;
         }
         // A row that was ready before its job was pushed counts from the push.
@@ -495,9 +542,10 @@ void Harness::watch_eye_rows() {
         eye_rows_checked++;
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
-        if (opt.check_latency && latency_target[slot] && latency > 48.0)
-          TB_ERROR("eye %d job %d row %d: written %.1f row times after its reference row was ready (limit 48)", e,
-                   slot, t, latency);
+        bool paced = opt.pace_targets || (!job.mesh_pace[0] && !job.mesh_pace[1]);
+        if (opt.check_latency && latency_target[slot] && paced && latency > 48.0)
+          TB_ERROR("eye %d job %d row %d: written %.1f row times after reference row %d was ready (limit 48)", e,
+                   slot, t, latency, source);
       }
     }
     eye_seq[e] = seq;
@@ -523,7 +571,11 @@ void Harness::frame_done() {
     double limit = 1.1 * jobs[0].width * jobs[0].height;
     TB_INFO("frame %d done, %llu cycles after the previous one (%.3f of W x H)", slot, (unsigned long long)interval,
             double(interval) / (jobs[0].width * jobs[0].height));
-    if (opt.check_frame_time && double(interval) > limit)
+    // A mesh that falls behind the forward path's pace has its frame time reported, not checked.
+    const Job& job = *tracker.job(slot);
+    bool paced = opt.pace_targets || (!job.mesh_pace[0] && !job.mesh_pace[1]);
+    if (!paced) TB_INFO("frame %d: mesh pace flag expected, frame time not checked", slot);
+    if (opt.check_frame_time && paced && double(interval) > limit)
       TB_ERROR("frame %d took %llu cycles, above 1.1 x W x H = %.0f", slot, (unsigned long long)interval, limit);
   } else {
     TB_INFO("frame %d done", slot);
@@ -533,7 +585,7 @@ void Harness::frame_done() {
   for (int e = 0; e < 2; e++) {
     uint32_t rows = (uint32_t(top->o_eye_rows) >> (16 * e)) & 0xFFFF;
     uint32_t seq = (uint32_t(top->o_eye_seq) >> (16 * e)) & 0xFFFF;
-    bool finished = seq == job_seq(slot) && int(rows) == tracker.job(slot)->height;
+    bool finished = seq == job_seq(slot) && int(rows) == tracker.job(slot)->out_height;
     bool moved_on = seq != job_seq(slot) && seq != 0xFFFF && ((seq - job_seq(slot)) & 0xFFFF) < 0x8000;
     if (!finished && !moved_on)
       TB_ERROR("frame %d done while eye %d reports seq 0x%04x rows %u", slot, e, seq, rows);
@@ -544,11 +596,12 @@ void Harness::frame_done() {
 void Harness::compare_frame(int slot) {
   const Job& job = *tracker.job(slot);
   frames_compared++;
-  for (int p = 6; p < NUM_PLANES; p++) {
+  for (int p = FIRST_EYE_PLANE; p < FIRST_MESH_PLANE; p++) {
     size_t missing = tracker.missing(slot, p, p + 1);
     if (missing) TB_ERROR("job %d %s: %zu bytes not written exactly once", slot, plane_name(p), missing);
     const std::vector<uint8_t>& seen = tracker.eye_image(slot, p);
     const std::vector<uint8_t>& want = job.image[p];
+    const int row_bytes = job.row_bytes(p);
     size_t bad = 0, first = 0;
     for (size_t i = 0; i + 1 < want.size(); i += 2)
       if (seen[i] != want[i] || seen[i + 1] != want[i + 1]) {
@@ -557,8 +610,8 @@ void Harness::compare_frame(int slot) {
       }
     mismatches += bad;
     if (bad) {
-      int row = int(first / job.row_bytes());
-      int sample = int(first % job.row_bytes()) / 2;
+      int row = int(first / row_bytes);
+      int sample = int(first % row_bytes) / 2;
       const char* what = plane_is_chroma(p) ? (sample % 2 ? "Cr" : "Cb") : "Y";
       int column = plane_is_chroma(p) ? sample / 2 : sample;
       TB_ERROR("job %d %s: %zu samples differ from the model, first %s at (%d, %d): model %u, seen %u", slot,
@@ -567,10 +620,21 @@ void Harness::compare_frame(int slot) {
     }
   }
 
+  // cover points of the output grid
+  if (job.mesh_en) {
+    const int zrows = FDB_MESH_ROWS + 4;
+    cover_outside += uint64_t(job.outside_pixels);
+    cover_drops += uint64_t(job.mesh_drops);
+    cover_pace += job.mesh_pace[0] || job.mesh_pace[1];
+    cover_smaller += job.out_width < job.width || job.out_height < job.height;
+    for (int e = 0; e < 2; e++)
+      for (const MeshRow& row : job.ranges[e]) cover_ring_limit += row.lit && row.y_hi - row.y_lo >= zrows - 1;
+  }
+
   // an eye that coincides with a reference must return it bit for bit, unless a read of it failed
   int identities = 0;
   bool read_failed = slot < int(mem.read_errors_per_slot.size()) && mem.read_errors_per_slot[slot];
-  for (int e = 0; e < 2 && !read_failed; e++)
+  for (int e = 0; e < 2 && !read_failed && !job.mesh_en; e++)
     for (int r = 0; r < 2; r++) {
       bool same = true;
       for (const char* key : {"FX", "FY", "CX", "CY", "R00", "R01", "R02", "R10", "R11", "R12", "R20", "R21", "R22",
@@ -632,6 +696,7 @@ void Harness::boot() {
   csr.expect(REG_JOB_SEQ, 0, 0xFFFF, "JOB_SEQ after reset");
   csr.write(REG_IRQ_ENABLE, 0xF);
   csr.expect(REG_IRQ_ENABLE, 0xF, 0xF, "IRQ_ENABLE");
+  if (mesh_case) csr.expect(REG_BUILD_MESH, uint32_t(build.mesh_rows), 0xFF, "BUILD_MESH");
 
   csr.read(REG_STATUS, [this](uint32_t status, uint32_t) { idle_poll(status, Phase::Run); });
 }
@@ -656,7 +721,16 @@ void Harness::push_job() {
       busy_sequence = false;
       return;
     }
-    for (auto& reg : job.registers) csr.write(reg.first, reg.second);
+    // With the mesh disabled the block must ignore OUT_SIZE and the mesh planes, so they may hold
+    // values that a push with the mesh enabled would refuse.
+    for (auto& reg : job.registers) {
+      uint32_t value = reg.second;
+      if (opt.garbage_out_size && job.mesh_keys && !job.mesh_en) {
+        if (reg.first == REG_OUT_SIZE) value = random.range(0, 0xFFFFFFFFu) | 0x00010001u;
+        if (reg.first >= REG_PLANE10 && reg.first < REG_OUT_SIZE) value = random.range(1, 0xFFFF) | 0x8u;
+      }
+      csr.write(reg.first, value);
+    }
     csr.write(REG_ISP_FRAME, (uint32_t(slot) << 16) | uint32_t(slot));
     tracker.add_job(&job);
     pushed++;
@@ -681,6 +755,8 @@ uint32_t Harness::expected_flags(int slot) const {
   if (job.pose) flags |= 1u << 3;
   if (job.band_drops) flags |= 1u << 4;
   if (job.win_drops) flags |= 1u << 5;
+  if (job.mesh_flag) flags |= 1u << 6;
+  if (job.mesh_pace[0] || job.mesh_pace[1]) flags |= 1u << 7;
   return flags;
 }
 
@@ -718,17 +794,21 @@ void Harness::sequence() {
 
 void Harness::final_checks() {
   busy_sequence = true;
-  int64_t band = 0, win = 0;
-  uint32_t flags = 0;
+  int64_t band = 0, win = 0, mesh_drops = 0;
+  uint32_t flags = 0, pace = 0;
   for (int slot = 0; slot < pushed; slot++) {
-    band += tracker.job(slot)->band_drops;
-    win += tracker.job(slot)->win_drops;
+    const Job& job = *tracker.job(slot);
+    band += job.band_drops;
+    win += job.win_drops;
+    mesh_drops += job.mesh_drops;
     uint32_t f = expected_flags(slot);
     if (f & 1) flags |= 1u << 0;
     if (f & 2) flags |= 1u << 1;
     if (f & 8) flags |= 1u << 5;
     if (f & 16) flags |= 1u << 6;
     if (f & 32) flags |= 1u << 7;
+    if (f & 64) flags |= 1u << 8;
+    pace |= (job.mesh_pace[0] ? 1u : 0u) | (job.mesh_pace[1] ? 2u : 0u);
   }
   csr.expect(REG_STATUS, STATUS_IDLE, 0xFF, "STATUS at the end (idle, queue empty, banks free)");
   csr.expect(REG_CNT_BAND, uint32_t(band), ~0u, "CNT_BAND");
@@ -737,13 +817,17 @@ void Harness::final_checks() {
   csr.expect(REG_CNT_WR_ERR, uint32_t(mem.stats.write_errors), ~0u, "CNT_WR_ERR");
   csr.expect(REG_CNT_REFUSED, 0, ~0u, "CNT_REFUSED");
   csr.expect(REG_CNT_FRAMES, uint32_t(done), ~0u, "CNT_FRAMES");
-  csr.expect(REG_ERR_FLAGS, flags, 0xFF, "ERR_FLAGS");
+  csr.expect(REG_ERR_FLAGS, flags, mesh_case ? 0x1FF : 0xFF, "ERR_FLAGS");
   csr.expect(REG_DONE_INFO, 0, 0xC0000000u, "DONE_INFO after every pop");
+  if (mesh_case) {
+    csr.expect(REG_CNT_MESH, uint32_t(mesh_drops), ~0u, "CNT_MESH");
+    csr.expect(REG_MESH_STATUS, pace, 0x3, "MESH_STATUS");
+  }
 
   int last = pushed - 1;
   const Job& job = *tracker.job(last);
   for (int e = 0; e < 2; e++)
-    csr.expect(REG_EYE0_ROWS + 4 * e, (job_seq(last) << 16) | uint32_t(job.height), ~0u, "EYEe_ROWS at the end");
+    csr.expect(REG_EYE0_ROWS + 4 * e, (job_seq(last) << 16) | uint32_t(job.out_height), ~0u, "EYEe_ROWS at the end");
   for (int r = 0; r < 2; r++)
     csr.expect(REG_ISP0 + 4 * r, 0x80000000u | (uint32_t(job.height) << 16) | uint32_t(last), ~0u, "ISPr at the end");
 
@@ -753,9 +837,13 @@ void Harness::final_checks() {
     if ((status & 0xD) != want) TB_ERROR("IRQ_STATUS 0x%x, expected 0x%x in bits 0, 2 and 3", status, want);
     if (!top->o_irq) TB_ERROR("o_irq low with IRQ_STATUS 0x%x enabled", status);
   });
-  csr.write(REG_ERR_FLAGS, 0xFF);
+  csr.write(REG_ERR_FLAGS, mesh_case ? 0x1FF : 0xFF);
   csr.write(REG_IRQ_STATUS, 0xF);
-  csr.expect(REG_ERR_FLAGS, 0, 0xFF, "ERR_FLAGS after clearing");
+  csr.expect(REG_ERR_FLAGS, 0, mesh_case ? 0x1FF : 0xFF, "ERR_FLAGS after clearing");
+  if (mesh_case) {
+    csr.write(REG_MESH_STATUS, 0x3);
+    csr.expect(REG_MESH_STATUS, 0, 0x3, "MESH_STATUS after clearing");
+  }
   csr.read(REG_IRQ_STATUS, [this](uint32_t status, uint32_t) {
     if (status & 0xF) TB_ERROR("IRQ_STATUS 0x%x after clearing", status);
     if (top->o_irq) TB_ERROR("o_irq high after clearing every cause");
@@ -772,6 +860,8 @@ int Harness::run() {
     if (!latency_target[j])
       TB_INFO("job %d: latency measured, not checked, as its ISP rows come faster than one per %.1f cycles", j,
               row_time);
+    else if ((jobs[j].mesh_pace[0] || jobs[j].mesh_pace[1]) && !opt.pace_targets)
+      TB_INFO("job %d: latency measured, not checked, as its mesh falls behind the forward path", j);
   start_reset(int(random.range(5, 15)));
   last_progress = cycle;
   while (phase != Phase::Done) {
@@ -809,6 +899,15 @@ int Harness::run() {
   for (int slot = 0; slot < pushed; slot++) {
     size_t missing = tracker.missing(slot, 0, NUM_REF_PLANES);
     if (missing) TB_ERROR("job %d: %zu reference bytes not read exactly once", slot, missing);
+    missing = tracker.missing(slot, FIRST_MESH_PLANE, NUM_PLANES);
+    if (missing) TB_ERROR("job %d: %zu mesh bytes not read exactly once", slot, missing);
+  }
+  if (opt.check_mesh_ahead) {
+    if (!jobs[0].mesh_en) TB_ERROR("--check-mesh-ahead needs a first job with the mesh enabled");
+    else if (mesh_ahead_bursts == 0) TB_ERROR("job 0: no read of knot row 0 or 1 seen");
+    for (int e = 0; e < 2; e++)
+      if (mesh_ahead_late[e])
+        TB_ERROR("job 0 eye %d: knot row 0 or 1 requested only after reference row 0 was ready", e);
   }
   for (int i = 0; i < NUM_EVALUATORS; i++) {
     if (!((opt.pos_mask >> i) & 1)) continue;
@@ -841,6 +940,9 @@ void Harness::summary() {
                 "read_bursts %llu\nwrite_bursts %llu\nread_errors %llu\nwrite_errors %llu\n"
                 "early_read_bursts %llu\nbytes_read_outside %llu\nbytes_written_outside %llu\n"
                 "frames_compared %llu\nsample_mismatches %llu\ndone_info_compared %d\neye_rows_checked %llu\n"
+                "mesh_bursts %llu\nmesh_read_errors %llu\n"
+                "cover_mesh_outside_pixels %llu\ncover_mesh_drops %llu\ncover_mesh_ring_limit_rows %llu\n"
+                "cover_mesh_pace_frames %llu\ncover_mesh_read_errors %llu\ncover_mesh_smaller_frames %llu\n"
                 "errors %d\n",
                 (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
                 double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
@@ -849,7 +951,10 @@ void Harness::summary() {
                 (unsigned long long)mem.stats.write_errors, (unsigned long long)mem.stats.early_reads,
                 (unsigned long long)mem.stats.read_bytes_outside, (unsigned long long)mem.stats.write_bytes_outside,
                 (unsigned long long)frames_compared, (unsigned long long)mismatches, done_info_compared,
-                (unsigned long long)eye_rows_checked, Log::get().errors);
+                (unsigned long long)eye_rows_checked, (unsigned long long)mem.stats.mesh_bursts,
+                (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_outside,
+                (unsigned long long)cover_drops, (unsigned long long)cover_ring_limit, (unsigned long long)cover_pace,
+                (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_smaller, Log::get().errors);
   std::fputs(text, stdout);
   if (!opt.report.empty()) {
     std::ofstream out(opt.report);
