@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Seeds: seed:build:kind, kind being band (poses kept inside the band), beyond,
-# or edge (small frames whose holes reach the frame edges, poses inside the band)
+# edge (small frames whose holes reach the frame edges, poses inside the band)
+# or mesh (poses inside the band, a mesh per job)
 TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:band 105:b32d12:band \
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
@@ -13,6 +14,9 @@ TOP_RANDOM_SEEDS += 117:b32d12:edge 118:b32d12:edge 119:b32d12:edge
 # Seeds at the default and layout builds, chosen from the generator's draws
 # alone for a paced ISP and at most about 300,000 pixels per case
 TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layout:beyond
+
+# Seeds whose jobs each draw a mesh kind and output size from a stream of their own
+TOP_RANDOM_SEEDS += 301:b32d12:mesh 302:b8d8:mesh 303:b32d12:mesh 304:b8d8:mesh 305:b32d12:mesh 306:b8d8:mesh
 
 # Known failure: 201 (64-pixel frames at the layout build) misses the eye-row
 # latency of narrow frames
@@ -61,6 +65,7 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@$(PYTHON) $(ROOT)/dv/scenes/random_scene.py --out $(TOP_OUT)/random$(1)/case --seed $(1) \
 	  --max-width $(call top_field,$(2),2) --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) \
 	  $(if $(filter beyond,$(3)),--beyond-band) $(if $(filter edge,$(3)),--edge) \
+	  $(if $(filter mesh,$(3)),--mesh --mesh-rows $(call top_field,$(2),5)) \
 	  > $(TOP_OUT)/random$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/random$(1)/scene.log; exit 1; }
 	@echo "test-top: random$(1) (build $(2)) $$$$(sed 's/^random_scene: //' $(TOP_OUT)/random$(1)/scene.log)"

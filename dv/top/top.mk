@@ -8,10 +8,11 @@ TOP_SEED     ?= 1
 TOP_SIM      ?= verilator
 TOP_INIT     ?= 2
 PYTHON       ?= python3
+TOP_MODEL_DIR ?= $(ROOT)/dv/model
 
 TOP_CPP      := $(wildcard $(TOP_DV)/*.cpp)
-TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
-TOP_CXXFLAGS := -std=c++17 -ffp-contract=off -I$(TOP_DV) -I$(ROOT)/dv/model
+TOP_MODEL    := $(filter-out %/fdb_ref.cpp %_test.cpp,$(wildcard $(TOP_MODEL_DIR)/*.cpp))
+TOP_CXXFLAGS := -std=c++17 -ffp-contract=off -I$(TOP_DV) -I$(TOP_MODEL_DIR)
 TOP_VFLAGS   := --cc --exe --build --assert -O2 --x-assign unique --x-initial unique \
                 -Wno-fatal --top-module fdb_top -o Vfdb_top $(VERILATOR_CC)
 
@@ -30,7 +31,7 @@ top_field     = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_CONFIGS))))
 top_defines   = -DFDB_MAX_WIDTH=$(call top_field,$(1),2) -DFDB_BAND=$(call top_field,$(1),3) \
                 -DFDB_DEPTH_BITS=$(call top_field,$(1),4) -DFDB_MESH_ROWS=$(call top_field,$(1),5)
 top_model_opt = --max-width $(call top_field,$(1),2) --band $(call top_field,$(1),3) \
-                --depth-bits $(call top_field,$(1),4)
+                --depth-bits $(call top_field,$(1),4) --mesh-rows $(call top_field,$(1),5)
 
 # $(call top_verilate,OUTDIR,DEFINES,SOURCES[,FLAGS]) builds the harness with the chosen simulator
 ifeq ($(TOP_SIM),verilator)
@@ -59,14 +60,14 @@ top-rtl-present:
 	@test -f $(ROOT)/rtl/fdb_top.sv && test -f $(ROOT)/rtl/fdb.f || \
 	  { echo "test-top: FAIL, rtl/fdb_top.sv or rtl/fdb.f is missing, so no top-level test can run"; exit 1; }
 
-$(TOP_OUT)/fdb_ref: $(wildcard $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
+$(TOP_OUT)/fdb_ref: $(wildcard $(TOP_MODEL_DIR)/*.cpp $(TOP_MODEL_DIR)/*.h)
 	@mkdir -p $(TOP_OUT)
-	@g++ $(TOP_CXXFLAGS) -O2 -o $@ $(ROOT)/dv/model/fdb_ref.cpp $(TOP_MODEL) \
+	@g++ $(TOP_CXXFLAGS) -O2 -o $@ $(TOP_MODEL_DIR)/fdb_ref.cpp $(TOP_MODEL) \
 	  > $(TOP_OUT)/fdb_ref.log 2>&1 || { cat $(TOP_OUT)/fdb_ref.log; exit 1; }
 
 # Any change to the RTL, the harness or the model rebuilds every harness.
 TOP_DEPS     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f \
-                  $(TOP_DV)/*.cpp $(TOP_DV)/*.h $(TOP_DV)/*.sv $(ROOT)/dv/model/*.cpp $(ROOT)/dv/model/*.h)
+                  $(TOP_DV)/*.cpp $(TOP_DV)/*.h $(TOP_DV)/*.sv $(TOP_MODEL_DIR)/*.cpp $(TOP_MODEL_DIR)/*.h)
 
 TOP_SOURCES  := rtl/lint/waivers.vlt rtl/lint/split.vlt -f rtl/fdb.f $(TOP_DV)/fdb_proj_mon.sv $(TOP_CPP) $(TOP_MODEL)
 
@@ -209,7 +210,8 @@ test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
 	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) $(5) \
-	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
+	  > $(TOP_OUT)/$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/$(3) > $(TOP_OUT)/$(1)/model.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
@@ -229,8 +231,9 @@ TOP_TESTS_$(2) += $(1)
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) \
-	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) > $(TOP_OUT)/$(1)/scene.log 2>&1 \
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) $(5) \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
+	  > $(TOP_OUT)/$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
 	@cp $(TOP_OUT)/$(1)/$(3)/job*.txt $(TOP_OUT)/$(1)/$(3)/t*.raw $(TOP_OUT)/$(1)/zeroed/
 	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/$(3) --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(4)
@@ -320,6 +323,7 @@ measure-full: test-top-full-latency test-top-full-throughput
 	    $(TOP_OUT)/$$t/report.txt | sed 's/^/  /'; done
 
 include $(TOP_DV)/random.mk
+include $(TOP_DV)/mesh.mk
 
 test-top:
 	@echo "test-top: all top-level tests passed"

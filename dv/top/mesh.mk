@@ -1,0 +1,195 @@
+# ============================================================================
+# mesh.mk : top-level tests of the mesh output grid
+# ============================================================================
+
+# Each test renders the mesh scene with one job per listed mesh kind ("off"
+# disables the mesh of that job), runs the model on it and then the harness.
+# Frames are 256 or 512 pixels wide with 128 rows, or the full 2048 pixels of
+# the default build, except where a mesh needs more rows.
+MESH_SMALL   := --width 256 --height 128
+MESH_LAYOUT  := --width 512 --height 128
+MESH_DEFAULT := --width 2048 --height 128
+comma        := ,
+
+# $(call mesh_model_check,TEST,AWK CONDITION,WHAT) fails unless the model's counters over the
+# case's jobs meet the condition (flag, drops, pace0, pace1)
+mesh_model_check = awk '$$$$1 == "MESH_FLAG" && $$$$2 != 0 { flag = 1 } $$$$1 == "MESH_DROPS" { drops += $$$$2 } \
+                     $$$$1 == "MESH_PACE0" && $$$$2 != 0 { pace0 = 1 } $$$$1 == "MESH_PACE1" && $$$$2 != 0 { pace1 = 1 } \
+                     END { exit !($(2)) }' $(TOP_OUT)/$(1)/mesh/m*_counters.txt \
+                   || { echo "test-top: $(1) FAIL, the model's mesh counters do not meet $(3)"; exit 1; }
+
+# $(call mesh_report_check,TEST,KEY,WHAT) fails unless the harness report counts KEY
+mesh_report_check = awk '$$$$1 == "$(2)" && $$$$2 > 0 { hit = 1 } END { exit !hit }' $(TOP_OUT)/$(1)/report.txt \
+                    || { echo "test-top: $(1) FAIL, the run shows no $(3)"; exit 1; }
+
+# One line of figures per test, from the harness report and the model counters
+mesh_figures = awk -v name=$(1) '/^frame_time_ratio/ { ratio = $$$$2 } /^latency_rows_max/ { latency = $$$$2 } \
+                 /^position_error_max_px/ { pos = $$$$2 } /^psnr_margin_min_db/ { psnr = $$$$2 } \
+                 FILENAME ~ /counters/ && $$$$1 == "MESH_DROPS" { drops += $$$$2 } \
+                 FILENAME ~ /counters/ && $$$$1 == "MESH_FLAG" { flag += $$$$2 } \
+                 FILENAME ~ /counters/ && $$$$1 ~ /^MESH_PACE/ { pace += $$$$2 } \
+                 END { printf "test-top: %s figures: frame time %s of W x H, latency %s rows, position error %s px, " \
+                       "Y-PSNR margin %s dB, mesh drops %d, mesh flags %d, pace flags %d\n", \
+                       name, ratio, latency, pos, psnr, drops, flag, pace }' $(2)/report.txt $(TOP_OUT)/$(1)/mesh/m*_counters.txt
+
+# $(call mesh_run,NAME,CONFIG,FOLDER,OPTIONS) runs the harness on the case, as a known failure if listed
+mesh_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) ) \
+             && echo "test-top: $(1) passes but is listed as a known failure" \
+             || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)))
+
+# $(call mesh_scene,NAME,CONFIG,KINDS,SCENE_OPTIONS) renders the case and runs the model on it
+define mesh_scene
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
+	@echo "test-top: $(1) ($(3) mesh, build $(2))"
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene mesh --mesh $(3) $(4) \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
+	  > $(TOP_OUT)/$(1)/scene.log 2>&1 || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/mesh > $(TOP_OUT)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+endef
+
+# $(call mesh_plain,NAME,CONFIG,SED) copies the case with its job files edited by SED and without
+# knots into FOLDER/plain, runs the model on it, and fails unless both give the same eye planes
+define mesh_plain
+	@mkdir -p $(TOP_OUT)/$(1)/plain && cp $(TOP_OUT)/$(1)/mesh/job*.txt $(TOP_OUT)/$(1)/mesh/[rt]*.raw $(TOP_OUT)/$(1)/plain/
+	@sed -i $(3) $(TOP_OUT)/$(1)/plain/job*.txt
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/plain > $(TOP_OUT)/$(1)/plain.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/plain.log; exit 1; }
+	@for f in $(TOP_OUT)/$(1)/mesh/m*_[yc].raw; do cmp -s $$$$f $(TOP_OUT)/$(1)/plain/$$$${f##*/} || \
+	  { echo "test-top: $(1) FAIL, the model's $$$${f##*/} differs from the case without the mesh"; exit 1; }; done
+endef
+
+# $(call mesh_test,NAME,CONFIG,KINDS,SCENE_OPTIONS,OPTIONS[,MODEL CHECK[,SECOND OPTIONS[,REPORT KEY]]])
+# The second run, in FOLDER/second, serves a frame-time check that needs the ISP to deliver in bursts.
+define mesh_test
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1)
+test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+$(call mesh_scene,$(1),$(2),$(3),$(4))
+	@$(if $(6),$(call mesh_model_check,$(1),$(6),'$(6)'),true)
+	@$(call mesh_run,$(1),$(2),$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/mesh $(5))
+	@$(call mesh_figures,$(1),$(TOP_OUT)/$(1)) | tee $(TOP_OUT)/$(1)/figures.txt
+	@$(if $(8),$(call mesh_report_check,$(1),$(8),$(8)),true)
+	@$(if $(7),mkdir -p $(TOP_OUT)/$(1)/second && $(call mesh_run,$(1),$(2),$(TOP_OUT)/$(1)/second,--case $(TOP_OUT)/$(1)/mesh $(7)),true)
+	@$(if $(7),$(call mesh_figures,$(1),$(TOP_OUT)/$(1)/second) | sed 's/figures/figures (second run)/',true)
+endef
+
+TOP_PACED    := --isp paced --check-latency
+TOP_BURST    := --isp burst --check-frame-time
+
+# ----------------------------------------------------------------------------
+# Mesh disabled and identity mesh
+# ----------------------------------------------------------------------------
+# With the mesh disabled the harness writes OUT_SIZE and the mesh planes with
+# values that an enabled push would refuse. Both cases must give the model the
+# eye planes of the same case without mesh registers, or with the mesh off.
+MESH_STRIP   := -e '/^MESH_EN/d' -e '/^OUT_/d' -e '/^PLANE1[01]_/d'
+MESH_DISABLE := -e 's/^MESH_EN 1/MESH_EN 0/'
+
+define mesh_plain_tests
+.PHONY: test-top-mesh-off test-top-mesh-identity
+test-top: test-top-mesh-off test-top-mesh-identity
+TOP_TESTS_b32d12 += mesh-off mesh-identity
+
+test-top-mesh-off: top-build-b32d12 $(TOP_OUT)/fdb_ref
+$(call mesh_scene,mesh-off,b32d12,off,$(MESH_SMALL))
+$(call mesh_plain,mesh-off,b32d12,$(MESH_STRIP))
+	@$(call mesh_run,mesh-off,b32d12,$(TOP_OUT)/mesh-off,--case $(TOP_OUT)/mesh-off/mesh $(TOP_PACED) --garbage-out-size)
+
+test-top-mesh-identity: top-build-b32d12 $(TOP_OUT)/fdb_ref
+$(call mesh_scene,mesh-identity,b32d12,identity,$(MESH_SMALL))
+$(call mesh_plain,mesh-identity,b32d12,$(MESH_DISABLE))
+	@$(call mesh_run,mesh-identity,b32d12,$(TOP_OUT)/mesh-identity,--case $(TOP_OUT)/mesh-identity/mesh \
+	  --expect $(TOP_OUT)/mesh-identity/plain $(TOP_PACED))
+endef
+
+$(eval $(call mesh_plain_tests))
+
+# ----------------------------------------------------------------------------
+# Lens pre-distortion
+# ----------------------------------------------------------------------------
+# The radial strength fills the ring at each build: the widest clamped row
+# range is at most ZROWS - 1 rows. At 256 pixels and MESH_ROWS 64 the range
+# cannot reach the ring, and the strength is capped at k = 0.5. The b32d12 test
+# starts the ISP late, and the knots must be requested before any reference row.
+# Radial meshes at the ring's limit are held to frame time and latency even
+# where the model raises the pace flag for them.
+$(eval $(call mesh_test,mesh-radial,b32d12,radial,$(MESH_SMALL),--isp paced --isp-delay 20000 --check-mesh-ahead))
+$(eval $(call mesh_test,mesh-radial8,b8d8,radial,$(MESH_SMALL),--isp paced))
+$(eval $(call mesh_test,mesh-radial-default,default,radial$(comma)radial,$(MESH_DEFAULT),$(TOP_PACED) --pace-targets,,\
+  $(TOP_BURST) --pace-targets,cover_mesh_ring_limit_rows))
+$(eval $(call mesh_test,mesh-radial-layout,layout,radial$(comma)radial,$(MESH_LAYOUT),$(TOP_PACED) --pace-targets,,\
+  $(TOP_BURST) --pace-targets,cover_mesh_ring_limit_rows))
+$(eval $(call mesh_test,mesh-frames,b32d12,radial$(comma)radial$(comma)radial,$(MESH_SMALL),--isp burst))
+$(eval $(call mesh_test,mesh-pincushion,b32d12,pincushion,$(MESH_SMALL),$(TOP_PACED)))
+
+# ----------------------------------------------------------------------------
+# Minification and offsets
+# ----------------------------------------------------------------------------
+# The separable minifying mesh has unit scale at the centre and halves the
+# output in both directions. The 16x mesh needs 256 rows for 16 output rows.
+$(eval $(call mesh_test,mesh-minify-default,default,minify$(comma)minify,$(MESH_DEFAULT),$(TOP_PACED),,$(TOP_BURST)))
+$(eval $(call mesh_test,mesh-minify-layout,layout,minify$(comma)minify,$(MESH_LAYOUT),$(TOP_PACED),,$(TOP_BURST)))
+$(eval $(call mesh_test,mesh-minify16,b32d12,minify16,--width 256 --height 256,$(TOP_PACED)))
+
+# p = (X, Y + 40), and a centred inset half as wide at Y + 512, whose 64
+# output rows need a frame of 576 rows.
+$(eval $(call mesh_test,mesh-offset40-default,default,offset40,$(MESH_DEFAULT),$(TOP_PACED)))
+$(eval $(call mesh_test,mesh-offset40-layout,layout,offset40,$(MESH_LAYOUT),$(TOP_PACED)))
+$(eval $(call mesh_test,mesh-offset512-default,default,offset512,--width 2048 --height 576,$(TOP_PACED)))
+$(eval $(call mesh_test,mesh-offset512-layout,layout,offset512,--width 512 --height 576,$(TOP_PACED)))
+
+# ----------------------------------------------------------------------------
+# Ring limits
+# ----------------------------------------------------------------------------
+# Slanted meshes whose row range is exactly ZROWS rows (held whole) and
+# ZROWS + 1 rows (flag and drops), and a mesh rolled until its range exceeds
+# the ring by 8 rows.
+$(eval $(call mesh_test,mesh-zrows,default,zrows,$(MESH_DEFAULT),$(TOP_PACED),!flag && drops == 0))
+$(eval $(call mesh_test,mesh-zrows1,layout,zrows1,$(MESH_LAYOUT),--isp paced,flag && drops > 0))
+$(eval $(call mesh_test,mesh-rolled32,b32d12,rolled,$(MESH_SMALL),--isp paced,flag && drops > 0))
+$(eval $(call mesh_test,mesh-rolled8,b8d8,rolled,$(MESH_SMALL),--isp paced,flag && drops > 0))
+$(eval $(call mesh_test,mesh-back,b32d12,back,$(MESH_SMALL),--isp paced,flag && drops > 0))
+
+# ----------------------------------------------------------------------------
+# Placement of the two eyes
+# ----------------------------------------------------------------------------
+# The apart meshes put eye 1 half a frame (64 rows) below eye 0, beyond the
+# ring of the b8d8 build. The guard-band mesh magnifies eye 0 by 1.25 and
+# must raise the pace flag of eye 0 only; its frame time is reported.
+$(eval $(call mesh_test,mesh-partial,b32d12,partial,$(MESH_SMALL),$(TOP_PACED),,,cover_mesh_outside_pixels))
+$(eval $(call mesh_test,mesh-apart,b8d8,apart,$(MESH_SMALL),--isp paced))
+$(eval $(call mesh_test,mesh-guard,b8d8,guard$(comma)guard,$(MESH_SMALL),--isp burst,pace0 && !pace1))
+
+# ----------------------------------------------------------------------------
+# Errors, job changes and reset
+# ----------------------------------------------------------------------------
+# Failed mesh bursts read as zero, so the model runs on the case with those
+# knots zeroed. The change test queues a disabled job, a minified job and a
+# partly outside job behind a radial one, each later frame delivered late.
+MESH_RD_ERRORS := --rd-err 0:10:1:0 --rd-err 0:11:2:0 --rd-err 0:2:40:0
+
+define mesh_error_test
+.PHONY: test-top-mesh-readerror
+test-top: test-top-mesh-readerror
+TOP_TESTS_b32d12 += mesh-readerror
+test-top-mesh-readerror: top-build-b32d12 $(TOP_OUT)/fdb_ref
+$(call mesh_scene,mesh-readerror,b32d12,radial,$(MESH_SMALL))
+	@mkdir -p $(TOP_OUT)/mesh-readerror/zeroed
+	@cp $(TOP_OUT)/mesh-readerror/mesh/job*.txt $(TOP_OUT)/mesh-readerror/mesh/t*.raw $(TOP_OUT)/mesh-readerror/zeroed/
+	@$(TOP_OUT)/b32d12/obj/Vfdb_top --case $(TOP_OUT)/mesh-readerror/mesh \
+	  --prepare-error-case $(TOP_OUT)/mesh-readerror/zeroed $(MESH_RD_ERRORS)
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,b32d12) $(TOP_OUT)/mesh-readerror/zeroed \
+	  > $(TOP_OUT)/mesh-readerror/model.log 2>&1 || { cat $(TOP_OUT)/mesh-readerror/model.log; exit 1; }
+	@$(call mesh_run,mesh-readerror,b32d12,$(TOP_OUT)/mesh-readerror,--case $(TOP_OUT)/mesh-readerror/mesh \
+	  --expect $(TOP_OUT)/mesh-readerror/zeroed --isp paced $(MESH_RD_ERRORS))
+	@awk '$$$$1 == "mesh_read_errors" && $$$$2 == 2 { hit = 1 } END { exit !hit }' $(TOP_OUT)/mesh-readerror/report.txt \
+	  || { echo "test-top: mesh-readerror FAIL, two mesh bursts should have failed"; exit 1; }
+endef
+
+$(eval $(call mesh_error_test))
+
+$(eval $(call mesh_test,mesh-change,b32d12,radial$(comma)off$(comma)minify$(comma)partial,$(MESH_SMALL),\
+  --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
+$(eval $(call mesh_test,mesh-reset,b8d8,radial$(comma)radial$(comma)radial,$(MESH_SMALL),--isp 150 --reset-after-reads 400))
