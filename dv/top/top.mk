@@ -49,8 +49,9 @@ endif
 # longest runs first, so that on a few cores none of them is left to run
 # alone at the end
 TEST_TARGETS := test-top $(TEST_TARGETS)
-TOP_FIRST    := default-latency default-throughput default-fullpose layout-tall layout-latency \
-                layout-throughput random204 random214 default-bandedge middle-general
+TOP_FIRST    := default-latency default-throughput default-fullpose mesh-offset512-default mesh-radial-default \
+                mesh-minify-default layout-tall layout-latency layout-throughput random204 random214 \
+                default-bandedge middle-general
 test-top: $(addprefix test-top-,$(TOP_FIRST))
 
 # ----------------------------------------------------------------------------
