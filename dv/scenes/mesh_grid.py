@@ -223,7 +223,12 @@ def make_mesh(kind, width, height, mesh_rows):
 # ============================================================================
 # Model-side figures of a mesh
 # ============================================================================
-def summary(mesh, width, height, mesh_rows):
+def pace_slack(band):
+    """Rows a mesh may fall behind the forward path before it holds a shared ring."""
+    return min(band - 1, max(band, 16) - 8)
+
+
+def summary(mesh, width, height, mesh_rows, band):
     """Widest clamped range, rows that exceed the ring or go back, and outside pixels."""
     zrows = mesh_rows + 4
     text = []
@@ -237,7 +242,7 @@ def summary(mesh, width, height, mesh_rows):
         widest = int((y_hi - y_lo)[lit].max()) if lit.any() else -1
         lead = np.where(lit, y_lo * width - np.arange(mesh.out_height) * mesh.out_width, -(1 << 40))
         ahead = np.maximum.accumulate(lead)
-        pace = bool((lit[1:] & (lead[1:] < ahead[:-1] - mesh_rows // 2 * width)).any())
+        pace = bool((lit[1:] & (lead[1:] < ahead[:-1] - pace_slack(band) * width)).any())
         text.append("eye %d widest range %d, %d rows wider than the ring, %d going back, "
                     "%d unlit rows, %d outside pixels%s" % (e, widest, wide, back, int((~lit).sum()),
                                                             dark, ", pace" if pace else ""))

@@ -546,7 +546,7 @@ def main():
                 print("raycast: job %d %s mesh, output %dx%d%s, %s"
                       % (j, frame.mesh.kind, frame.mesh.out_width, frame.mesh.out_height,
                          ", " + frame.mesh.note if frame.mesh.note else "",
-                         mesh_grid.summary(frame.mesh, frame.width, frame.height, args.mesh_rows)))
+                         mesh_grid.summary(frame.mesh, frame.width, frame.height, args.mesh_rows, args.band)))
     return 0
 
 
