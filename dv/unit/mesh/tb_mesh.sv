@@ -12,6 +12,7 @@ module tb_mesh;
   localparam int RELEASE_MIN = 16;
   localparam int IDLE_LIMIT = 32;
   localparam int MAX_MESSAGES = 12;
+  localparam int FREEZE_CYCLES = 600;
   localparam int TEST_WIDTH = (MAX_WIDTH < 512) ? MAX_WIDTH : 512;
 
   typedef enum int {
@@ -400,11 +401,17 @@ module tb_mesh;
   int     take_row    [2];
   int     take_index  [2];
   bit     rate_mode;
+  bit     freeze_mode;
   longint head_cycle  [$];
   int     frame_worst;
 
   always @(posedge clk) begin
     seed_ready <= {!chance(100 - ready_percent), !chance(100 - ready_percent)};
+    if (freeze_mode) begin
+      int stopped;
+      stopped = int'(cycle / longint'(FREEZE_CYCLES));
+      seed_ready[stopped[0]] <= 1'b0;
+    end
     if (!rst_n) begin
       take_frame = '{0, 0};
       take_row   = '{0, 0};
@@ -515,6 +522,7 @@ module tb_mesh;
   logic   [         1:0] held_r;
   logic   [ROW_BITS-1:0] knot_free_r;
   int                    idle_cycles;
+  int                    idle_checked;
 
   function automatic int event_frame(logic event_bank);
     for (int f = next_release; f < next_load; f++) begin
@@ -575,6 +583,7 @@ module tb_mesh;
         fail("item offered while not busy");
       end
       idle_cycles <= (bank[0].valid || bank[1].valid) ? 0 : idle_cycles + 1;
+      idle_checked += int'(idle_cycles >= IDLE_LIMIT);
       if (idle_cycles >= IDLE_LIMIT && busy) begin
         fail($sformatf("busy %0d cycles after the last frame was released", idle_cycles));
       end
@@ -602,6 +611,7 @@ module tb_mesh;
     frame_gap        = gap;
     messages         = 0;
     rate_mode        = 1'b0;
+    freeze_mode      = 1'b0;
   endtask
 
   // Reset ends with the frames in place, so the first bank loads in the first cycle after it
@@ -685,6 +695,7 @@ module tb_mesh;
     errors        = 0;
     items_checked = 0;
     beats_sent    = 0;
+    idle_checked  = 0;
     flag_events   = 0;
     pace_events   = 0;
     rst_n_r       = 1'b1;
@@ -749,7 +760,30 @@ module tb_mesh;
     add(MESH_OFFSET, 128, 64, 128, 64, 0.0, -500.0);
     add(MESH_OFFSET, 128, 64, 128, 64, 0.0, 64.0);
     add(MESH_RADIAL, 256, 96, 256, 96, 0.4, 0.0);
+    add(MESH_OFFSET, 128, 2048, 128, 64, 0.0, 2010.0);
+    add(MESH_OFFSET, 128, 2048, 64, 66, 0.0, 2047.5);
     run_session("unlit rows");
+
+    // Prompt knot rows for slow warpers, then slow knot rows for fast warpers
+    restart(15, 0);
+    add(MESH_RADIAL, 128, 128, 128, 128, 0.03, 0.0);
+    add(MESH_RANDOM, 64, 96, 64, 96);
+    add(MESH_OFF, 64, 32, 0, 0);
+    add(MESH_RADIAL, 128, 2048, 128, 64, 0.0, 0.0);
+    run_session("slow warpers");
+    restart(100, 90);
+    add(MESH_RADIAL, 128, 128, 128, 128, 0.03, 0.0);
+    add(MESH_OFF, 64, 32, 0, 0);
+    add(MESH_RANDOM, TEST_WIDTH, 96, TEST_WIDTH, 96);
+    run_session("slow knot rows");
+
+    // Each warper in turn stops taking items for a while
+    restart(80, 20);
+    freeze_mode = 1'b1;
+    add(MESH_RADIAL, 256, 160, 256, 160, 0.03, 0.0);
+    add(MESH_OFF, 128, 64, 0, 0);
+    add(MESH_RADIAL, 128, 96, 64, 96, -0.03, 0.0);
+    run_session("one warper stopped");
 
     // Three knot columns, full width, heights off the cell grid
     restart(75, 30);
@@ -829,6 +863,7 @@ module tb_mesh;
 
     $display("tb_mesh: %0d items, %0d knot beats, %0d flag events, %0d pace events, %0d checks",
              items_checked, beats_sent, flag_events, pace_events, checks);
+    $display("tb_mesh: %0d idle cycles checked for busy", idle_checked);
     $display("mesh: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1);
