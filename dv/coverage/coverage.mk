@@ -9,7 +9,7 @@ COV_TARGET   := 90
 
 # Cover points of the test plan, bound into the RTL of every build that has
 # the module
-COV_BINDS    := $(addprefix $(COV_DV)/fdb_cov_,$(addsuffix .sv,fwd dband rd rev hfill blend wr mesh))
+COV_BINDS    := $(addprefix $(COV_DV)/fdb_cov_,$(addsuffix .sv,fwd dband rd rev hfill blend wr mesh outside))
 
 # Flags the test fragments add to their builds and runs. The tests of make test
 # run instrumented, and COVERAGE=0 builds them without the counters.
@@ -27,7 +27,7 @@ endif
 COV_DATA      = ctrl xfm/fp xfm/d12 xfm/d8 rd/default rd/small fwd/recip \
                 $(foreach b,default small layout,fwd/proj_$(b)) \
                 $(foreach b,default small layout macros,fwd/band_$(b)) \
-                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 \
+                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 mesh/default mesh/layout \
                 $(addprefix harness/,$(foreach c,$(TOP_COV_CONFIGS),$(TOP_TESTS_$(c))))
 
 # The report reads the data that make test left, and fails when a run is

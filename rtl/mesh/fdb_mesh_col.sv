@@ -230,7 +230,7 @@ module fdb_mesh_col
       .DEPTH(MESH_KNOTS_MAX)
   ) u_state (
       .i_clk  (i_clk),
-      .i_wen  (c_valid_r && c_write_r),
+      .i_wen  (i_rst_n && c_valid_r && c_write_r),
       .i_waddr(c_col_r),
       .i_wdata(c_state_r),
       .i_ren  (i_op_valid),

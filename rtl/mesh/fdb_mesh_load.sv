@@ -98,7 +98,7 @@ module fdb_mesh_load
   logic row_last;
 
   assign row_last   = (beat_r == last_beat_r);
-  assign o_wen      = beat_valid_r;
+  assign o_wen      = i_rst_n && beat_valid_r;
   assign o_waddr    = waddr_r;
   assign o_row_done = beat_valid_r && row_last;
 
