@@ -59,6 +59,15 @@ module fdb_ctrl
     input logic [3:0] i_band_drop_bank,
     input logic [3:0] i_win_drop,
     input logic [3:0] i_win_drop_bank,
+    input logic [3:0] i_mesh_drop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Mesh drops are only counted, the frame flag comes from the mesh events
+    input logic [3:0] i_mesh_drop_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0] i_mesh_flag,
+    input logic [1:0] i_mesh_flag_bank,
+    input logic [1:0] i_mesh_pace,
+    input logic [1:0] i_mesh_pace_bank,
 
     input logic                i_frame_done,
     input logic [SEQ_BITS-1:0] i_frame_done_seq,
@@ -87,6 +96,7 @@ module fdb_ctrl
     CNT_WR_ERR,
     CNT_REFUSED,
     CNT_FRAMES,
+    CNT_MESH,
     CNT_NUM
   } counter_e;
 
@@ -102,6 +112,9 @@ module fdb_ctrl
   localparam int ISP_STARTED = 31;
   localparam int BUILD_BAND_LSB = 16;
   localparam int BUILD_DEPTH_LSB = 24;
+  localparam int BUILD_MESH_BITS = 8;
+  localparam int ERR_LOW_BITS = 8;
+  localparam int PACE_BITS = 2;
 
   // ==========================================================================
   // CSR front end
@@ -177,17 +190,18 @@ module fdb_ctrl
   function automatic logic system_hit(input logic [WORD_ADDR_BITS-1:0] word_addr);
     logic [CSR_ADDR_BITS-1:0] word;
     word = {word_addr, 2'b00};
-    return (word <= CSR_CNT_FRAMES) || (word == CSR_DONE_INFO) ||
-           (word >= CSR_EYE0_ROWS && word <= CSR_ISP1);
+    return (word <= CSR_MESH_STATUS) || (word == CSR_DONE_INFO) ||
+           (word >= CSR_EYE0_ROWS && word <= CSR_BUILD_MESH);
   endfunction
 
-  logic                wr_word_ctrl;
-  logic                push_req;
-  logic                clr_cnt;
-  logic                done_pop;
-  logic [IRQ_BITS-1:0] irq_w1c;
-  logic [ERR_BITS-1:0] err_w1c;
-  logic                enable_wr;
+  logic                 wr_word_ctrl;
+  logic                 push_req;
+  logic                 clr_cnt;
+  logic                 done_pop;
+  logic [ IRQ_BITS-1:0] irq_w1c;
+  logic [ ERR_BITS-1:0] err_w1c;
+  logic [PACE_BITS-1:0] pace_w1c;
+  logic                 enable_wr;
 
   always_comb begin
     logic [CSR_ADDR_BITS-1:0] word;
@@ -197,9 +211,20 @@ module fdb_ctrl
     clr_cnt      = wr_word_ctrl && wr_data[CTRL_CLR_CNT];
     done_pop     = wr_word_ctrl && wr_data[CTRL_DONE_POP];
     irq_w1c      = (wr_en && wr_strb[0] && word == CSR_IRQ_STATUS) ? wr_data[IRQ_BITS-1:0] : '0;
-    err_w1c      = (wr_en && wr_strb[0] && word == CSR_ERR_FLAGS) ? wr_data[ERR_BITS-1:0] : '0;
-    enable_wr    = wr_en && wr_strb[0] && (word == CSR_IRQ_ENABLE);
-    wr_error     = !(system_hit(wr_addr) || stage_wr_hit);
+    pace_w1c     = (wr_en && wr_strb[0] && word == CSR_MESH_STATUS) ? wr_data[PACE_BITS-1:0] : '0;
+
+    // ERR_FLAGS clears each byte of flags under its own strobe
+    err_w1c      = '0;
+    if (wr_en && word == CSR_ERR_FLAGS) begin
+      if (wr_strb[0]) begin
+        err_w1c[ERR_LOW_BITS-1:0] = wr_data[ERR_LOW_BITS-1:0];
+      end
+      if (wr_strb[1]) begin
+        err_w1c[ERR_BITS-1:ERR_LOW_BITS] = wr_data[ERR_BITS-1:ERR_LOW_BITS];
+      end
+    end
+    enable_wr = wr_en && wr_strb[0] && (word == CSR_IRQ_ENABLE);
+    wr_error  = !(system_hit(wr_addr) || stage_wr_hit);
   end
 
   // ==========================================================================
@@ -295,6 +320,8 @@ module fdb_ctrl
       fflags_event[b].pose      = i_pose_event && (i_pose_bank == b[0]);
       fflags_event[b].band_drop = |(i_band_drop & ~(i_band_drop_bank ^{4{b[0]}}));
       fflags_event[b].win_drop  = |(i_win_drop & ~(i_win_drop_bank ^{4{b[0]}}));
+      fflags_event[b].mesh      = |(i_mesh_flag & ~(i_mesh_flag_bank ^{2{b[0]}}));
+      fflags_event[b].mesh_pace = |(i_mesh_pace & ~(i_mesh_pace_bank ^{2{b[0]}}));
     end
   end
 
@@ -338,12 +365,13 @@ module fdb_ctrl
   // ==========================================================================
   // Error flags and interrupts
   // ==========================================================================
-  logic [ERR_BITS-1:0] err_r;
-  logic [ERR_BITS-1:0] err_set;
-  logic [IRQ_BITS-1:0] irq_r;
-  logic [IRQ_BITS-1:0] irq_set;
-  logic [IRQ_BITS-1:0] enable_r;
-  logic                isp_short_any;
+  logic [ ERR_BITS-1:0] err_r;
+  logic [ ERR_BITS-1:0] err_set;
+  logic [ IRQ_BITS-1:0] irq_r;
+  logic [ IRQ_BITS-1:0] irq_set;
+  logic [ IRQ_BITS-1:0] enable_r;
+  logic [PACE_BITS-1:0] pace_r;
+  logic                 isp_short_any;
 
   assign isp_short_any = |isp_short;
 
@@ -357,6 +385,7 @@ module fdb_ctrl
     err_set[ERR_POSE]        = i_pose_event;
     err_set[ERR_BAND_DROP]   = |i_band_drop;
     err_set[ERR_WIN_DROP]    = |i_win_drop;
+    err_set[ERR_MESH]        = |i_mesh_flag;
 
     // ERROR follows the error flags as a level, so clearing it only takes
     // effect once every error flag has been cleared.
@@ -372,9 +401,11 @@ module fdb_ctrl
       err_r    <= '0;
       irq_r    <= '0;
       enable_r <= '0;
+      pace_r   <= '0;
     end else begin
-      err_r <= (err_r & ~err_w1c) | err_set;
-      irq_r <= (irq_r & ~irq_w1c) | irq_set;
+      err_r  <= (err_r & ~err_w1c) | err_set;
+      irq_r  <= (irq_r & ~irq_w1c) | irq_set;
+      pace_r <= (pace_r & ~pace_w1c) | i_mesh_pace;
       if (enable_wr) begin
         enable_r <= wr_data[IRQ_BITS-1:0];
       end
@@ -412,9 +443,10 @@ module fdb_ctrl
   // Events and the clear are registered before the count, so every counter
   // runs one cycle behind its events. A clear still wins over the events of
   // its own write cycle. Each counter has its own copy of the clear, which
-  // would otherwise drive all 192 counter bits.
+  // would otherwise drive every counter bit from one register.
   logic [        3:0] band_drop_r;
   logic [        3:0] win_drop_r;
+  logic [        3:0] mesh_drop_r;
   logic               rd_err_r;
   logic               wr_err_r;
   logic               refused_r;
@@ -426,6 +458,7 @@ module fdb_ctrl
     if (!i_rst_n) begin
       band_drop_r  <= '0;
       win_drop_r   <= '0;
+      mesh_drop_r  <= '0;
       rd_err_r     <= 1'b0;
       wr_err_r     <= 1'b0;
       refused_r    <= 1'b0;
@@ -434,6 +467,7 @@ module fdb_ctrl
     end else begin
       band_drop_r  <= i_band_drop;
       win_drop_r   <= i_win_drop;
+      mesh_drop_r  <= i_mesh_drop;
       rd_err_r     <= i_rd_err;
       wr_err_r     <= i_wr_err;
       refused_r    <= push_req && !push_accept;
@@ -450,6 +484,7 @@ module fdb_ctrl
     count_inc[CNT_WR_ERR]  = INC_BITS'(wr_err_r);
     count_inc[CNT_REFUSED] = INC_BITS'(refused_r);
     count_inc[CNT_FRAMES]  = INC_BITS'(frame_done_r);
+    count_inc[CNT_MESH]    = ones(mesh_drop_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -497,6 +532,8 @@ module fdb_ctrl
       CSR_CNT_WR_ERR:  system_rd_data = count_r[CNT_WR_ERR];
       CSR_CNT_REFUSED: system_rd_data = count_r[CNT_REFUSED];
       CSR_CNT_FRAMES:  system_rd_data = count_r[CNT_FRAMES];
+      CSR_CNT_MESH:    system_rd_data = count_r[CNT_MESH];
+      CSR_MESH_STATUS: system_rd_data[PACE_BITS-1:0] = pace_r;
       CSR_DONE_INFO: begin
         system_rd_data[SEQ_BITS-1:0]               = done_valid ? done_seq : '0;
         system_rd_data[DONE_FLAGS_LSB+:FFLAG_BITS] = done_valid ? done_flags : '0;
@@ -515,6 +552,7 @@ module fdb_ctrl
         system_rd_data[ISP_ROWS_LSB+:ISP_ROWS_BITS] = o_isp_rows[1][ISP_ROWS_BITS-1:0];
         system_rd_data[ISP_STARTED]                 = o_isp_started[1];
       end
+      CSR_BUILD_MESH:  system_rd_data[BUILD_MESH_BITS-1:0] = BUILD_MESH_BITS'(MESH_ROWS);
       default:         ;
     endcase
 
@@ -542,6 +580,13 @@ module fdb_ctrl
       err_r
   ))))
   else $error("error flag cleared without a write");
+  a_pace_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pace_w1c == '0) |=> ((pace_r & $past(
+      pace_r
+  )) == $past(
+      pace_r
+  )))
+  else $error("pace flag cleared without a write");
   a_count_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !clr_cnt_r[CNT_FRAMES] && !clr_cnt_r[CNT_BAND] |=> (count_r[CNT_FRAMES] >= $past(

@@ -49,21 +49,28 @@ module fdb_ctrl_stage
   localparam int PLANE_STRIDE_W = 2;
   localparam int PLANE_FIRST_ROW = int'(CSR_PLANE_BASE[7:4]);
 
+  localparam int OUTPUT_SIZE = 0;
+  localparam int OUTPUT_MESH = 1;
+  localparam int OUTPUT_WORDS = 2;
+
   localparam int HOLE_EXPAND_LSB = 0;
   localparam int HOLE_NARROW_LSB = 4;
   localparam int ADDR_HI_BITS = AXI_ADDR_BITS - WORD_BITS;
   localparam int ALIGN_BITS = $clog2(BURST_BYTES);
   localparam int WIDTH_ALIGN = 6;
+  localparam int KNOT_LOG2 = $clog2(KNOT_BYTES);
+  localparam int KNOT_ROW_PAD = CELL_LOG2 - KNOT_LOG2;
 
   localparam logic [31:0] FOCAL_MIN = 32'(64) << INTR_FRAC;
   localparam logic [31:0] FOCAL_MAX = 32'(8192) << INTR_FRAC;
   localparam logic [2:0] NARROW_MAX = 3'd4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REGION_NONE,
     REGION_CAM,
     REGION_MISC,
-    REGION_PLANE
+    REGION_PLANE,
+    REGION_OUTPUT
   } region_e;
 
   typedef struct packed {
@@ -97,6 +104,9 @@ module fdb_ctrl_stage
                  addr[3:2] <= 2'(PLANE_STRIDE_W)) begin
       result.region = REGION_PLANE;
       result.word   = {2'b00, addr[3:2]};
+    end else if (addr[11:3] == CSR_OUT_SIZE[11:3] && int'(addr[2]) < OUTPUT_WORDS) begin
+      result.region = REGION_OUTPUT;
+      result.word   = {3'b000, addr[2]};
     end
     return result;
   endfunction
@@ -230,6 +240,15 @@ module fdb_ctrl_stage
           end
         end
 
+        REGION_OUTPUT: begin
+          if (int'(wr_dec.word) == OUTPUT_SIZE) begin
+            {stage_nxt.out_height, stage_nxt.out_width} =
+                merge({stage_r.out_height, stage_r.out_width}, i_wr_data, i_wr_strb);
+          end else if (int'(wr_dec.word) == OUTPUT_MESH && i_wr_strb[0]) begin
+            stage_nxt.mesh_en = i_wr_data[0];
+          end
+        end
+
         default: ;
       endcase
     end
@@ -246,7 +265,14 @@ module fdb_ctrl_stage
     end
   end
 
-  assign o_job = stage_r;
+  // The mesh-off job takes the frame size whatever OUT_SIZE holds
+  always_comb begin
+    o_job = stage_r;
+    if (!stage_r.mesh_en) begin
+      o_job.out_width  = stage_r.width;
+      o_job.out_height = stage_r.height;
+    end
+  end
 
   // ==========================================================================
   // Register read
@@ -285,6 +311,14 @@ module fdb_ctrl_stage
         end
       end
 
+      REGION_OUTPUT: begin
+        if (int'(rd_dec.word) == OUTPUT_SIZE) begin
+          o_rd_data = {stage_r.out_height, stage_r.out_width};
+        end else begin
+          o_rd_data[0] = stage_r.mesh_en;
+        end
+      end
+
       default: ;
     endcase
   end
@@ -297,6 +331,8 @@ module fdb_ctrl_stage
   typedef struct packed {
     logic                  width;
     logic                  height;
+    logic                  out_width;
+    logic                  out_height;
     logic [NUM_PLANES-1:0] align;
     logic [NUM_PLANES-1:0] stride;
     logic                  planes;
@@ -309,19 +345,40 @@ module fdb_ctrl_stage
   logic    job_ok_r;
 
   always_comb begin
-    logic [DIM_BITS:0] row_bytes;
+    logic [  DIM_BITS:0] row_bytes;
+    logic [DIM_BITS-1:0] knot_row_last;
+    logic                mesh_off;
 
     row_bytes = {stage_r.width, 1'b0};
+    mesh_off = !stage_r.mesh_en;
+
+    // A knot row holds 8 * (OUT_W / 32 + 1) bytes. The stride is compared
+    // with the offset of its last byte instead, which needs no adder.
+    knot_row_last = {
+      {KNOT_ROW_PAD{1'b0}}, stage_r.out_width[DIM_BITS-1:CELL_LOG2], {KNOT_LOG2{1'b1}}
+    };
+
     checks.width  = (stage_r.width[WIDTH_ALIGN-1:0] == '0) &&
                     (stage_r.width >= DIM_BITS'(64)) &&
                     (stage_r.width <= DIM_BITS'(MAX_WIDTH));
     checks.height = !stage_r.height[0] &&
                     (stage_r.height >= DIM_BITS'(2)) &&
                     (stage_r.height <= DIM_BITS'(MAX_HEIGHT));
+    checks.out_width  = mesh_off || ((stage_r.out_width[WIDTH_ALIGN-1:0] == '0) &&
+                                     (stage_r.out_width >= DIM_BITS'(64)) &&
+                                     (stage_r.out_width <= stage_r.width));
+    checks.out_height = mesh_off || (!stage_r.out_height[0] &&
+                                     (stage_r.out_height >= DIM_BITS'(2)) &&
+                                     (stage_r.out_height <= stage_r.height));
     for (int p = 0; p < NUM_PLANES; p++) begin
-      checks.align[p]  = (stage_r.plane[p].addr[ALIGN_BITS-1:0] == '0) &&
-                         (stage_r.plane[p].stride[ALIGN_BITS-1:0] == '0);
-      checks.stride[p] = (stage_r.plane[p].stride >= 32'(row_bytes));
+      checks.align[p] = (stage_r.plane[p].addr[ALIGN_BITS-1:0] == '0) &&
+                        (stage_r.plane[p].stride[ALIGN_BITS-1:0] == '0);
+      if (4'(p) == PLANE_E0_M || 4'(p) == PLANE_E1_M) begin
+        checks.align[p]  = mesh_off || checks.align[p];
+        checks.stride[p] = mesh_off || (stage_r.plane[p].stride > 32'(knot_row_last));
+      end else begin
+        checks.stride[p] = (stage_r.plane[p].stride >= 32'(row_bytes));
+      end
     end
     checks.planes = (stage_r.near_mm != '0) && (stage_r.near_mm < stage_r.far_mm);
     checks.narrow = (stage_r.narrow != '0) && (stage_r.narrow <= NARROW_MAX);
