@@ -13,17 +13,19 @@ int fdb_regs_offset(int index);
 int fdb_regs_cam(int cam, int word);
 int fdb_regs_plane(int plane, int word);
 
-/* Control registers in offset order, then the job registers below the planes */
+/* Control registers in offset order, then the job registers outside the
+ * camera and plane blocks */
 int fdb_regs_offset(int index)
 {
     static const unsigned offsets[] = {
-        FDB_ID,          FDB_BUILD,       FDB_CTRL,       FDB_STATUS,
-        FDB_IRQ_STATUS,  FDB_IRQ_ENABLE,  FDB_ERR_FLAGS,  FDB_JOB_SEQ,
-        FDB_CNT_BAND,    FDB_CNT_WIN,     FDB_CNT_RD_ERR, FDB_CNT_WR_ERR,
-        FDB_CNT_REFUSED, FDB_CNT_FRAMES,  FDB_DONE_INFO,  FDB_EYE_ROWS(0),
-        FDB_EYE_ROWS(1), FDB_ISP(0),      FDB_ISP(1),     FDB_NEAR,
-        FDB_FAR,         FDB_SIZE,        FDB_BLEND_THR,  FDB_BG_THR,
-        FDB_HOLE,        FDB_ISP_FRAME
+        FDB_ID,          FDB_BUILD,       FDB_CTRL,        FDB_STATUS,
+        FDB_IRQ_STATUS,  FDB_IRQ_ENABLE,  FDB_ERR_FLAGS,   FDB_JOB_SEQ,
+        FDB_CNT_BAND,    FDB_CNT_WIN,     FDB_CNT_RD_ERR,  FDB_CNT_WR_ERR,
+        FDB_CNT_REFUSED, FDB_CNT_FRAMES,  FDB_CNT_MESH,    FDB_MESH_STATUS,
+        FDB_DONE_INFO,   FDB_EYE_ROWS(0), FDB_EYE_ROWS(1), FDB_ISP(0),
+        FDB_ISP(1),      FDB_BUILD_MESH,  FDB_NEAR,        FDB_FAR,
+        FDB_SIZE,        FDB_BLEND_THR,   FDB_BG_THR,      FDB_HOLE,
+        FDB_ISP_FRAME,   FDB_OUT_SIZE,    FDB_MESH
     };
     if (index < 0 || index >= (int)(sizeof(offsets) / sizeof(offsets[0]))) {
         return -1;

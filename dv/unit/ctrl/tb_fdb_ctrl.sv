@@ -59,6 +59,12 @@ module tb_fdb_ctrl;
   logic  [              3:0]               band_drop_bank;
   logic  [              3:0]               win_drop;
   logic  [              3:0]               win_drop_bank;
+  logic  [              3:0]               mesh_drop;
+  logic  [              3:0]               mesh_drop_bank;
+  logic  [              1:0]               mesh_flag;
+  logic  [              1:0]               mesh_flag_bank;
+  logic  [              1:0]               mesh_pace;
+  logic  [              1:0]               mesh_pace_bank;
   logic                                    frame_done;
   logic  [     SEQ_BITS-1:0]               frame_done_seq;
   logic                                    frame_done_bank;
@@ -108,6 +114,12 @@ module tb_fdb_ctrl;
       .i_band_drop_bank (band_drop_bank),
       .i_win_drop       (win_drop),
       .i_win_drop_bank  (win_drop_bank),
+      .i_mesh_drop      (mesh_drop),
+      .i_mesh_drop_bank (mesh_drop_bank),
+      .i_mesh_flag      (mesh_flag),
+      .i_mesh_flag_bank (mesh_flag_bank),
+      .i_mesh_pace      (mesh_pace),
+      .i_mesh_pace_bank (mesh_pace_bank),
       .i_frame_done     (frame_done),
       .i_frame_done_seq (frame_done_seq),
       .i_frame_done_bank(frame_done_bank),
@@ -145,26 +157,33 @@ module tb_fdb_ctrl;
 
   localparam int A_ID = 'h000, A_BUILD = 'h004, A_CTRL = 'h008, A_STATUS = 'h00C;
   localparam int A_IRQ_STATUS = 'h010, A_IRQ_ENABLE = 'h014, A_ERR_FLAGS = 'h018;
-  localparam int A_JOB_SEQ = 'h01C, A_CNT = 'h020, A_DONE_INFO = 'h040;
+  localparam int A_JOB_SEQ = 'h01C, A_CNT = 'h020, A_MESH_STATUS = 'h03C, A_DONE_INFO = 'h040;
   localparam int A_EYE0 = 'h048, A_EYE1 = 'h04C, A_ISP0 = 'h050, A_ISP1 = 'h054;
+  localparam int A_BUILD_MESH = 'h058;
   localparam int A_CAM = 'h100, A_NEAR = 'h200, A_FAR = 'h204, A_SIZE = 'h208;
   localparam int A_BLEND = 'h20C, A_BG = 'h210, A_HOLE = 'h214, A_ISP_FRAME = 'h218;
-  localparam int A_PLANE = 'h220;
+  localparam int A_PLANE = 'h220, A_OUT_SIZE = 'h2E0, A_MESH = 'h2E4;
+  localparam int PLANES = 12;
+  localparam int IMAGE_PLANES = 10;
+  localparam int COUNTERS = 7;
+  localparam int ERR_ALL = 'h1FF;
 
-  // Counter order by offset: band, window, read error, write error, refused, frames
-  localparam int C_BAND = 0, C_WIN = 1, C_RD = 2, C_WR = 3, C_REF = 4, C_FRAMES = 5;
+  // Counter order by offset: band, window, read error, write error, refused, frames, mesh
+  localparam int C_BAND = 0, C_WIN = 1, C_RD = 2, C_WR = 3, C_REF = 4, C_FRAMES = 5, C_MESH = 6;
 
   function automatic kind_e reg_kind(input int addr);
     int a = addr & 'hFFC;
     if (a == A_ID || a == A_BUILD || a == A_STATUS || a == A_JOB_SEQ) return K_RO;
-    if (a >= A_CNT && a <= A_CNT + 'h14) return K_RO;
+    if (a >= A_CNT && a < A_CNT + 4 * COUNTERS) return K_RO;
     if (a == A_DONE_INFO || a == A_EYE0 || a == A_EYE1 || a == A_ISP0 || a == A_ISP1) return K_RO;
+    if (a == A_BUILD_MESH) return K_RO;
     if (a == A_CTRL) return K_WO;
-    if (a == A_IRQ_STATUS || a == A_ERR_FLAGS) return K_W1C;
+    if (a == A_IRQ_STATUS || a == A_ERR_FLAGS || a == A_MESH_STATUS) return K_W1C;
     if (a == A_IRQ_ENABLE) return K_RW;
     if (a >= A_CAM && a < A_CAM + 4 * 'h40) return K_RW;
     if (a >= A_NEAR && a <= A_ISP_FRAME) return K_RW;
-    if (a >= A_PLANE && a < A_PLANE + 10 * 'h10 && (a & 'hC) != 'hC) return K_RW;
+    if (a >= A_PLANE && a < A_PLANE + PLANES * 'h10 && (a & 'hC) != 'hC) return K_RW;
+    if (a == A_OUT_SIZE || a == A_MESH) return K_RW;
     return K_NONE;
   endfunction
 
@@ -174,6 +193,7 @@ module tb_fdb_ctrl;
     if (a == A_IRQ_ENABLE) return 32'hF;
     if (a == A_BLEND || a == A_BG) return 32'h00FF_FFFF;
     if (a == A_HOLE) return 32'h73;
+    if (a == A_MESH) return 32'h1;
     if (a >= A_PLANE && (a & 'hC) == 'h4) return 32'hFF;
     return 32'hFFFF_FFFF;
   endfunction
@@ -185,21 +205,22 @@ module tb_fdb_ctrl;
   // ==========================================================================
   // Model state
   // ==========================================================================
-  bit   [31:0] m_stage    [int];
-  job_t        m_queue    [$];
+  bit   [31:0] m_stage     [int];
+  job_t        m_queue     [       $];
   bit   [15:0] m_seq;
   bit   [ 3:0] m_irq;
   bit   [ 3:0] m_enable;
-  bit   [ 7:0] m_err;
-  bit   [31:0] m_count    [6];
-  int          m_count_inc[6];
+  bit   [ 8:0] m_err;
+  bit   [ 1:0] m_pace;
+  bit   [31:0] m_count     [COUNTERS];
+  int          m_count_inc [COUNTERS];
   bit          m_count_clr;
-  bit   [21:0] m_done     [$];
+  bit   [23:0] m_done      [       $];
   bit          m_overflow;
-  bit   [ 5:0] m_fflags   [2];
-  bit          m_started  [2];
-  bit   [15:0] m_frame    [2];
-  int          m_rows     [2];
+  bit   [ 7:0] m_fflags    [       2];
+  bit          m_started   [       2];
+  bit   [15:0] m_frame     [       2];
+  int          m_rows      [       2];
   int          m_job_wait;
 
   // Cover counts of the collisions and corner cases
@@ -208,7 +229,8 @@ module tb_fdb_ctrl;
   int cov_isp_short, cov_row_before_start, cov_start_with_row, cov_reset_aw;
   int cov_reset_w, cov_reset_b, cov_reset_r, cov_first_access, cov_take_flag_clear;
   int cov_push_bad, cov_push_full, cov_queue_space, cov_irq_masked, cov_unmapped;
-  int cov_partial;
+  int cov_partial, cov_mesh_accept, cov_mesh_refuse, cov_mesh_garbage, cov_mesh_drop4;
+  int cov_w1c_pace, cov_mesh_done;
 
   function automatic void model_reset();
     m_stage.delete();
@@ -218,9 +240,10 @@ module tb_fdb_ctrl;
     m_irq      = '0;
     m_enable   = '0;
     m_err      = '0;
+    m_pace     = '0;
     m_overflow = 1'b0;
     m_job_wait = 0;
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       m_count[i]     = '0;
       m_count_inc[i] = 0;
     end
@@ -261,7 +284,15 @@ module tb_fdb_ctrl;
     result.narrow       = stage_word(A_HOLE) [6:4];
     result.isp_frame[0] = stage_word(A_ISP_FRAME) [15:0];
     result.isp_frame[1] = stage_word(A_ISP_FRAME) [31:16];
-    for (int p = 0; p < 10; p++) begin
+    result.mesh_en      = stage_word(A_MESH) [0];
+    if (result.mesh_en) begin
+      result.out_width  = stage_word(A_OUT_SIZE) [15:0];
+      result.out_height = stage_word(A_OUT_SIZE) [31:16];
+    end else begin
+      result.out_width  = result.width;
+      result.out_height = result.height;
+    end
+    for (int p = 0; p < PLANES; p++) begin
       result.plane[p].addr = {
         stage_word(A_PLANE + 'h10 * p + 4) [7:0], stage_word(A_PLANE + 'h10 * p)
       };
@@ -277,12 +308,21 @@ module tb_fdb_ctrl;
     longint near_v = longint'(stage_word(A_NEAR));
     longint far_v = longint'(stage_word(A_FAR));
     longint narrow = (longint'(stage_word(A_HOLE)) >> 4) & 7;
+    bit     mesh = stage_word(A_MESH) [0];
+    longint out_width = longint'(stage_word(A_OUT_SIZE)) & 'hFFFF;
+    longint out_height = longint'(stage_word(A_OUT_SIZE)) >> 16;
     if (width % 64 != 0 || width < 64 || width > longint'(MAX_WIDTH)) ok = 1'b0;
     if (height % 2 != 0 || height < 2 || height > longint'(MAX_HEIGHT)) ok = 1'b0;
-    for (int p = 0; p < 10; p++) begin
+    for (int p = 0; p < PLANES; p++) begin
       longint lo = longint'(stage_word(A_PLANE + 'h10 * p));
       longint stride = longint'(stage_word(A_PLANE + 'h10 * p + 8));
-      if (lo % 256 != 0 || stride % 256 != 0 || stride < 2 * width) ok = 1'b0;
+      longint row_bytes = (p < IMAGE_PLANES) ? 2 * width : 8 * (out_width / 32 + 1);
+      if (p >= IMAGE_PLANES && !mesh) continue;
+      if (lo % 256 != 0 || stride % 256 != 0 || stride < row_bytes) ok = 1'b0;
+    end
+    if (mesh) begin
+      if (out_width % 64 != 0 || out_width < 64 || out_width > width) ok = 1'b0;
+      if (out_height % 2 != 0 || out_height < 2 || out_height > height) ok = 1'b0;
     end
     if (near_v == 0 || near_v >= far_v) ok = 1'b0;
     if (narrow < 1 || narrow > 4) ok = 1'b0;
@@ -305,6 +345,12 @@ module tb_fdb_ctrl;
     bit [3:0]  band_bank;
     bit [3:0]  win_drop;
     bit [3:0]  win_bank;
+    bit [3:0]  mesh_drop;
+    bit [3:0]  mesh_drop_bank;
+    bit [1:0]  mesh_flag;
+    bit [1:0]  mesh_flag_bank;
+    bit [1:0]  mesh_pace;
+    bit [1:0]  mesh_pace_bank;
     bit        rd_err;
     bit        rd_bank;
     bit        wr_err;
@@ -321,8 +367,12 @@ module tb_fdb_ctrl;
     unique case (reg_kind(
         a
     ))
-      K_RW:    value = (a == A_IRQ_ENABLE) ? 32'(m_enable) : stage_word(a);
-      K_W1C:   value = (a == A_IRQ_STATUS) ? 32'(m_irq) : 32'(m_err);
+      K_RW: value = (a == A_IRQ_ENABLE) ? 32'(m_enable) : stage_word(a);
+      K_W1C: begin
+        if (a == A_IRQ_STATUS) value = 32'(m_irq);
+        else if (a == A_MESH_STATUS) value = 32'(m_pace);
+        else value = 32'(m_err);
+      end
       K_RO: begin
         if (a == A_ID) value = 32'h4644_4230;
         else if (a == A_BUILD) value = {4'h0, 4'(DEPTH_BITS), 8'(BAND), 16'(MAX_WIDTH)};
@@ -334,9 +384,10 @@ module tb_fdb_ctrl;
           value[6]   = bank[1].valid;
           value[7]   = (m_done.size() != 0);
         end else if (a == A_JOB_SEQ) value = 32'(m_seq);
-        else if (a >= A_CNT && a <= A_CNT + 'h14) value = m_count[(a-A_CNT)/4];
+        else if (a >= A_CNT && a < A_CNT + 4 * COUNTERS) value = m_count[(a-A_CNT)/4];
+        else if (a == A_BUILD_MESH) value = 32'(`FDB_MESH_ROWS);
         else if (a == A_DONE_INFO) begin
-          if (m_done.size() != 0) value = {1'b1, 9'h0, m_done[0]};
+          if (m_done.size() != 0) value = {1'b1, 7'h0, m_done[0]};
           value[30] = m_overflow;
         end else if (a == A_EYE0) value = {eye_seq[0], eye_rows[0]};
         else if (a == A_EYE1) value = {eye_seq[1], eye_rows[1]};
@@ -360,15 +411,16 @@ module tb_fdb_ctrl;
     bit        clr = 1'b0;
     bit        pop = 1'b0;
     bit [ 3:0] irq_clear = '0;
-    bit [ 7:0] err_clear = '0;
-    bit [ 7:0] err_set = '0;
+    bit [ 8:0] err_clear = '0;
+    bit [ 8:0] err_set = '0;
+    bit [ 1:0] pace_clear = '0;
     bit [ 3:0] irq_set = '0;
     bit        full = (m_queue.size() == 4);
     bit        accept = 1'b0;
     bit        refuse = 1'b0;
-    bit [ 5:0] flag_event                   [2];
+    bit [ 7:0] flag_event                   [       2];
     bit [ 1:0] short_bank = '0;
-    int        inc                          [6];
+    int        inc                          [COUNTERS];
     bit [31:0] mask;
 
     // Register write
@@ -382,13 +434,19 @@ module tb_fdb_ctrl;
         pop  = wr_data[2];
       end
       if (a == A_IRQ_STATUS && wr_strb[0]) irq_clear = wr_data[3:0];
-      if (a == A_ERR_FLAGS && wr_strb[0]) err_clear = wr_data[7:0];
+      if (a == A_ERR_FLAGS && wr_strb[0]) err_clear[7:0] = wr_data[7:0];
+      if (a == A_ERR_FLAGS && wr_strb[1]) err_clear[8] = wr_data[8];
+      if (a == A_MESH_STATUS && wr_strb[0]) pace_clear = wr_data[1:0];
     end
 
     // Push and take
     if (push) begin
       accept = !full && model_job_ok();
       refuse = !accept;
+      if (stage_word(A_MESH) [0]) begin
+        if (model_job_ok()) cov_mesh_accept++;
+        else cov_mesh_refuse++;
+      end
       if (full) begin
         err_set[2] = 1'b1;
         cov_push_full++;
@@ -438,6 +496,10 @@ module tb_fdb_ctrl;
         if (ev.band_drop[i] && ev.band_bank[i] == b[0]) flag_event[b][4] = 1'b1;
         if (ev.win_drop[i] && ev.win_bank[i] == b[0]) flag_event[b][5] = 1'b1;
       end
+      for (int e = 0; e < 2; e++) begin
+        if (ev.mesh_flag[e] && ev.mesh_flag_bank[e] == b[0]) flag_event[b][6] = 1'b1;
+        if (ev.mesh_pace[e] && ev.mesh_pace_bank[e] == b[0]) flag_event[b][7] = 1'b1;
+      end
     end
 
     // Completion FIFO, the pop frees its entry first
@@ -451,7 +513,8 @@ module tb_fdb_ctrl;
     end
     if (ev.done) begin
       bit       bank_of = ev.done_seq[0];
-      bit [5:0] flags = m_fflags[bank_of] | flag_event[bank_of];
+      bit [7:0] flags = m_fflags[bank_of] | flag_event[bank_of];
+      if (flags[7:6] != 0) cov_mesh_done++;
       if (m_done.size() < 4) m_done.push_back({flags, ev.done_seq});
       else begin
         m_overflow = 1'b1;
@@ -476,15 +539,19 @@ module tb_fdb_ctrl;
     err_set[5] = ev.pose;
     err_set[6] = |ev.band_drop;
     err_set[7] = |ev.win_drop;
+    err_set[8] = |ev.mesh_flag;
     irq_set[0] = ev.done;
     irq_set[1] = full && ev.take;
     irq_set[2] = (m_err != 0) || (err_set != 0);
     irq_set[3] = ev.pose;
     if ((irq_clear & irq_set) != 0) cov_w1c_irq++;
     if ((err_clear & err_set) != 0) cov_w1c_err++;
+    if ((pace_clear & ev.mesh_pace) != 0) cov_w1c_pace++;
+    if ($countones(ev.mesh_drop) == 4) cov_mesh_drop4++;
     if (irq_set[1]) cov_queue_space++;
-    m_err = (m_err & ~err_clear) | err_set;
-    m_irq = (m_irq & ~irq_clear) | irq_set;
+    m_err  = (m_err & ~err_clear) | err_set;
+    m_irq  = (m_irq & ~irq_clear) | irq_set;
+    m_pace = (m_pace & ~pace_clear) | ev.mesh_pace;
     if (wr_commit && a == A_IRQ_ENABLE && wr_strb[0]) m_enable = wr_data[3:0];
 
     // Counters, which take the events and the clear of the cycle before
@@ -494,7 +561,8 @@ module tb_fdb_ctrl;
     inc[C_WR]     = int'(ev.wr_err);
     inc[C_REF]    = int'(refuse);
     inc[C_FRAMES] = int'(ev.done);
-    for (int i = 0; i < 6; i++) begin
+    inc[C_MESH]   = $countones(ev.mesh_drop);
+    for (int i = 0; i < COUNTERS; i++) begin
       if (m_count_clr) begin
         if (m_count_inc[i] != 0) cov_clr_incr++;
         m_count[i] = '0;
@@ -585,6 +653,7 @@ module tb_fdb_ctrl;
 
   function automatic bit events_any(input events_t x);
     return (x.frame_start != 0) || (x.row_done != 0) || (x.band_drop != 0) || (x.win_drop != 0) ||
+           (x.mesh_drop != 0) || (x.mesh_flag != 0) || (x.mesh_pace != 0) ||
            x.rd_err || x.wr_err || x.pose || x.done || x.take;
   endfunction
 
@@ -597,6 +666,12 @@ module tb_fdb_ctrl;
     result.band_bank |= y.band_bank;
     result.win_drop |= y.win_drop;
     result.win_bank |= y.win_bank;
+    result.mesh_drop |= y.mesh_drop;
+    result.mesh_drop_bank |= y.mesh_drop_bank;
+    result.mesh_flag |= y.mesh_flag;
+    result.mesh_flag_bank |= y.mesh_flag_bank;
+    result.mesh_pace |= y.mesh_pace;
+    result.mesh_pace_bank |= y.mesh_pace_bank;
     result.rd_err |= y.rd_err;
     result.rd_bank |= y.rd_bank;
     result.wr_err |= y.wr_err;
@@ -660,8 +735,16 @@ module tb_fdb_ctrl;
       for (int i = 0; i < 4; i++) begin
         ev.band_drop[i] = chance(10);
         ev.band_bank[i] = chance(50);
-        ev.win_drop[i]  = chance(10);
-        ev.win_bank[i]  = chance(50);
+        ev.win_drop[i] = chance(10);
+        ev.win_bank[i] = chance(50);
+        ev.mesh_drop[i] = chance(10);
+        ev.mesh_drop_bank[i] = chance(50);
+      end
+      for (int e = 0; e < 2; e++) begin
+        ev.mesh_flag[e]      = chance(2);
+        ev.mesh_flag_bank[e] = chance(50);
+        ev.mesh_pace[e]      = chance(2);
+        ev.mesh_pace_bank[e] = chance(50);
       end
       ev.rd_err    = chance(3);
       ev.rd_bank   = chance(50);
@@ -698,6 +781,12 @@ module tb_fdb_ctrl;
     band_drop_bank  = ev.band_bank;
     win_drop        = ev.win_drop;
     win_drop_bank   = ev.win_bank;
+    mesh_drop       = ev.mesh_drop;
+    mesh_drop_bank  = ev.mesh_drop_bank;
+    mesh_flag       = ev.mesh_flag;
+    mesh_flag_bank  = ev.mesh_flag_bank;
+    mesh_pace       = ev.mesh_pace;
+    mesh_pace_bank  = ev.mesh_pace_bank;
     rd_err          = ev.rd_err;
     rd_err_bank     = ev.rd_bank;
     wr_err          = ev.wr_err;
@@ -915,8 +1004,39 @@ module tb_fdb_ctrl;
   // ==========================================================================
   int good_width;
   int good_height;
+  int good_out_width;
+  int good_out_height;
+  bit good_mesh;
 
-  task automatic write_good_job();
+  // Smallest mesh stride of an output width, in whole 256-byte units
+  function automatic int mesh_stride(input int out_width);
+    return (8 * (out_width / 32 + 1) + 255) / 256 * 256;
+  endfunction
+
+  // With the mesh off, OUT_SIZE and the mesh planes get values that would
+  // fail every check
+  task automatic write_mesh(input bit enable);
+    good_mesh       = enable;
+    good_out_width  = 64 * rand_range(1, good_width / 64);
+    good_out_height = 2 * rand_range(1, good_height / 2);
+    for (int e = 0; e < 2; e++) begin
+      int base = A_PLANE + 'h10 * (IMAGE_PLANES + e);
+      if (enable) begin
+        write_reg(base, $urandom & 32'hFFFF_FF00);
+        write_reg(base + 4, $urandom);
+        write_reg(base + 8, 32'(mesh_stride(good_out_width) + 256 * rand_range(0, 4)));
+      end else begin
+        write_reg(base, $urandom | 32'h0000_0040);
+        write_reg(base + 4, $urandom);
+        write_reg(base + 8, 32'(rand_range(0, 7)));
+      end
+    end
+    if (enable) write_reg(A_OUT_SIZE, {16'(good_out_height), 16'(good_out_width)});
+    else write_reg(A_OUT_SIZE, {16'(good_height + 1), 16'(good_width + 32)});
+    write_reg(A_MESH, 32'(enable) | ($urandom & 32'hFFFF_FFFE));
+  endtask
+
+  task automatic write_good_job(input int mesh = -1);
     good_width  = 64 * rand_range(1, MAX_WIDTH / 64);
     good_height = 2 * rand_range(1, MAX_HEIGHT / 2);
     for (int c = 0; c < 4; c++) begin
@@ -935,12 +1055,14 @@ module tb_fdb_ctrl;
     write_reg(A_BG, $urandom);
     write_reg(A_HOLE, 32'(rand_range(1, 4)) << 4 | 32'($urandom_range(3)));
     write_reg(A_ISP_FRAME, $urandom);
-    for (int p = 0; p < 10; p++) begin
+    for (int p = 0; p < IMAGE_PLANES; p++) begin
       write_reg(A_PLANE + 'h10 * p, $urandom & 32'hFFFF_FF00);
       write_reg(A_PLANE + 'h10 * p + 4, $urandom);
       write_reg(A_PLANE + 'h10 * p + 8, 32'(2 * good_width + 256 * rand_range(0, 8
                 ) + 255) & 32'hFFFF_FF00);
     end
+    write_mesh((mesh < 0) ? chance(50) : mesh != 0);
+    check(model_job_ok(), "model accepts the good job");
   endtask
 
   task automatic push();
@@ -999,7 +1121,7 @@ module tb_fdb_ctrl;
     // One failing check at a time on a fresh valid job
     for (int t = 0; t < 24; t++) begin
       write_good_job();
-      p = rand_range(0, 9);
+      p = rand_range(0, IMAGE_PLANES - 1);
       c = rand_range(0, 3);
       unique case (t)
         0: write_reg(A_SIZE, {16'(good_height), 16'(good_width + 32)});
@@ -1022,7 +1144,10 @@ module tb_fdb_ctrl;
         16: write_reg(A_CAM + 'h40 * c + 4, (32'd64 << 16) - 1);
         17: write_reg(A_CAM + 'h40 * c + 4, (32'd8192 << 16) + 1);
         // Boundary values that must be accepted
-        18: write_reg(A_SIZE, {16'h2, 16'h40});
+        18: begin
+          write_reg(A_SIZE, {16'h2, 16'h40});
+          write_reg(A_OUT_SIZE, {16'h2, 16'h40});
+        end
         19: begin
           write_reg(A_SIZE, {16'(MAX_HEIGHT), 16'(MAX_WIDTH)});
           for (int q = 0; q < 10; q++) write_reg(A_PLANE + 'h10 * q + 8, 32'(2 * MAX_WIDTH));
@@ -1039,7 +1164,7 @@ module tb_fdb_ctrl;
       read_check(A_ERR_FLAGS);
       read_check(A_CNT + 4 * C_REF);
       read_check(A_JOB_SEQ);
-      write_reg(A_ERR_FLAGS, 32'hFF);
+      write_reg(A_ERR_FLAGS, ERR_ALL);
       drain_queue();
     end
   endtask
@@ -1050,6 +1175,257 @@ module tb_fdb_ctrl;
       wait_cycles(2);
     end
   endtask
+
+  // ==========================================================================
+  // Output grid
+  // ==========================================================================
+  // Push the staged job and compare the outcome with the one the test
+  // expects, besides the model's check of every register read
+  task automatic push_expect(input bit accept, input string what);
+    bit [15:0] seq_before = m_seq;
+    check(model_job_ok() == accept, $sformatf("model outcome of %s", what));
+    drain_queue();
+    push();
+    read_check(A_ERR_FLAGS);
+    read_check(A_CNT + 4 * C_REF);
+    read_check(A_JOB_SEQ);
+    check((m_seq != seq_before) == accept, $sformatf("push of %s", what));
+
+    // The offered job carries the output size of the job
+    if (accept) begin
+      wait_cycles(JOB_LOAD + 2);
+      check(
+          job_valid && job.mesh_en == good_mesh &&
+              int'(job.out_width) == (good_mesh ? good_out_width : good_width) &&
+              int'(job.out_height) == (good_mesh ? good_out_height : good_height),
+          $sformatf("output size offered for %s", what));
+    end
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    drain_queue();
+  endtask
+
+  task automatic set_out_size(input int out_width, input int out_height);
+    good_out_width  = out_width;
+    good_out_height = out_height;
+    write_reg(A_OUT_SIZE, {16'(out_height), 16'(out_width)});
+  endtask
+
+  task automatic test_mesh_checks();
+    int eye;
+    int base;
+    int wide;
+
+    for (int round = 0; round < 4; round++) begin
+      eye  = rand_range(0, 1);
+      base = A_PLANE + 'h10 * (IMAGE_PLANES + eye);
+
+      // Mesh off: garbage in OUT_SIZE and the mesh planes is ignored
+      write_good_job(0);
+      cov_mesh_garbage++;
+      push_expect(1'b1, "mesh off with a bad output size");
+      write_reg(A_OUT_SIZE, 32'h0);
+      write_reg(base + 8, 32'h0);
+      push_expect(1'b1, "mesh off with a zero output size and stride");
+
+      // The same staging with the mesh switched on is refused
+      write_reg(A_MESH, 32'h1);
+      good_mesh = 1'b1;
+      push_expect(1'b0, "mesh on with a zero output size");
+      write_reg(A_MESH, 32'h0);
+      good_mesh = 1'b0;
+      push_expect(1'b1, "mesh off again");
+
+      // Mesh on, good, then one failing check at a time
+      write_good_job(1);
+      push_expect(1'b1, "mesh on");
+      set_out_size(64, 2);
+      push_expect(1'b1, "smallest output size");
+      for (int e = 0; e < 2; e++) begin
+        write_reg(A_PLANE + 'h10 * (IMAGE_PLANES + e) + 8, 32'(mesh_stride(good_width)));
+      end
+      push_expect(1'b1, "smallest mesh strides");
+      set_out_size(good_width, good_height);
+      push_expect(1'b1, "output size equal to the frame");
+
+      set_out_size(good_width + 64, good_height);
+      push_expect(1'b0, "output wider than the frame");
+      set_out_size(good_width, good_height + 2);
+      push_expect(1'b0, "output taller than the frame");
+      set_out_size(good_width - 32, good_height);
+      push_expect(1'b0, "output width not a multiple of 64");
+      set_out_size(0, good_height);
+      push_expect(1'b0, "zero output width");
+      set_out_size(good_width, good_height - 1);
+      push_expect(1'b0, "odd output height");
+      set_out_size(good_width, 0);
+      push_expect(1'b0, "zero output height");
+      set_out_size(good_width, good_height);
+
+      write_reg(base, $urandom | 32'h0000_0080);
+      push_expect(1'b0, "misaligned mesh base");
+      write_reg(base, $urandom & 32'hFFFF_FF00);
+      write_reg(base + 8, 32'(mesh_stride(good_width) + 128));
+      push_expect(1'b0, "misaligned mesh stride");
+      write_reg(base + 8, 32'h0);
+      push_expect(1'b0, "zero mesh stride");
+      write_reg(base + 8, 32'(mesh_stride(good_width)));
+      push_expect(1'b1, "mesh planes restored");
+
+      // The knot row outgrows one 256-byte unit past 992 output columns
+      if (good_width >= 1024) wide = good_width;
+      else wide = 0;
+      if (wide != 0) begin
+        set_out_size(wide, good_height);
+        write_reg(base + 8, 32'(256 * ((8 * (wide / 32 + 1)) / 256)));
+        push_expect(1'b0, "mesh stride one unit short of the knot row");
+      end
+    end
+
+    // At the largest width the knot row takes 8 * 65 bytes
+    if (MAX_WIDTH >= 2048) begin
+      write_good_job(1);
+      write_reg(A_SIZE, {16'(good_height), 16'(2048)});
+      good_width = 2048;
+      for (int p = 0; p < IMAGE_PLANES; p++) write_reg(A_PLANE + 'h10 * p + 8, 32'h1000);
+      set_out_size(1984, good_height);
+      write_reg(A_PLANE + 'h10 * IMAGE_PLANES + 8, 32'h200);
+      write_reg(A_PLANE + 'h10 * (IMAGE_PLANES + 1) + 8, 32'h200);
+      push_expect(1'b1, "stride of 512 for 63 knots");
+      set_out_size(2048, good_height);
+      push_expect(1'b0, "stride of 512 for 65 knots");
+      write_reg(A_PLANE + 'h10 * (IMAGE_PLANES + 1) + 8, 32'h300);
+      push_expect(1'b0, "stride of 512 for 65 knots on eye 0 only");
+      write_reg(A_PLANE + 'h10 * IMAGE_PLANES + 8, 32'h300);
+      push_expect(1'b1, "stride of 768 for 65 knots");
+    end
+  endtask
+
+  // MESH acts on byte 0 only, and ERR_FLAGS.MESH clears under WSTRB[1]
+  task automatic test_mesh_strobes();
+    write_reg(A_MESH, 32'h0);
+    write_reg(A_MESH, 32'hFFFF_FFFF, 4'b1110);
+    read_check(A_MESH);
+    check(!stage_word(A_MESH) [0], "MESH ignores a write without byte 0");
+    write_reg(A_MESH, 32'h1, 4'b0001);
+    read_check(A_MESH);
+    write_reg(A_OUT_SIZE, 32'h1234_5678, 4'b0110);
+    read_check(A_OUT_SIZE);
+    write_reg(A_MESH, 32'h0);
+
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    inject_next.mesh_flag = 2'b01;
+    wait_cycles(2);
+    read_check(A_ERR_FLAGS);
+    write_reg(A_ERR_FLAGS, ERR_ALL, 4'b1101);
+    read_check(A_ERR_FLAGS);
+    check(m_err[8], "ERR_FLAGS.MESH kept without WSTRB[1]");
+    write_reg(A_ERR_FLAGS, 32'h100, 4'b0010);
+    read_check(A_ERR_FLAGS);
+    check(!m_err[8], "ERR_FLAGS.MESH cleared by WSTRB[1]");
+    write_reg(A_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Mesh flag events raise ERROR, pace events are status only
+  task automatic test_mesh_flags();
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    write_reg(A_MESH_STATUS, 32'h3);
+    write_reg(A_IRQ_STATUS, 32'hF);
+    write_reg(A_IRQ_ENABLE, 32'h4);
+    read_check(A_IRQ_STATUS);
+
+    // Pace of eye 1, then of eye 0 in the cycle eye 1 is cleared
+    inject_next.mesh_pace = 2'b10;
+    wait_cycles(2);
+    read_check(A_MESH_STATUS);
+    read_check(A_IRQ_STATUS);
+    check(!irq && m_pace == 2'b10, "pace sets its eye and no interrupt");
+    write_reg(A_MESH_STATUS, 32'h1);
+    read_check(A_MESH_STATUS);
+    inject_commit.mesh_pace = 2'b01;
+    write_reg(A_MESH_STATUS, 32'h2);
+    read_check(A_MESH_STATUS);
+    write_reg(A_MESH_STATUS, 32'h3, 4'b1110);
+    read_check(A_MESH_STATUS);
+    check(m_pace == 2'b01, "pace of eye 0 sticky");
+
+    // Clear in the cycle of a new pace event of the same eye
+    inject_commit.mesh_pace = 2'b01;
+    write_reg(A_MESH_STATUS, 32'h3);
+    read_check(A_MESH_STATUS);
+    write_reg(A_MESH_STATUS, 32'h3);
+    read_check(A_MESH_STATUS);
+
+    // Mesh flag of both eyes in one cycle with a pace event
+    inject_next.mesh_flag = 2'b11;
+    inject_next.mesh_pace = 2'b01;
+    wait_cycles(2);
+    read_check(A_ERR_FLAGS);
+    read_check(A_IRQ_STATUS);
+    read_check(A_MESH_STATUS);
+    check(irq && m_err == 9'h100, "mesh flag raises ERROR");
+
+    // ERROR stays while ERR_FLAGS.MESH is set
+    write_reg(A_IRQ_STATUS, 32'h4);
+    read_check(A_IRQ_STATUS);
+    write_reg(A_ERR_FLAGS, 32'h100);
+    write_reg(A_IRQ_STATUS, 32'h4);
+    read_check(A_IRQ_STATUS);
+    check(!irq, "ERROR cleared after ERR_FLAGS.MESH");
+    write_reg(A_MESH_STATUS, 32'h3);
+    write_reg(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Mesh events up to four a cycle, then a clear
+  task automatic test_mesh_counter();
+    write_reg(A_CTRL, 32'h2);
+    for (int n = 0; n <= 4; n++) begin
+      inject_next.mesh_drop      = 4'((1 << n) - 1) << (4 - n);
+      inject_next.mesh_drop_bank = 4'($urandom);
+      wait_cycles(2);
+      read_check(A_CNT + 4 * C_MESH);
+    end
+    check(m_count[C_MESH] == 32'd10, "CNT_MESH counts 0 to 4 events a cycle");
+    inject_sample.mesh_drop = 4'hF;
+    read_check(A_CNT + 4 * C_MESH);
+    read_check(A_CNT + 4 * C_MESH);
+    write_reg(A_CTRL, 32'h2);
+    read_check(A_CNT + 4 * C_MESH);
+    check(m_count[C_MESH] == 0, "CNT_MESH cleared");
+  endtask
+
+  // Mesh and pace frame flags go to the completion of their own bank
+  task automatic test_mesh_done();
+    clear_bank_flags();
+    pop_all_done();
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    for (int f = 0; f < 4; f++) begin
+      bit frame_bank = done_seq_next[0];
+      inject_next.mesh_flag      = 2'(f + 1);
+      inject_next.mesh_flag_bank = {2{frame_bank ^ f[0]}};
+      inject_next.mesh_pace      = 2'(f + 2);
+      inject_next.mesh_pace_bank = {2{frame_bank ^ f[1]}};
+      wait_cycles(2);
+      inject_next.done = 1'b1;
+      wait_cycles(2);
+      read_check(A_DONE_INFO);
+      write_reg(A_CTRL, 32'h4);
+      read_check(A_DONE_INFO);
+    end
+    // Events of the completion cycle are reported with it
+    inject_next.done           = 1'b1;
+    inject_next.mesh_flag      = 2'b10;
+    inject_next.mesh_flag_bank = {2{done_seq_next[0]}};
+    inject_next.mesh_pace      = 2'b01;
+    inject_next.mesh_pace_bank = {2{done_seq_next[0]}};
+    wait_cycles(2);
+    read_check(A_DONE_INFO);
+    check(m_done.size() != 0 && m_done[0][23:22] == 2'b11, "frame flags of the completion cycle");
+    pop_all_done();
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    write_reg(A_MESH_STATUS, 32'h3);
+    write_reg(A_IRQ_STATUS, 32'hF);
+  endtask
+
 
   task automatic test_queue_full();
     drain_queue();
@@ -1089,7 +1465,7 @@ module tb_fdb_ctrl;
     inject_commit.rd_err = 1'b1;
     write_reg(A_ERR_FLAGS, 32'h1);
     read_check(A_ERR_FLAGS);
-    write_reg(A_ERR_FLAGS, 32'hFF);
+    write_reg(A_ERR_FLAGS, ERR_ALL);
     write_reg(A_IRQ_STATUS, 32'hF);
     read_check(A_IRQ_STATUS);
     read_check(A_ERR_FLAGS);
@@ -1097,9 +1473,10 @@ module tb_fdb_ctrl;
 
   task automatic test_counters();
     // Read in the cycle of an increment returns the old value
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       inject_sample.band_drop = 4'($urandom);
       inject_sample.win_drop  = 4'($urandom);
+      inject_sample.mesh_drop = 4'($urandom);
       inject_sample.rd_err    = 1'b1;
       inject_sample.wr_err    = 1'b1;
       inject_sample.done      = 1'b1;
@@ -1109,10 +1486,11 @@ module tb_fdb_ctrl;
     // Clear in the cycle of an increment leaves zero
     inject_commit.band_drop = 4'hF;
     inject_commit.win_drop  = 4'h3;
+    inject_commit.mesh_drop = 4'h7;
     inject_commit.rd_err    = 1'b1;
     inject_commit.done      = 1'b1;
     write_reg(A_CTRL, 32'h2);
-    for (int i = 0; i < 6; i++) read_check(A_CNT + 4 * i);
+    for (int i = 0; i < COUNTERS; i++) read_check(A_CNT + 4 * i);
   endtask
 
   // Two takes clear the frame flags of both banks
@@ -1176,7 +1554,7 @@ module tb_fdb_ctrl;
     bank[1].job.isp_frame[0] = 16'h1;
     bank[1].job.isp_frame[1] = 16'h7;
     bank[1].job.height       = 16'd8;
-    write_reg(A_ERR_FLAGS, 32'hFF);
+    write_reg(A_ERR_FLAGS, ERR_ALL);
     for (int i = 0; i < 7; i++) begin
       inject_next.row_done = 2'b01;
       wait_cycles(2);
@@ -1273,18 +1651,23 @@ module tb_fdb_ctrl;
         CSR_CNT_WR_ERR,
         CSR_CNT_REFUSED,
         CSR_CNT_FRAMES,
+        CSR_CNT_MESH,
+        CSR_MESH_STATUS,
         CSR_DONE_INFO,
         CSR_EYE0_ROWS,
         CSR_EYE1_ROWS,
         CSR_ISP0,
         CSR_ISP1,
+        CSR_BUILD_MESH,
         CSR_NEAR,
         CSR_FAR,
         CSR_SIZE,
         CSR_BLEND_THR,
         CSR_BG_THR,
         CSR_HOLE,
-        CSR_ISP_FRAME
+        CSR_ISP_FRAME,
+        CSR_OUT_SIZE,
+        CSR_MESH
     };
     foreach (expected[i]) begin
       check(fdb_regs_offset(i) == int'(expected[i]) && reg_kind(int'(expected[i])) != K_NONE,
@@ -1311,17 +1694,18 @@ module tb_fdb_ctrl;
   task automatic test_saturation();
     localparam bit [31:0] NEAR_TOP = 32'hFFFF_FFFD;
     sync();
-    force u_dut.count_r = {6{NEAR_TOP}};
-    for (int i = 0; i < 6; i++) m_count[i] = NEAR_TOP;
+    force u_dut.count_r = {COUNTERS{NEAR_TOP}};
+    for (int i = 0; i < COUNTERS; i++) m_count[i] = NEAR_TOP;
     sync();
     release u_dut.count_r;
     for (int i = 0; i < 3; i++) begin
       inject_next.band_drop = 4'hF;
       inject_next.win_drop  = 4'h1;
+      inject_next.mesh_drop = (i == 0) ? 4'h5 : 4'hF;
       inject_next.rd_err    = 1'b1;
       inject_next.done      = 1'b1;
       wait_cycles(2);
-      for (int c = 0; c < 6; c++) read_check(A_CNT + 4 * c);
+      for (int c = 0; c < COUNTERS; c++) read_check(A_CNT + 4 * c);
     end
     write_reg(A_CTRL, 32'h2);
     pop_all_done();
@@ -1329,7 +1713,7 @@ module tb_fdb_ctrl;
 
   task automatic test_interrupts();
     write_reg(A_IRQ_STATUS, 32'hF);
-    write_reg(A_ERR_FLAGS, 32'hFF);
+    write_reg(A_ERR_FLAGS, ERR_ALL);
     for (int e = 0; e < 16; e++) begin
       write_reg(A_IRQ_ENABLE, 32'(e));
       inject_next.done   = chance(50);
@@ -1337,7 +1721,7 @@ module tb_fdb_ctrl;
       inject_next.rd_err = chance(30);
       wait_cycles(3);
       read_check(A_IRQ_STATUS);
-      write_reg(A_ERR_FLAGS, 32'hFF);
+      write_reg(A_ERR_FLAGS, ERR_ALL);
       write_reg(A_IRQ_STATUS, 32'($urandom_range(15)));
       read_check(A_IRQ_STATUS);
     end
@@ -1491,6 +1875,12 @@ module tb_fdb_ctrl;
     band_drop_bank  = '0;
     win_drop        = '0;
     win_drop_bank   = '0;
+    mesh_drop       = '0;
+    mesh_drop_bank  = '0;
+    mesh_flag       = '0;
+    mesh_flag_bank  = '0;
+    mesh_pace       = '0;
+    mesh_pace_bank  = '0;
     frame_done      = 1'b0;
     frame_done_seq  = '0;
     frame_done_bank = 1'b0;
@@ -1507,9 +1897,15 @@ module tb_fdb_ctrl;
     test_reset_values();
     test_access_types();
     test_push_checks();
+    test_mesh_checks();
+    test_mesh_strobes();
     test_queue_full();
     test_w1c_collisions();
     test_counters();
+    test_mesh_counter();
+    test_mesh_flags();
+    test_mesh_done();
+    read_check(A_BUILD_MESH);
     test_isp();
     test_done_fifo();
     test_take_clears_flags();
@@ -1547,6 +1943,12 @@ module tb_fdb_ctrl;
     check(cov_irq_masked > 0, "cover masked interrupt");
     check(cov_unmapped > 0, "cover unmapped write");
     check(cov_partial > 0, "cover partial write");
+    check(cov_mesh_accept > 0, "cover accepted push with the mesh on");
+    check(cov_mesh_refuse > 0, "cover refused push with the mesh on");
+    check(cov_mesh_garbage > 0, "cover output size ignored with the mesh off");
+    check(cov_mesh_drop4 > 0, "cover four mesh drops in one cycle");
+    check(cov_w1c_pace > 0, "cover pace clear with a new pace event");
+    check(cov_mesh_done > 0, "cover completion with mesh frame flags");
 
     $display("ctrl: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ctrl: mismatches");
