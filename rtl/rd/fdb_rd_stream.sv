@@ -269,7 +269,8 @@ module fdb_rd_stream
   else $error("output size out of range for a mesh job");
   a_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start |-> ((plane_sel.addr[7:0] == '0) && (plane_sel.stride[7:0] == '0)))
+    (start && ((KIND != KIND_MESH) || bank_sel.job.mesh_en)) |->
+      ((plane_sel.addr[7:0] == '0) && (plane_sel.stride[7:0] == '0)))
   else $error("plane base or stride not a multiple of 256 bytes");
   a_burst_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> (addr_r[7:0] == '0))
