@@ -272,28 +272,32 @@ module fdb_fwd
 
   fdb_proj #(
       .TAG_BITS(TAG_BITS),
-      .INDEX   (INDEX)
+      .INDEX   (INDEX),
+      .MESH    (0)
   ) u_proj (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_map      (proj_map),
-      .i_row_valid(proj_row_valid_r),
-      .i_row_y    (proj_row_y_r),
-      .i_valid    (feed),
-      .i_x        (cur_x_r),
-      .i_code     (feed_code),
-      .i_tag      ({frame_bank_r, feed_last}),
-      .o_valid    (pr_valid),
-      .o_ok       (pr_ok),
-      .o_u        (pr_u),
-      .o_v        (pr_v),
-      .o_u_guard  (pr_u_guard),
-      .o_v_guard  (pr_v_guard),
-      .o_w        (pr_w),
-      .o_code     (pr_code),
-      .o_x        (pr_x),
-      .o_y        (pr_y),
-      .o_tag      (pr_tag)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_map       (proj_map),
+      .i_row_valid (proj_row_valid_r),
+      .i_row_y     (proj_row_y_r),
+      .i_valid     (feed),
+      .i_x         (cur_x_r),
+      .i_code      (feed_code),
+      .i_tag       ({frame_bank_r, feed_last}),
+      .i_seed_valid(1'b0),
+      .i_seed      ('0),
+      .i_cell_first(1'b0),
+      .o_valid     (pr_valid),
+      .o_ok        (pr_ok),
+      .o_u         (pr_u),
+      .o_v         (pr_v),
+      .o_u_guard   (pr_u_guard),
+      .o_v_guard   (pr_v_guard),
+      .o_w         (pr_w),
+      .o_code      (pr_code),
+      .o_x         (pr_x),
+      .o_y         (pr_y),
+      .o_tag       (pr_tag)
   );
 
   // ==========================================================================

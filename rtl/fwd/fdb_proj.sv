@@ -6,7 +6,8 @@ module fdb_proj
   import fdb_pkg::*;
 #(
     parameter int TAG_BITS = 1,
-    parameter int INDEX    = 0
+    parameter int INDEX    = 0,
+    parameter int MESH     = 0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -17,6 +18,12 @@ module fdb_proj
     input  logic        [  X_BITS-1:0] i_x,
     input  code_t                      i_code,
     input  logic        [TAG_BITS-1:0] i_tag,
+    // The seed ports are tied off in forward use
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       i_seed_valid,
+    input  mseed_t                     i_seed,
+    input  logic                       i_cell_first,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_valid,
     output logic                       o_ok,
     output pos_t                       o_u,
@@ -35,7 +42,8 @@ module fdb_proj
   // ==========================================================================
   // A and B are kept modulo 2^ACC_BITS and X, Y, W modulo 2^EVAL_BITS. Maps
   // from the operating range never wrap, and the wrap keeps the result a
-  // defined function of the table outside it.
+  // defined function of the table outside it. The mesh use keeps wider
+  // terms of its own (fdb_proj_seed).
   localparam int TERMS = 6;
   localparam int ACC_BITS = 64;
   localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
@@ -73,10 +81,6 @@ module fdb_proj
   map_entry_t [ TERMS-1:0] row_next_r;
   map_entry_t [ TERMS-1:0] const_next_r;
   logic       [Y_BITS-1:0] y_next_r;
-  acc_t       [ TERMS-1:0] base_next_r;
-  map_entry_t [ TERMS-1:0] col_r;
-  acc_t       [ TERMS-1:0] base_r;
-  acc_t       [ TERMS-1:0] seed_r;
   logic       [Y_BITS-1:0] y_r;
 
   function automatic map_entry_t map_entry(input map_t map, input int term, input int column);
@@ -85,8 +89,8 @@ module fdb_proj
 
   // The map is taken into map_r in every cycle, and the announced entries
   // are loaded from there a cycle later by copies of the announcement, one
-  // per half entry, so that no net enables the whole map. The setup job reads
-  // its first entry no earlier than that.
+  // per half entry, so that no net enables the whole map. The setup job, or
+  // the seed job in mesh use, reads its first entry no earlier than that.
   localparam int HALF = MAP_BITS / 2;
   localparam int LOAD_COPIES = 6 * TERMS;
 
@@ -139,177 +143,264 @@ module fdb_proj
     end
   end
 
+  logic        pixel_in;
+  logic        row_first;
+  eval_t [2:0] hom_sum;
+
+  assign pixel_in  = i_valid;
+  assign row_first = pixel_in && (i_x == '0);
+
   // ==========================================================================
-  // Shared multiplier sequencer
+  // Terms of the forward use
   // ==========================================================================
-  // A setup job forms row[j]*y + const[j] for the announced row, a reseed
-  // job forms col[j]*x0 + base[j] for the next block of the current row.
-  // Setup wins a tie because it has the tighter deadline.
-  logic                      setup_pend_r;
-  logic                      reseed_pend_r;
-  logic       [ OP_BITS-1:0] reseed_x_r;
-  logic                      job_busy_r;
-  logic                      job_reseed_r;
-  logic       [JOB_BITS-1:0] job_term_r;
-  logic                      job_start;
-  logic                      job_start_reseed;
-  logic                      issue;
-  map_entry_t                issue_coef;
-  logic       [ OP_BITS-1:0] issue_op;
-  acc_t                      issue_add;
-  logic       [         1:0] res_valid_r;
-  logic       [         1:0] res_reseed_r;
-  logic       [JOB_BITS-1:0] res_term_r       [2];
-  acc_t                      res_add_r        [2];
-  acc_t                      job_prod;
-  logic                      pixel_in;
-  logic                      row_first;
-  logic                      block_first;
+  if (MESH == 0) begin : g_row
+    // Shared multiplier sequencer
+    // A setup job forms row[j]*y + const[j] for the announced row, a reseed
+    // job forms col[j]*x0 + base[j] for the next block of the current row.
+    // Setup wins a tie because it has the tighter deadline.
+    acc_t       [   TERMS-1:0] base_next_r;
+    acc_t       [   TERMS-1:0] seed_r;
+    map_entry_t [   TERMS-1:0] col_r;
+    acc_t       [   TERMS-1:0] base_r;
+    logic                      setup_pend_r;
+    logic                      reseed_pend_r;
+    logic       [ OP_BITS-1:0] reseed_x_r;
+    logic                      job_busy_r;
+    logic                      job_reseed_r;
+    logic       [JOB_BITS-1:0] job_term_r;
+    logic                      job_start;
+    logic                      job_start_reseed;
+    logic                      issue;
+    map_entry_t                issue_coef;
+    logic       [ OP_BITS-1:0] issue_op;
+    acc_t                      issue_add;
+    logic       [         1:0] res_valid_r;
+    logic       [         1:0] res_reseed_r;
+    logic       [JOB_BITS-1:0] res_term_r       [2];
+    acc_t                      res_add_r        [2];
+    acc_t                      job_prod;
+    logic                      block_first;
 
-  assign pixel_in         = i_valid;
-  assign row_first        = pixel_in && (i_x == '0);
-  assign block_first      = pixel_in && (i_x[BLOCK_BITS-1:0] == '0);
+    assign block_first      = pixel_in && (i_x[BLOCK_BITS-1:0] == '0);
+    assign job_start        = !job_busy_r && (setup_pend_r || reseed_pend_r);
+    assign job_start_reseed = !setup_pend_r;
+    assign issue            = job_busy_r;
 
-  assign job_start        = !job_busy_r && (setup_pend_r || reseed_pend_r);
-  assign job_start_reseed = !setup_pend_r;
-  assign issue            = job_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      setup_pend_r  <= 1'b0;
-      reseed_pend_r <= 1'b0;
-      job_busy_r    <= 1'b0;
-      job_reseed_r  <= 1'b0;
-      job_term_r    <= '0;
-      res_valid_r   <= '0;
-    end else begin
-      if (i_row_valid) begin
-        setup_pend_r <= 1'b1;
-      end else if (job_start && !job_start_reseed) begin
-        setup_pend_r <= 1'b0;
-      end
-
-      if (block_first) begin
-        reseed_pend_r <= 1'b1;
-      end else if (job_start && job_start_reseed) begin
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        setup_pend_r  <= 1'b0;
         reseed_pend_r <= 1'b0;
-      end
-
-      if (job_start) begin
-        job_busy_r   <= 1'b1;
-        job_reseed_r <= job_start_reseed;
-        job_term_r   <= '0;
-      end else if (job_busy_r) begin
-        if (int'(job_term_r) == TERMS - 1) begin
-          job_busy_r <= 1'b0;
+        job_busy_r    <= 1'b0;
+        job_reseed_r  <= 1'b0;
+        job_term_r    <= '0;
+        res_valid_r   <= '0;
+      end else begin
+        if (i_row_valid) begin
+          setup_pend_r <= 1'b1;
+        end else if (job_start && !job_start_reseed) begin
+          setup_pend_r <= 1'b0;
         end
-        job_term_r <= job_term_r + 1'b1;
-      end
 
-      res_valid_r <= {res_valid_r[0], issue};
-    end
-  end
+        if (block_first) begin
+          reseed_pend_r <= 1'b1;
+        end else if (job_start && job_start_reseed) begin
+          reseed_pend_r <= 1'b0;
+        end
 
-  always_ff @(posedge i_clk) begin
-    if (block_first) begin
-      reseed_x_r <= OP_BITS'(i_x) + OP_BITS'(RESEED_PERIOD);
-    end
-  end
+        if (job_start) begin
+          job_busy_r   <= 1'b1;
+          job_reseed_r <= job_start_reseed;
+          job_term_r   <= '0;
+        end else if (job_busy_r) begin
+          if (int'(job_term_r) == TERMS - 1) begin
+            job_busy_r <= 1'b0;
+          end
+          job_term_r <= job_term_r + 1'b1;
+        end
 
-  always_comb begin
-    issue_coef = '0;
-    issue_add  = '0;
-    issue_op   = job_reseed_r ? reseed_x_r : OP_BITS'(y_next_r);
-    for (int j = 0; j < TERMS; j++) begin
-      if (int'(job_term_r) == j) begin
-        issue_coef = job_reseed_r ? col_r[j] : row_next_r[j];
-        issue_add  = job_reseed_r ? base_r[j] : acc_t'(const_next_r[j]);
+        res_valid_r <= {res_valid_r[0], issue};
       end
     end
-  end
 
-  fdb_mul #(
-      .A_BITS(OP_BITS),
-      .B_BITS(MAP_BITS),
-      .P_BITS(ACC_BITS),
-      .LAT   (2)
-  ) u_mul_job (
-      .i_clk(i_clk),
-      .i_a  (issue_op),
-      .i_b  (issue_coef),
-      .o_p  (job_prod)
-  );
+    always_ff @(posedge i_clk) begin
+      if (block_first) begin
+        reseed_x_r <= OP_BITS'(i_x) + OP_BITS'(RESEED_PERIOD);
+      end
+    end
 
-  acc_t job_sum;
-
-  fdb_add #(
-      .WIDTH(ACC_BITS)
-  ) u_add_job (
-      .i_a  (job_prod),
-      .i_b  (res_add_r[1]),
-      .i_cin(1'b0),
-      .o_sum(job_sum)
-  );
-
-  always_ff @(posedge i_clk) begin
-    res_reseed_r  <= {res_reseed_r[0], job_reseed_r};
-    res_term_r[0] <= job_term_r;
-    res_term_r[1] <= res_term_r[0];
-    res_add_r[0]  <= issue_add;
-    res_add_r[1]  <= res_add_r[0];
-    for (int j = 0; j < TERMS; j++) begin
-      if (res_valid_r[1] && int'(res_term_r[1]) == j) begin
-        if (res_reseed_r[1]) begin
-          seed_r[j] <= job_sum;
-        end else begin
-          base_next_r[j] <= job_sum;
+    always_comb begin
+      issue_coef = '0;
+      issue_add  = '0;
+      issue_op   = job_reseed_r ? reseed_x_r : OP_BITS'(y_next_r);
+      for (int j = 0; j < TERMS; j++) begin
+        if (int'(job_term_r) == j) begin
+          issue_coef = job_reseed_r ? col_r[j] : row_next_r[j];
+          issue_add  = job_reseed_r ? base_r[j] : acc_t'(const_next_r[j]);
         end
       end
     end
-  end
 
-  // ==========================================================================
-  // Incremental terms
-  // ==========================================================================
-  acc_t  [TERMS-1:0] acc_r;
-  logic              x_row_start;
-  logic              x_block_start;
-  acc_t  [TERMS-1:0] step;
-  logic  [ STAGES:1] valid_r;
-  meta_t             meta_r        [1:STAGES];
+    fdb_mul #(
+        .A_BITS(OP_BITS),
+        .B_BITS(MAP_BITS),
+        .P_BITS(ACC_BITS),
+        .LAT   (2)
+    ) u_mul_job (
+        .i_clk(i_clk),
+        .i_a  (issue_op),
+        .i_b  (issue_coef),
+        .o_p  (job_prod)
+    );
 
-  // The term selects leave out i_valid, which only enables the registers, so
-  // that the port does not drive the select fan-out of every term bit.
-  assign x_row_start   = (i_x == '0);
-  assign x_block_start = (i_x[BLOCK_BITS-1:0] == '0);
+    acc_t job_sum;
 
-  for (genvar j = 0; j < TERMS; j++) begin : g_step
     fdb_add #(
         .WIDTH(ACC_BITS)
-    ) u_add_step (
-        .i_a  (acc_r[j]),
-        .i_b  (acc_t'(col_r[j])),
+    ) u_add_job (
+        .i_a  (job_prod),
+        .i_b  (res_add_r[1]),
         .i_cin(1'b0),
-        .o_sum(step[j])
+        .o_sum(job_sum)
+    );
+
+    always_ff @(posedge i_clk) begin
+      res_reseed_r  <= {res_reseed_r[0], job_reseed_r};
+      res_term_r[0] <= job_term_r;
+      res_term_r[1] <= res_term_r[0];
+      res_add_r[0]  <= issue_add;
+      res_add_r[1]  <= res_add_r[0];
+      for (int j = 0; j < TERMS; j++) begin
+        if (res_valid_r[1] && int'(res_term_r[1]) == j) begin
+          if (res_reseed_r[1]) begin
+            seed_r[j] <= job_sum;
+          end else begin
+            base_next_r[j] <= job_sum;
+          end
+        end
+      end
+    end
+
+    // Incremental terms
+    // The term selects leave out i_valid, which only enables the registers,
+    // so that the port does not drive the select fan-out of every term bit.
+    acc_t [TERMS-1:0] acc_r;
+    logic             x_row_start;
+    logic             x_block_start;
+    acc_t [TERMS-1:0] step;
+
+    assign x_row_start   = (i_x == '0);
+    assign x_block_start = (i_x[BLOCK_BITS-1:0] == '0);
+
+    for (genvar j = 0; j < TERMS; j++) begin : g_step
+      fdb_add #(
+          .WIDTH(ACC_BITS)
+      ) u_add_step (
+          .i_a  (acc_r[j]),
+          .i_b  (acc_t'(col_r[j])),
+          .i_cin(1'b0),
+          .o_sum(step[j])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (row_first) begin
+        col_r  <= col_next_r;
+        base_r <= base_next_r;
+      end
+      if (pixel_in) begin
+        for (int j = 0; j < TERMS; j++) begin
+          if (x_row_start) begin
+            acc_r[j] <= base_next_r[j];
+          end else if (x_block_start) begin
+            acc_r[j] <= seed_r[j];
+          end else begin
+            acc_r[j] <= step[j];
+          end
+        end
+      end
+    end
+
+    // Code products
+    // Each multiplier reads its own copy of the code, kept apart in
+    // synthesis, so that one Booth encoder does not drive the rows of all
+    // three.
+    acc_t [2:0] code_prod;
+    acc_t [2:0] acc_d_r[CODE_LAT];
+    eval_t [2:0] hom_term;
+
+    (* keep *) code_t code_r[3];
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < 3; k++) begin
+        code_r[k] <= i_code;
+      end
+    end
+
+    for (genvar k = 0; k < 3; k++) begin : g_code_mul
+      fdb_mul #(
+          .A_BITS(CODE_OP),
+          .B_BITS(ACC_BITS),
+          .P_BITS(ACC_BITS),
+          .LAT   (CODE_LAT)
+      ) u_mul_code (
+          .i_clk(i_clk),
+          .i_a  ({1'b0, code_r[k]}),
+          .i_b  (acc_r[3+k]),
+          .o_p  (code_prod[k])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      acc_d_r[0] <= acc_r[2:0];
+      for (int s = 1; s < CODE_LAT; s++) begin
+        acc_d_r[s] <= acc_d_r[s-1];
+      end
+    end
+
+    // Homogeneous point
+    assign hom_term[0] = eval_t'(code_prod[0] >>> H1_SHIFT);
+    assign hom_term[1] = eval_t'(code_prod[1] >>> H1_SHIFT);
+    assign hom_term[2] = eval_t'(code_prod[2]);
+
+    for (genvar k = 0; k < 3; k++) begin : g_hom
+      fdb_add #(
+          .WIDTH(EVAL_BITS)
+      ) u_add_hom (
+          .i_a  (eval_t'(acc_d_r[CODE_LAT-1][k])),
+          .i_b  (hom_term[k]),
+          .i_cin(1'b0),
+          .o_sum(hom_sum[k])
+      );
+    end
+
+  end else begin : g_mesh
+    // Terms of the reverse mesh use
+    fdb_proj_seed #(
+        .INDEX(INDEX)
+    ) u_seed (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_col       (col_next_r),
+        .i_row       (row_next_r),
+        .i_const     (const_next_r),
+        .i_seed_valid(i_seed_valid),
+        .i_seed      (i_seed),
+        .i_valid     (pixel_in),
+        .i_cell_first(i_cell_first),
+        .i_code      (i_code),
+        .o_hom       (hom_sum)
     );
   end
 
+  // ==========================================================================
+  // Pixel metadata
+  // ==========================================================================
+  logic  [STAGES:1] valid_r;
+  meta_t            meta_r  [1:STAGES];
+
   always_ff @(posedge i_clk) begin
     if (row_first) begin
-      col_r  <= col_next_r;
-      base_r <= base_next_r;
-      y_r    <= y_next_r;
-    end
-    if (pixel_in) begin
-      for (int j = 0; j < TERMS; j++) begin
-        if (x_row_start) begin
-          acc_r[j] <= base_next_r[j];
-        end else if (x_block_start) begin
-          acc_r[j] <= seed_r[j];
-        end else begin
-          acc_r[j] <= step[j];
-        end
-      end
+      y_r <= y_next_r;
     end
   end
 
@@ -329,66 +420,12 @@ module fdb_proj
   end
 
   // ==========================================================================
-  // Code products
-  // ==========================================================================
-  acc_t [2:0] code_prod;
-  acc_t [2:0] acc_d_r[CODE_LAT];
-
-  // Each multiplier reads its own copy of the code, kept apart in synthesis,
-  // so that one Booth encoder does not drive the rows of all three.
-  (* keep *) code_t code_r[3];
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 3; k++) begin
-      code_r[k] <= i_code;
-    end
-  end
-
-  for (genvar k = 0; k < 3; k++) begin : g_code_mul
-    fdb_mul #(
-        .A_BITS(CODE_OP),
-        .B_BITS(ACC_BITS),
-        .P_BITS(ACC_BITS),
-        .LAT   (CODE_LAT)
-    ) u_mul_code (
-        .i_clk(i_clk),
-        .i_a  ({1'b0, code_r[k]}),
-        .i_b  (acc_r[3+k]),
-        .o_p  (code_prod[k])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    acc_d_r[0] <= acc_r[2:0];
-    for (int s = 1; s < CODE_LAT; s++) begin
-      acc_d_r[s] <= acc_d_r[s-1];
-    end
-  end
-
-  // ==========================================================================
   // Homogeneous point
   // ==========================================================================
   eval_t                      x_r;
   eval_t                      y_hom_r;
   logic signed [MAP_BITS-1:0] w_r;
   logic                       w_good_r;
-  eval_t       [         2:0] hom_term;
-  eval_t       [         2:0] hom_sum;
-
-  assign hom_term[0] = eval_t'(code_prod[0] >>> H1_SHIFT);
-  assign hom_term[1] = eval_t'(code_prod[1] >>> H1_SHIFT);
-  assign hom_term[2] = eval_t'(code_prod[2]);
-
-  for (genvar k = 0; k < 3; k++) begin : g_hom
-    fdb_add #(
-        .WIDTH(EVAL_BITS)
-    ) u_add_hom (
-        .i_a  (eval_t'(acc_d_r[CODE_LAT-1][k])),
-        .i_b  (hom_term[k]),
-        .i_cin(1'b0),
-        .o_sum(hom_sum[k])
-    );
-  end
 
   always_ff @(posedge i_clk) begin
     x_r     <= hom_sum[0];
@@ -582,33 +619,68 @@ module fdb_proj
     else $error("INDEX out of range");
   end
 
-  a_reseed_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (block_first && !row_first) |-> (step == seed_r))
-  else $error("evaluator %0d: incremental terms differ from reseed at x %0d", INDEX, i_x);
   a_x_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pixel_in && !row_first) |-> (row_open_r && i_x == last_x_r + 1'b1))
   else $error("evaluator %0d: pixel out of order", INDEX);
-  a_setup_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_first |-> !setup_pend_r && !(job_busy_r && !job_reseed_r)
-                  && !(res_valid_r[0] && !res_reseed_r[0])
-                  && !(res_valid_r[1] && !res_reseed_r[1]))
-  else $error("evaluator %0d: row started before its setup finished", INDEX);
-  a_reseed_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (block_first && !row_first) |-> !reseed_pend_r && !(job_busy_r && job_reseed_r)
-                                    && !(res_valid_r[0] && res_reseed_r[0])
-                                    && !(res_valid_r[1] && res_reseed_r[1]))
-  else $error("evaluator %0d: reseed job still running", INDEX);
-  a_announce_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_row_valid |-> !setup_pend_r && !(job_busy_r && !job_reseed_r))
-  else $error("evaluator %0d: row announced before the previous setup ended", INDEX);
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == valid_r[MUL_AT])
   else $error("evaluator %0d: reciprocal out of step", INDEX);
+
+  if (MESH == 0) begin : g_row_check
+    a_reseed_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (g_row.block_first && !row_first) |-> (g_row.step == g_row.seed_r))
+    else $error("evaluator %0d: incremental terms differ from reseed at x %0d", INDEX, i_x);
+    a_setup_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_first |-> !g_row.setup_pend_r && !(g_row.job_busy_r && !g_row.job_reseed_r)
+                    && !(g_row.res_valid_r[0] && !g_row.res_reseed_r[0])
+                    && !(g_row.res_valid_r[1] && !g_row.res_reseed_r[1]))
+    else $error("evaluator %0d: row started before its setup finished", INDEX);
+    a_reseed_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (g_row.block_first && !row_first) |->
+        !g_row.reseed_pend_r && !(g_row.job_busy_r && g_row.job_reseed_r)
+        && !(g_row.res_valid_r[0] && g_row.res_reseed_r[0])
+        && !(g_row.res_valid_r[1] && g_row.res_reseed_r[1]))
+    else $error("evaluator %0d: reseed job still running", INDEX);
+    a_announce_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_valid |-> !g_row.setup_pend_r && !(g_row.job_busy_r && !g_row.job_reseed_r))
+    else $error("evaluator %0d: row announced before the previous setup ended", INDEX);
+    a_seed_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_seed_valid && !i_cell_first)
+    else $error("evaluator %0d: seed given in forward use", INDEX);
+  end else begin : g_mesh_check
+    // A seed given after an announcement opens the announced row.
+    logic announce_open_r;
+    logic row_seed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        announce_open_r <= 1'b0;
+        row_seed_r      <= 1'b0;
+      end else begin
+        if (i_row_valid) begin
+          announce_open_r <= 1'b1;
+        end else if (i_seed_valid) begin
+          announce_open_r <= 1'b0;
+        end
+        if (i_seed_valid) begin
+          row_seed_r <= announce_open_r;
+        end
+      end
+    end
+
+    a_row_cell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) row_first |-> i_cell_first)
+    else $error("evaluator %0d: row started inside a cell", INDEX);
+    a_row_seed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pixel_in && i_cell_first) |-> (row_seed_r == row_first))
+    else $error("evaluator %0d: seed and row announcement out of order at x %0d", INDEX, i_x);
+  end
 `endif
 
 endmodule

@@ -1,0 +1,396 @@
+// ============================================================================
+// fdb_proj_seed.sv : mesh cell sums of the projective evaluator
+// ============================================================================
+
+module fdb_proj_seed
+  import fdb_pkg::*;
+#(
+    parameter int INDEX = 0
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  map_entry_t [5:0]                       i_col,
+    input  map_entry_t [5:0]                       i_row,
+    input  map_entry_t [5:0]                       i_const,
+    input  logic                                   i_seed_valid,
+    input  mseed_t                                 i_seed,
+    input  logic                                   i_valid,
+    input  logic                                   i_cell_first,
+    input  code_t                                  i_code,
+    output logic       [2:0][XT_BITS+XT_SHIFT-1:0] o_hom
+);
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  // Every term is kept modulo 2^HOM_BITS, and the two code terms of X and Y
+  // modulo 2^WIDE_BITS, because their code product drops H1_SHIFT more bits.
+  // That leaves bits HOM_BITS-1:MESH_FRAC of each homogeneous sum exact for
+  // every table and seed, so the sums need no operating range.
+  localparam int TERMS = 6;
+  localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
+  localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
+  localparam int HOM_BITS = EVAL_BITS + MESH_FRAC;
+  localparam int WIDE_BITS = HOM_BITS + H1_SHIFT;
+  localparam int CODE_OP = DEPTH_BITS + 1;
+  localparam int CODE_LAT = 3;
+  localparam int JOB_LAT = 3;
+  localparam int RESULT_AT = JOB_LAT + 1;
+  localparam int TERM_BITS = $clog2(TERMS);
+
+  typedef logic signed [WIDE_BITS-1:0] wide_t;
+  typedef logic signed [HOM_BITS-1:0] hom_t;
+
+  // Phases run in this order, so that each row product adds onto the column
+  // product of its term, formed TERMS products earlier.
+  typedef enum logic [1:0] {
+    PH_COL_X  = 2'd0,
+    PH_COL_DX = 2'd1,
+    PH_ROW_Y  = 2'd2,
+    PH_ROW_DY = 2'd3
+  } phase_e;
+
+  typedef struct packed {
+    logic                 valid;
+    phase_e               phase;
+    logic [TERM_BITS-1:0] term;
+  } job_tag_t;
+
+  function automatic int term_bits(input int term);
+    return (term == 3 || term == 4) ? WIDE_BITS : HOM_BITS;
+  endfunction
+
+  function automatic logic to_step(input phase_e phase);
+    return (phase == PH_COL_DX) || (phase == PH_ROW_DY);
+  endfunction
+
+  // ==========================================================================
+  // Seed job sequencer
+  // ==========================================================================
+  mseed_t                 seed_r;
+  logic                   job_busy_r;
+  phase_e                 job_phase_r;
+  logic   [TERM_BITS-1:0] job_term_r;
+  logic                   job_last;
+
+  assign job_last = (job_phase_r == PH_ROW_DY) && (int'(job_term_r) == TERMS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_busy_r  <= 1'b0;
+      job_phase_r <= PH_COL_X;
+      job_term_r  <= '0;
+    end else if (i_seed_valid) begin
+      job_busy_r  <= 1'b1;
+      job_phase_r <= PH_COL_X;
+      job_term_r  <= '0;
+    end else if (job_busy_r) begin
+      if (job_last) begin
+        job_busy_r <= 1'b0;
+      end
+      if (int'(job_term_r) == TERMS - 1) begin
+        job_phase_r <= phase_e'(job_phase_r + 1'b1);
+        job_term_r  <= '0;
+      end else begin
+        job_term_r <= job_term_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seed_valid) begin
+      seed_r <= i_seed;
+    end
+  end
+
+  // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+  map_entry_t             issue_coef;
+  mpos_t                  issue_op;
+  map_entry_t             coef_r;
+  mpos_t                  op_r;
+  job_tag_t               tag_r      [1:RESULT_AT];
+  wide_t                  job_prod;
+  wide_t                  job_sum;
+  wide_t                  addend_r;
+  wide_t      [TERMS-1:0] sum_part;
+  wide_t      [TERMS-1:0] step_part;
+
+  always_comb begin
+    issue_coef = '0;
+    for (int j = 0; j < TERMS; j++) begin
+      if (int'(job_term_r) == j) begin
+        issue_coef = job_phase_r[1] ? i_row[j] : i_col[j];
+      end
+    end
+    case (job_phase_r)
+      PH_COL_X:  issue_op = seed_r.x;
+      PH_COL_DX: issue_op = seed_r.dx;
+      PH_ROW_Y:  issue_op = seed_r.y;
+      default:   issue_op = seed_r.dy;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_r <= issue_coef;
+    op_r   <= issue_op;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s <= RESULT_AT; s++) begin
+        tag_r[s].valid <= 1'b0;
+      end
+    end else begin
+      tag_r[1].valid <= job_busy_r;
+      for (int s = 2; s <= RESULT_AT; s++) begin
+        tag_r[s].valid <= tag_r[s-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_r[1].phase <= job_phase_r;
+    tag_r[1].term  <= job_term_r;
+    for (int s = 2; s <= RESULT_AT; s++) begin
+      tag_r[s].phase <= tag_r[s-1].phase;
+      tag_r[s].term  <= tag_r[s-1].term;
+    end
+  end
+
+  fdb_mul #(
+      .A_BITS(MPOS_BITS),
+      .B_BITS(MAP_BITS),
+      .P_BITS(WIDE_BITS),
+      .LAT   (JOB_LAT)
+  ) u_mul_job (
+      .i_clk(i_clk),
+      .i_a  (op_r),
+      .i_b  (coef_r),
+      .o_p  (job_prod)
+  );
+
+  // Addend, chosen a cycle ahead of the add
+  always_ff @(posedge i_clk) begin
+    addend_r <= '0;
+    for (int j = 0; j < TERMS; j++) begin
+      if (int'(tag_r[RESULT_AT-1].term) == j) begin
+        case (tag_r[RESULT_AT-1].phase)
+          PH_COL_X:  addend_r <= wide_t'(i_const[j]) <<< MESH_FRAC;
+          PH_ROW_Y:  addend_r <= sum_part[j];
+          PH_ROW_DY: addend_r <= step_part[j];
+          default:   addend_r <= '0;
+        endcase
+      end
+    end
+  end
+
+  fdb_add #(
+      .WIDTH(WIDE_BITS)
+  ) u_add_job (
+      .i_a  (job_prod),
+      .i_b  (addend_r),
+      .i_cin(1'b0),
+      .o_sum(job_sum)
+  );
+
+  // ==========================================================================
+  // Cell sums and running terms
+  // ==========================================================================
+  // Term j is row j of H0 for j < 3 and row j-3 of H1 otherwise. The running
+  // terms load the sums at a cell's first pixel and add the step otherwise.
+  wide_t [TERMS-1:0] term_acc;
+
+  for (genvar j = 0; j < TERMS; j++) begin : g_term
+    localparam int BITS = term_bits(j);
+
+    logic signed [BITS-1:0] sum_next_r;
+    logic signed [BITS-1:0] step_next_r;
+    logic signed [BITS-1:0] step_r;
+    logic signed [BITS-1:0] acc_r;
+    logic signed [BITS-1:0] acc_step;
+
+    always_ff @(posedge i_clk) begin
+      if (tag_r[RESULT_AT].valid && int'(tag_r[RESULT_AT].term) == j) begin
+        if (to_step(tag_r[RESULT_AT].phase)) begin
+          step_next_r <= BITS'(job_sum);
+        end else begin
+          sum_next_r <= BITS'(job_sum);
+        end
+      end
+    end
+
+    fdb_add #(
+        .WIDTH(BITS)
+    ) u_add_step (
+        .i_a  (acc_r),
+        .i_b  (step_r),
+        .i_cin(1'b0),
+        .o_sum(acc_step)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        acc_r <= i_cell_first ? sum_next_r : acc_step;
+        if (i_cell_first) begin
+          step_r <= step_next_r;
+        end
+      end
+    end
+
+    assign sum_part[j]  = wide_t'(sum_next_r);
+    assign step_part[j] = wide_t'(step_next_r);
+    assign term_acc[j]  = wide_t'(acc_r);
+  end
+
+  // ==========================================================================
+  // Code products
+  // ==========================================================================
+  // Each multiplier reads its own copy of the code, kept apart in synthesis,
+  // so that one Booth encoder does not drive the rows of all three.
+  (* keep *) code_t code_r[3];
+
+  hom_t [2:0] code_term;
+  hom_t [2:0] acc_d_r   [CODE_LAT];
+  hom_t [2:0] hom_sum;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 3; k++) begin
+      code_r[k] <= i_code;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_code_mul
+    localparam int BITS = term_bits(3 + k);
+
+    logic signed [BITS-1:0] code_prod;
+
+    fdb_mul #(
+        .A_BITS(CODE_OP),
+        .B_BITS(BITS),
+        .P_BITS(BITS),
+        .LAT   (CODE_LAT)
+    ) u_mul_code (
+        .i_clk(i_clk),
+        .i_a  ({1'b0, code_r[k]}),
+        .i_b  (BITS'(term_acc[3+k])),
+        .o_p  (code_prod)
+    );
+
+    if (k < 2) begin : g_xy
+      assign code_term[k] = hom_t'(code_prod >>> H1_SHIFT);
+    end else begin : g_w
+      assign code_term[k] = hom_t'(code_prod);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 3; k++) begin
+      acc_d_r[0][k] <= hom_t'(term_acc[k]);
+    end
+    for (int s = 1; s < CODE_LAT; s++) begin
+      acc_d_r[s] <= acc_d_r[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Homogeneous point
+  // ==========================================================================
+  // The exact sum is floored once to the scale of the forward use, which is
+  // what the forward use gets from its two truncations when p is integer.
+  for (genvar k = 0; k < 3; k++) begin : g_hom
+    fdb_add #(
+        .WIDTH(HOM_BITS)
+    ) u_add_hom (
+        .i_a  (acc_d_r[CODE_LAT-1][k]),
+        .i_b  (code_term[k]),
+        .i_cin(1'b0),
+        .o_sum(hom_sum[k])
+    );
+
+    assign o_hom[k] = EVAL_BITS'(hom_sum[k] >>> MESH_FRAC);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic                   seed_fresh_r;
+  logic                   job_active;
+  mseed_t                 check_seed_r;
+  map_entry_t [TERMS-1:0] check_col_r;
+  map_entry_t [TERMS-1:0] check_row_r;
+  map_entry_t [TERMS-1:0] check_const_r;
+  logic                   job_first;
+
+  function automatic wide_t direct(input map_entry_t col, input map_entry_t row, input wide_t add,
+                                   input mpos_t a, input mpos_t b);
+    return wide_t'(col) * wide_t'(a) + wide_t'(row) * wide_t'(b) + add;
+  endfunction
+
+  assign job_first = job_busy_r && (job_phase_r == PH_COL_X) && (job_term_r == '0);
+  assign job_active = job_busy_r || tag_r[1].valid || tag_r[2].valid || tag_r[3].valid
+                      || tag_r[4].valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_fresh_r <= 1'b0;
+    end else if (i_seed_valid) begin
+      seed_fresh_r <= 1'b1;
+    end else if (i_valid && i_cell_first) begin
+      seed_fresh_r <= 1'b0;
+    end
+    if (job_first) begin
+      check_seed_r  <= seed_r;
+      check_col_r   <= i_col;
+      check_row_r   <= i_row;
+      check_const_r <= i_const;
+    end
+  end
+
+  initial begin
+    assert (RESULT_AT == 4)
+    else $error("seed job latency changed, recheck PROJ_CELL_SETUP");
+    assert (1 + 4 * TERMS + RESULT_AT <= PROJ_CELL_SETUP)
+    else $error("seed job longer than PROJ_CELL_SETUP");
+  end
+
+  a_seed_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_seed_valid |-> !job_active && (!seed_fresh_r || (i_valid && i_cell_first)))
+  else $error("evaluator %0d: seed given before the previous cell started", INDEX);
+  a_cell_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_cell_first) |-> seed_fresh_r && !job_active)
+  else $error("evaluator %0d: cell started before its seed was applied", INDEX);
+  a_map_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (job_busy_r && !job_first) |-> $stable(
+      i_col
+  ) && $stable(
+      i_row
+  ) && $stable(
+      i_const
+  ))
+  else $error("evaluator %0d: row announced while a seed job reads the map", INDEX);
+
+  for (genvar j = 0; j < TERMS; j++) begin : g_check
+    localparam int BITS = term_bits(j);
+
+    a_cell_sums :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_cell_first) |->
+        (g_term[j].sum_next_r == BITS'(direct(
+        check_col_r[j],
+        check_row_r[j],
+        wide_t'(check_const_r[j]) <<< MESH_FRAC,
+        check_seed_r.x,
+        check_seed_r.y
+    ))) && (g_term[j].step_next_r == BITS'(direct(
+        check_col_r[j], check_row_r[j], '0, check_seed_r.dx, check_seed_r.dy
+    ))))
+    else $error("evaluator %0d: cell sums of term %0d differ from the last seed", INDEX, j);
+  end
+`endif
+
+endmodule
