@@ -89,8 +89,8 @@ module fdb_proj
 
   // The map is taken into map_r in every cycle, and the announced entries
   // are loaded from there a cycle later by copies of the announcement, one
-  // per half entry, so that no net enables the whole map. The setup job, or
-  // the seed job in mesh use, reads its first entry no earlier than that.
+  // per half entry, so that no net enables the whole map. The setup job reads
+  // its first entry no earlier than that.
   localparam int HALF = MAP_BITS / 2;
   localparam int LOAD_COPIES = 6 * TERMS;
 
@@ -372,7 +372,6 @@ module fdb_proj
           .o_sum(hom_sum[k])
       );
     end
-
   end else begin : g_mesh
     // Terms of the reverse mesh use
     fdb_proj_seed #(

@@ -67,6 +67,10 @@ module fdb_proj_seed
   // ==========================================================================
   // Seed job sequencer
   // ==========================================================================
+  // The job reads the entries of the last announced row from the cycle after
+  // the seed until its last product issues. The sender must therefore give a
+  // row's first seed a cycle or more after its announcement, and announce the
+  // next row only after the row's last seed job has ended.
   mseed_t                 seed_r;
   logic                   job_busy_r;
   phase_e                 job_phase_r;
