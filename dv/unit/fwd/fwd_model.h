@@ -74,21 +74,16 @@ struct Proj {
   int32_t v;
   int32_t tx;
   int32_t ty;
+  bool u_guard;
+  bool v_guard;
   int64_t w;
   i128 x_hom;
   i128 w_hom;
 };
 
-// Step 2 values wrap to 52 bits; the evaluator is exact inside that range.
-inline Proj project(const Map& map, int x, int y, int code) {
-  i128 a[3], b[3];
-  for (int k = 0; k < 3; k++) {
-    a[k] = (i128)map.h0[3 * k] * x + (i128)map.h0[3 * k + 1] * y + map.h0[3 * k + 2];
-    b[k] = (i128)map.h1[3 * k] * x + (i128)map.h1[3 * k + 1] * y + map.h1[3 * k + 2];
-  }
-  const i128 xh = wrap(a[0] + (((i128)code * b[0]) >> 12), 52);
-  const i128 yh = wrap(a[1] + (((i128)code * b[1]) >> 12), 52);
-  const i128 wh = wrap(a[2] + (i128)code * b[2], 52);
+// Steps 3 to 7 from the homogeneous point, each value already wrapped to
+// 52 bits (X and Y with 28 fraction bits, W with 44).
+inline Proj finish(i128 xh, i128 yh, i128 wh) {
   Proj out{};
   out.w = (int64_t)wrap(wh, 48);
   out.x_hom = xh;
@@ -111,7 +106,45 @@ inline Proj project(const Map& map, int x, int y, int code) {
   // target pixel, rounded once from the product
   out.tx = (int32_t)rhu(product_x, sh + 8);
   out.ty = (int32_t)rhu(product_y, sh + 8);
+  // first bit that the rounding of u and v drops
+  out.u_guard = (product_x >> (sh - 1)) & 1;
+  out.v_guard = (product_y >> (sh - 1)) & 1;
   return out;
+}
+
+// Step 2 values wrap to 52 bits; the evaluator is exact inside that range.
+inline Proj project(const Map& map, int x, int y, int code) {
+  i128 a[3], b[3];
+  for (int k = 0; k < 3; k++) {
+    a[k] = (i128)map.h0[3 * k] * x + (i128)map.h0[3 * k + 1] * y + map.h0[3 * k + 2];
+    b[k] = (i128)map.h1[3 * k] * x + (i128)map.h1[3 * k + 1] * y + map.h1[3 * k + 2];
+  }
+  const i128 xh = wrap(a[0] + (((i128)code * b[0]) >> 12), 52);
+  const i128 yh = wrap(a[1] + (((i128)code * b[1]) >> 12), 52);
+  const i128 wh = wrap(a[2] + (i128)code * b[2], 52);
+  return finish(xh, yh, wh);
+}
+
+// ============================================================================
+// Mesh position
+// ============================================================================
+const int MESH_FRAC = 18;
+
+// Position p = (px, py) in units of 2^-18 pixel. The homogeneous point is
+// formed exactly at that scale and floored once to the scale of step 2, then
+// wrapped to 52 bits like the integer position.
+inline Proj project_mesh(const Map& map, int64_t px, int64_t py, int code) {
+  i128 a[3], b[3];
+  for (int k = 0; k < 3; k++) {
+    a[k] = (i128)map.h0[3 * k] * px + (i128)map.h0[3 * k + 1] * py +
+           (i128)map.h0[3 * k + 2] * ((i128)1 << MESH_FRAC);
+    b[k] = (i128)map.h1[3 * k] * px + (i128)map.h1[3 * k + 1] * py +
+           (i128)map.h1[3 * k + 2] * ((i128)1 << MESH_FRAC);
+  }
+  const i128 xh = wrap((a[0] * 4096 + (i128)code * b[0]) >> (12 + MESH_FRAC), 52);
+  const i128 yh = wrap((a[1] * 4096 + (i128)code * b[1]) >> (12 + MESH_FRAC), 52);
+  const i128 wh = wrap((a[2] + (i128)code * b[2]) >> MESH_FRAC, 52);
+  return finish(xh, yh, wh);
 }
 
 // ============================================================================
