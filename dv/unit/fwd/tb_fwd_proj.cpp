@@ -459,7 +459,7 @@ int main(int argc, char** argv) {
   double mesh_err_exact = 0, mesh_err_truth = 0;
   long mesh_points = 0;
 
-  auto run_mesh_session = [&](bool lockstep, long total, uint64_t reset_after) {
+  auto run_mesh_session = [&](bool lockstep, long total, long reset_row) {
     std::vector<MeshRow> rows;
     for (long r = 0; r < total; r++) rows.push_back(mesh_row(lockstep));
     std::deque<MeshExpect> mesh_expect;
@@ -478,8 +478,7 @@ int main(int argc, char** argv) {
     uint64_t seed_cycle = 0;
     long seed_row = -1;
     int seed_cell = -1;
-    const uint64_t start = cycle;
-    bool reset_done = reset_after == 0;
+    bool reset_done = reset_row < 0;
 
     auto check_mesh = [&](void) {
       if (dut->o_mesh_valid) {
@@ -546,7 +545,7 @@ int main(int argc, char** argv) {
     };
 
     while (pix_row < total || !mesh_expect.empty() || !expect.empty()) {
-      if (!reset_done && cycle - start >= reset_after && pix_x > 0) {
+      if (!reset_done && pix_row == reset_row && pix_x > rows[pix_row].row.width / 2) {
         reset_done = true;
         std::printf("mesh reset in mid-row at cycle %llu, x %d\n", (unsigned long long)cycle,
                     pix_x);
@@ -708,11 +707,11 @@ int main(int argc, char** argv) {
     }
   };
 
-  run_mesh_session(true, 100, 0);
+  run_mesh_session(true, 100, -1);
   std::printf("mesh lockstep: %ld outputs equal to the forward use at integer positions\n",
               lockstep_equal);
   if (lockstep_equal < 5000) fail("too few lockstep outputs");
-  run_mesh_session(false, 160, 40000);
+  run_mesh_session(false, 160, 80);
   std::printf("mesh: %ld outputs checked, %ld cells started %d cycles after their seed, "
               "%ld points from camera maps, max |u - X/W| %.6f px, "
               "max error against the double model %.6f px\n",
