@@ -13,9 +13,16 @@ module fdb_rev
 
     input bank_t [1:0] i_bank,
 
-    input  logic  i_med_valid,
-    output logic  o_med_ready,
-    input  code_t i_med_code,
+    input  logic   i_seed_valid,
+    output logic   o_seed_ready,
+    input  mitem_t i_seed,
+
+    output logic                   o_zr_en,
+    output logic  [ZSLOT_BITS-1:0] o_zr_slot,
+    output logic  [    X_BITS-1:0] o_zr_x,
+    input  code_t                  i_zr_code,
+    input  logic  [  ROW_BITS-1:0] i_zr_rows,
+    output logic  [  ROW_BITS-1:0] o_zr_release,
 
     output logic  o_pix_valid,
     input  logic  i_pix_ready,
@@ -23,6 +30,8 @@ module fdb_rev
 
     output logic o_win_drop,
     output logic o_win_drop_bank,
+    output logic o_mesh_drop,
+    output logic o_mesh_drop_bank,
 
     output tex_req_t                 o_tex_req,
     input  tex_rsp_t                 i_tex_rsp,
@@ -35,38 +44,112 @@ module fdb_rev
   localparam int ALIGN_LAT = REV_Q_LAT - TEX_LAT;
   localparam int SIDE_LAT = REV_Q_LAT - REV_ADDR_LAT;
 
-  logic                  pop;
+  logic                      pop;
 
   // ==========================================================================
   // Frame and row control
   // ==========================================================================
-  logic                  row_valid;
-  logic     [Y_BITS-1:0] row_y;
-  map_t                  row_map;
-  logic                  in_valid;
-  logic     [X_BITS-1:0] in_x;
-  code_t                 in_code;
-  rev_tag_t              in_tag;
+  logic                      row_valid;
+  logic     [    Y_BITS-1:0] row_y;
+  map_t                      row_map;
+  logic                      row_done;
+  logic                      walk_take;
+  logic     [    X_BITS-1:0] walk_x;
+  logic                      walk_cell_first;
+  rev_tag_t                  walk_tag;
+  mseed_t                    walk_seed;
+  logic                      walk_seed_send;
+  logic                      walk_lit;
+  logic     [    Y_BITS-1:0] walk_lo;
+  logic     [    Y_BITS-1:0] walk_top;
+  logic     [ZSLOT_BITS-1:0] walk_zslot;
+  logic     [  DIM_BITS-1:0] walk_width;
+  logic     [  DIM_BITS-1:0] walk_height;
+  logic     [  ROW_BITS-1:0] walk_base;
+  rev_win_t [           1:0] win;
 
   fdb_rev_row #(
       .INDEX(INDEX)
   ) u_row (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_bank     (i_bank),
-      .i_med_valid(i_med_valid),
-      .o_med_ready(o_med_ready),
-      .i_med_code (i_med_code),
-      .i_tex_rows (i_tex_rows),
-      .i_tex_crows(i_tex_crows),
-      .i_pop      (pop),
-      .o_row_valid(row_valid),
-      .o_row_y    (row_y),
-      .o_map      (row_map),
-      .o_valid    (in_valid),
-      .o_x        (in_x),
-      .o_code     (in_code),
-      .o_tag      (in_tag)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bank      (i_bank),
+      .i_seed_valid(i_seed_valid),
+      .o_seed_ready(o_seed_ready),
+      .i_seed      (i_seed),
+      .i_zr_rows   (i_zr_rows),
+      .o_zr_release(o_zr_release),
+      .i_tex_rows  (i_tex_rows),
+      .i_tex_crows (i_tex_crows),
+      .o_tex_need  (o_tex_need),
+      .i_pop       (pop),
+      .i_row_done  (row_done),
+      .o_row_valid (row_valid),
+      .o_row_y     (row_y),
+      .o_map       (row_map),
+      .o_take      (walk_take),
+      .o_x         (walk_x),
+      .o_cell_first(walk_cell_first),
+      .o_tag       (walk_tag),
+      .o_seed      (walk_seed),
+      .o_seed_send (walk_seed_send),
+      .o_lit       (walk_lit),
+      .o_lo        (walk_lo),
+      .o_top       (walk_top),
+      .o_zslot     (walk_zslot),
+      .o_width     (walk_width),
+      .o_height    (walk_height),
+      .o_base      (walk_base),
+      .o_win       (win)
+  );
+
+  // ==========================================================================
+  // Output pixel positions and filtered codes
+  // ==========================================================================
+  logic                  in_valid;
+  logic     [X_BITS-1:0] in_x;
+  code_t                 in_code;
+  rev_tag_t              in_tag;
+  logic                  in_cell_first;
+  logic                  in_seed_valid;
+  mseed_t                in_seed;
+  logic                  in_row_valid;
+
+  fdb_rev_pix #(
+      .INDEX(INDEX)
+  ) u_pix (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_take          (walk_take),
+      .i_x             (walk_x),
+      .i_cell_first    (walk_cell_first),
+      .i_tag           (walk_tag),
+      .i_seed          (walk_seed),
+      .i_seed_send     (walk_seed_send),
+      .i_row_valid     (row_valid),
+      .i_lit           (walk_lit),
+      .i_lo            (walk_lo),
+      .i_top           (walk_top),
+      .i_zslot         (walk_zslot),
+      .i_width         (walk_width),
+      .i_height        (walk_height),
+      .i_base          (walk_base),
+      .o_zr_en         (o_zr_en),
+      .o_zr_slot       (o_zr_slot),
+      .o_zr_x          (o_zr_x),
+      .i_zr_code       (i_zr_code),
+      .i_zr_rows       (i_zr_rows),
+      .i_zr_release    (o_zr_release),
+      .o_mesh_drop     (o_mesh_drop),
+      .o_mesh_drop_bank(o_mesh_drop_bank),
+      .o_valid         (in_valid),
+      .o_x             (in_x),
+      .o_code          (in_code),
+      .o_tag           (in_tag),
+      .o_cell_first    (in_cell_first),
+      .o_seed_valid    (in_seed_valid),
+      .o_seed          (in_seed),
+      .o_row_valid     (in_row_valid)
   );
 
   // ==========================================================================
@@ -83,38 +166,42 @@ module fdb_rev
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [    MAP_BITS-1:0] ev_w;
   code_t                          ev_code;
-  // Only the column parity of the evaluator's x is used
+  // Only the parities of the evaluator's output pixel are used
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [      X_BITS-1:0] ev_x;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        [      Y_BITS-1:0] ev_y;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [REV_TAG_BITS-1:0] ev_tag_bits;
   rev_tag_t                       ev_tag;
 
   fdb_proj #(
       .TAG_BITS(REV_TAG_BITS),
-      .INDEX   (4 + INDEX)
+      .INDEX   (4 + INDEX),
+      .MESH    (1)
   ) u_proj (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_map      (row_map),
-      .i_row_valid(row_valid),
-      .i_row_y    (row_y),
-      .i_valid    (in_valid),
-      .i_x        (in_x),
-      .i_code     (in_code),
-      .i_tag      (in_tag),
-      .o_valid    (ev_valid),
-      .o_ok       (ev_ok),
-      .o_u        (ev_u),
-      .o_v        (ev_v),
-      .o_u_guard  (ev_u_guard),
-      .o_v_guard  (ev_v_guard),
-      .o_w        (ev_w),
-      .o_code     (ev_code),
-      .o_x        (ev_x),
-      .o_y        (ev_y),
-      .o_tag      (ev_tag_bits)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_map       (row_map),
+      .i_row_valid (in_row_valid),
+      .i_row_y     (row_y),
+      .i_seed_valid(in_seed_valid),
+      .i_seed      (in_seed),
+      .i_cell_first(in_cell_first),
+      .i_valid     (in_valid),
+      .i_x         (in_x),
+      .i_code      (in_code),
+      .i_tag       (in_tag),
+      .o_valid     (ev_valid),
+      .o_ok        (ev_ok),
+      .o_u         (ev_u),
+      .o_v         (ev_v),
+      .o_u_guard   (ev_u_guard),
+      .o_v_guard   (ev_v_guard),
+      .o_w         (ev_w),
+      .o_code      (ev_code),
+      .o_x         (ev_x),
+      .o_y         (ev_y),
+      .o_tag       (ev_tag_bits)
   );
 
   assign ev_tag = rev_tag_t'(ev_tag_bits);
@@ -124,6 +211,7 @@ module fdb_rev
   // ==========================================================================
   logic       ad_valid;
   logic       ad_hole;
+  logic       ad_outside;
   logic       ad_csite;
   logic       ad_sel;
   logic       ad_row_last;
@@ -149,11 +237,13 @@ module fdb_rev
       .i_v         (ev_v),
       .i_code      (ev_code),
       .i_x_odd     (ev_x[0]),
-      .i_y         (ev_y),
+      .i_y_odd     (ev_y[0]),
       .i_tag       (ev_tag),
+      .i_win       (win),
       .o_req       (o_tex_req),
       .o_valid     (ad_valid),
       .o_hole      (ad_hole),
+      .o_outside   (ad_outside),
       .o_csite     (ad_csite),
       .o_sel       (ad_sel),
       .o_row_last  (ad_row_last),
@@ -263,6 +353,7 @@ module fdb_rev
   // ==========================================================================
   typedef struct packed {
     logic hole;
+    logic outside;
     logic csite;
   } side_t;
 
@@ -286,7 +377,7 @@ module fdb_rev
   end
 
   always_ff @(posedge i_clk) begin
-    side_r[0] <= '{hole: ad_hole, csite: ad_csite};
+    side_r[0] <= '{hole: ad_hole, outside: ad_outside, csite: ad_csite};
     y_r[0]    <= ip_y;
     cb_r[0]   <= ip_cb;
     cr_r[0]   <= ip_cr;
@@ -317,7 +408,9 @@ module fdb_rev
 
   always_comb begin
     out_pix = '0;
-    if (!out_side.hole && !q_hole) begin
+    if (out_side.outside) begin
+      out_pix.outside = 1'b1;
+    end else if (!out_side.hole && !q_hole) begin
       out_pix.valid = 1'b1;
       out_pix.y     = y_r[ALIGN_LAT-1];
       out_pix.q     = q;
@@ -370,76 +463,9 @@ module fdb_rev
   assign o_pix       = pix_r;
   assign pop         = fifo_valid && fifo_pop;
 
-  // ==========================================================================
-  // Texture rows still needed
-  // ==========================================================================
-  // Updated once a row's last pixel has issued its band read, so the read
-  // engine can only overwrite a slot after every read of it.
-  logic [DIM_BITS-1:0] done_rows_r;
-  logic [ROW_BITS-1:0] lbase_r;
-  logic [ROW_BITS-1:0] cbase_r;
-  logic [ROW_BITS-1:0] lneed_r;
-  logic [ROW_BITS-1:0] cneed_r;
-  logic [DIM_BITS-1:0] ad_height;
-  logic [ROW_BITS-1:0] lbase_next_r;
-  logic [ROW_BITS-1:0] cbase_next_r;
-
-  logic [ROW_BITS-1:0] lbase_sum;
-  logic [ROW_BITS-1:0] cbase_sum;
-
-  assign ad_height = i_bank[ad_sel].job.height;
-
-  fdb_add #(
-      .WIDTH(ROW_BITS)
-  ) u_add_lbase (
-      .i_a  (lbase_r),
-      .i_b  (ROW_BITS'(ad_height)),
-      .i_cin(1'b0),
-      .o_sum(lbase_sum)
-  );
-
-  fdb_add #(
-      .WIDTH(ROW_BITS)
-  ) u_add_cbase (
-      .i_a  (cbase_r),
-      .i_b  (ROW_BITS'(ad_height >> 1)),
-      .i_cin(1'b0),
-      .o_sum(cbase_sum)
-  );
-
-  // The next bases are formed a cycle ahead to keep the table ports off the
-  // adders. The cycle before a frame's last pixel always carries the same
-  // bank and base.
-  always_ff @(posedge i_clk) begin
-    lbase_next_r <= lbase_sum;
-    cbase_next_r <= cbase_sum;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_rows_r <= '0;
-      lbase_r     <= '0;
-      cbase_r     <= '0;
-      lneed_r     <= '0;
-      cneed_r     <= '0;
-    end else if (ad_valid && ad_frame_last) begin
-      done_rows_r <= '0;
-      lbase_r     <= lbase_next_r;
-      cbase_r     <= cbase_next_r;
-      lneed_r     <= lbase_next_r;
-      cneed_r     <= cbase_next_r;
-    end else if (ad_valid && ad_row_last) begin
-      done_rows_r <= done_rows_r + 1'b1;
-      if (done_rows_r >= DIM_BITS'(BAND + 1)) begin
-        lneed_r <= lneed_r + 1'b1;
-      end
-      if ((done_rows_r >= DIM_BITS'(BAND + 2)) && !done_rows_r[0]) begin
-        cneed_r <= cneed_r + 1'b1;
-      end
-    end
-  end
-
-  assign o_tex_need = '{lrow: lneed_r, crow: cneed_r};
+  // Reads of a row have all issued once its last pixel leaves the address
+  // stage, which frees the row's held rows for the next release.
+  assign row_done    = ad_valid && ad_row_last;
 
   // ==========================================================================
   // Assertions
@@ -448,8 +474,10 @@ module fdb_rev
   initial begin
     assert (ALIGN_LAT >= 1 && SIDE_LAT >= 1)
     else $error("inverse depth path shorter than the texture path");
-    assert (REV_FIFO_DEPTH >= REV_Q_LAT + PROJ_LAT + 2)
+    assert (REV_FIFO_DEPTH >= REV_PIX_LAT + REV_Q_LAT + PROJ_LAT + 2)
     else $error("output FIFO too shallow for one pixel per clock");
+    assert (REV_PIX_LAT + PROJ_LAT + REV_ADDR_LAT < 2 * CELL)
+    else $error("row window table entry reused while a row still reads it");
   end
 
   a_q_align :
@@ -467,13 +495,17 @@ module fdb_rev
   else $error("output pixel changed while stalled");
   a_hole_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_pix_valid && !o_pix.valid) |-> (o_pix == '0))
-  else $error("hole with non-zero fields");
-  a_base_ahead :
+    (o_pix_valid && !o_pix.valid) |-> ((o_pix.y == '0) && (o_pix.cb == '0) && (o_pix.cr == '0)
+                                       && (o_pix.q == '0)))
+  else $error("hole or outside pixel with non-zero fields");
+  a_outside_hole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ad_valid && ad_frame_last) |-> (lbase_next_r == lbase_r + ROW_BITS'(ad_height))
-                                    && (cbase_next_r == cbase_r + ROW_BITS'(ad_height >> 1)))
-  else $error("next texture bases not ready at the frame end");
+    (o_pix_valid && o_pix.outside) |-> !o_pix.valid)
+  else $error("outside pixel marked valid");
+  a_frame_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ad_valid && ad_frame_last) |-> ad_row_last)
+  else $error("frame ended inside a row");
 `endif
 
 endmodule

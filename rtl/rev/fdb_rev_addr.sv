@@ -11,18 +11,20 @@ module fdb_rev_addr
 
     input bank_t [1:0] i_bank,
 
-    input logic                  i_valid,
-    input logic                  i_ok,
-    input pos_t                  i_u,
-    input pos_t                  i_v,
-    input code_t                 i_code,
-    input logic                  i_x_odd,
-    input logic     [Y_BITS-1:0] i_y,
-    input rev_tag_t              i_tag,
+    input logic           i_valid,
+    input logic           i_ok,
+    input pos_t           i_u,
+    input pos_t           i_v,
+    input code_t          i_code,
+    input logic           i_x_odd,
+    input logic           i_y_odd,
+    input rev_tag_t       i_tag,
+    input rev_win_t [1:0] i_win,
 
     output tex_req_t       o_req,
     output logic           o_valid,
     output logic           o_hole,
+    output logic           o_outside,
     output logic           o_csite,
     output logic           o_sel,
     output logic           o_row_last,
@@ -46,13 +48,13 @@ module fdb_rev_addr
   localparam int LSLOT_SUM = TEX_SLOT_BITS + 2;
   localparam int CSLOT_SUM = TEX_CSLOT_BITS + 2;
   localparam int LWIN = BAND + 1;
-  localparam int CWIN = BAND / 2 + 1;
 
   typedef logic signed [COORD-1:0] coord_t;
 
   // Fields that ride along every stage
   typedef struct packed {
     logic            hole;
+    logic            outside;
     logic            csite;
     logic            sel;
     logic            row_last;
@@ -76,19 +78,17 @@ module fdb_rev_addr
     end
   end
 
-  side_t                            s1_r;
-  logic        [        Y_BITS-1:0] t_r    [2];
-  logic        [ TEX_SLOT_BITS-1:0] lslot_r[3];
-  logic        [TEX_CSLOT_BITS-1:0] cslot_r[3];
-  coord_t                           lx0_r;
-  coord_t                           ly0_r;
-  coord_t                           cx0_r;
-  coord_t                           cy0_r;
+  side_t                    s1_r;
+  logic                     par_r [2];
+  coord_t                   lx0_r;
+  coord_t                   ly0_r;
+  coord_t                   cx0_r;
+  coord_t                   cy0_r;
 
-  logic signed [        POS_BITS:0] lp;
-  logic signed [        POS_BITS:0] lq;
-  logic signed [        POS_BITS:0] cp;
-  logic signed [        POS_BITS:0] cq;
+  logic signed [POS_BITS:0] lp;
+  logic signed [POS_BITS:0] lq;
+  logic signed [POS_BITS:0] cp;
+  logic signed [POS_BITS:0] cq;
 
   assign lp = (($signed({i_u[POS_BITS-1], i_u}) + 2) >>> 2);
   assign lq = (($signed({i_v[POS_BITS-1], i_v}) + 2) >>> 2);
@@ -97,13 +97,12 @@ module fdb_rev_addr
 
   always_ff @(posedge i_clk) begin
     s1_r.hole       <= !i_ok || (i_code == '0);
-    s1_r.csite      <= !i_x_odd && !i_y[0];
+    s1_r.outside    <= i_tag.outside;
+    s1_r.csite      <= !i_x_odd && !i_y_odd;
     s1_r.sel        <= i_tag.sel;
     s1_r.row_last   <= i_tag.row_last;
     s1_r.frame_last <= i_tag.frame_last;
-    t_r[0]          <= i_y;
-    lslot_r[0]      <= i_tag.lslot;
-    cslot_r[0]      <= i_tag.cslot;
+    par_r[0]        <= i_y_odd;
     s1_r.lfx        <= lp[FRAC-1:0];
     s1_r.lfy        <= lq[FRAC-1:0];
     s1_r.cfx        <= cp[FRAC-1:0];
@@ -145,6 +144,7 @@ module fdb_rev_addr
 
   always_ff @(posedge i_clk) begin
     s2_r.hole       <= s1_r.hole;
+    s2_r.outside    <= s1_r.outside;
     s2_r.csite      <= s1_r.csite;
     s2_r.sel        <= s1_r.sel;
     s2_r.row_last   <= s1_r.row_last;
@@ -153,9 +153,7 @@ module fdb_rev_addr
     s2_r.lfy        <= s1_r.lfy;
     s2_r.cfx        <= s1_r.cfx;
     s2_r.cfy        <= s1_r.cfy;
-    t_r[1]          <= t_r[0];
-    lslot_r[1]      <= lslot_r[0];
-    cslot_r[1]      <= cslot_r[0];
+    par_r[1]        <= par_r[0];
     lc0_r           <= X_BITS'(clamp(lx0_r, width));
     lc1_r           <= X_BITS'(clamp(lx0_r + 1, width));
     lr0_r           <= Y_BITS'(clamp(ly0_r, height));
@@ -169,24 +167,35 @@ module fdb_rev_addr
   // ==========================================================================
   // Stage 3: row offsets and words
   // ==========================================================================
+  // Rows count from the output row's oldest held row, whose window sits in
+  // the table entry of the row's parity.
   typedef logic signed [REL-1:0] rel_t;
 
-  side_t                     s3_r;
-  rel_t                      ld0_r;
-  rel_t                      ld1_r;
-  rel_t                      cd0_r;
-  rel_t                      cd1_r;
-  logic  [WORD_IDX_BITS-1:0] lword_r;
-  logic  [WORD_IDX_BITS-1:0] cword_r;
-  logic  [              3:0] lcol0_r;
-  logic  [              3:0] lcol1_r;
-  logic                      lnext_r;
-  logic  [              2:0] ccol0_r;
-  logic  [              2:0] ccol1_r;
-  logic                      cnext_r;
+  side_t                         s3_r;
+  rev_win_t                      win;
+  rel_t                          ld0_r;
+  rel_t                          ld1_r;
+  rel_t                          cd0_r;
+  rel_t                          cd1_r;
+  rel_t                          lhi3_r;
+  rel_t                          clo3_r;
+  rel_t                          chi3_r;
+  logic     [ TEX_SLOT_BITS-1:0] lslot3_r;
+  logic     [TEX_CSLOT_BITS-1:0] cslot3_r;
+  logic     [ WORD_IDX_BITS-1:0] lword_r;
+  logic     [ WORD_IDX_BITS-1:0] cword_r;
+  logic     [               3:0] lcol0_r;
+  logic     [               3:0] lcol1_r;
+  logic                          lnext_r;
+  logic     [               2:0] ccol0_r;
+  logic     [               2:0] ccol1_r;
+  logic                          cnext_r;
+
+  assign win = i_win[par_r[1]];
 
   always_ff @(posedge i_clk) begin
     s3_r.hole       <= s2_r.hole;
+    s3_r.outside    <= s2_r.outside;
     s3_r.csite      <= s2_r.csite;
     s3_r.sel        <= s2_r.sel;
     s3_r.row_last   <= s2_r.row_last;
@@ -195,12 +204,15 @@ module fdb_rev_addr
     s3_r.lfy        <= s2_r.lfy;
     s3_r.cfx        <= s2_r.cfx;
     s3_r.cfy        <= s2_r.cfy;
-    lslot_r[2]      <= lslot_r[1];
-    cslot_r[2]      <= cslot_r[1];
-    ld0_r           <= rel_t'(lr0_r) - rel_t'(t_r[1]);
-    ld1_r           <= rel_t'(lr1_r) - rel_t'(t_r[1]);
-    cd0_r           <= rel_t'(cr0_r) - rel_t'(t_r[1][Y_BITS-1:1]);
-    cd1_r           <= rel_t'(cr1_r) - rel_t'(t_r[1][Y_BITS-1:1]);
+    lslot3_r        <= win.lslot;
+    cslot3_r        <= win.cslot;
+    lhi3_r          <= rel_t'(win.lhi);
+    clo3_r          <= rel_t'(win.clo);
+    chi3_r          <= rel_t'(win.chi);
+    ld0_r           <= rel_t'(lr0_r) - rel_t'(win.lo);
+    ld1_r           <= rel_t'(lr1_r) - rel_t'(win.lo);
+    cd0_r           <= rel_t'(cr0_r) - rel_t'(win.lo[Y_BITS-1:1]);
+    cd1_r           <= rel_t'(cr1_r) - rel_t'(win.lo[Y_BITS-1:1]);
     lword_r         <= WORD_IDX_BITS'(lc0_r >> 4);
     cword_r         <= WORD_IDX_BITS'(cc0_r >> 3);
     lcol0_r         <= lc0_r[3:0];
@@ -232,15 +244,17 @@ module fdb_rev_addr
   logic  [              2:0] ccol1_4_r;
   logic                      cnext4_r;
 
-  // The CbCr window reaches one CbCr row past the luma window at both ends,
-  // so a footprint inside the luma window is always inside the CbCr window.
-  // Only the luma window is checked, and an assertion covers the CbCr one.
+  // Luma rows lo-BAND-1 .. top+BAND+1, and on chroma sites CbCr rows
+  // floor((lo-BAND-1)/2) .. floor((top+BAND+1)/2) + 1
   logic                      lwin_bad;
+  logic                      cwin_bad;
 
-  assign lwin_bad = (ld0_r < -rel_t'(LWIN)) || (ld1_r > rel_t'(LWIN));
+  assign lwin_bad = (ld0_r < -rel_t'(LWIN)) || (ld1_r > lhi3_r);
+  assign cwin_bad = s3_r.csite && ((cd0_r < clo3_r) || (cd1_r > chi3_r));
 
   always_ff @(posedge i_clk) begin
     s4_r.hole       <= s3_r.hole;
+    s4_r.outside    <= s3_r.outside;
     s4_r.csite      <= s3_r.csite;
     s4_r.sel        <= s3_r.sel;
     s4_r.row_last   <= s3_r.row_last;
@@ -249,11 +263,11 @@ module fdb_rev_addr
     s4_r.lfy        <= s3_r.lfy;
     s4_r.cfx        <= s3_r.cfx;
     s4_r.cfy        <= s3_r.cfy;
-    drop_r          <= !s3_r.hole && lwin_bad;
-    ls0_r           <= lsum_t'(lslot_r[2]) + lsum_t'(ld0_r);
-    ls1_r           <= lsum_t'(lslot_r[2]) + lsum_t'(ld1_r);
-    cs0_r           <= csum_t'(cslot_r[2]) + csum_t'(cd0_r);
-    cs1_r           <= csum_t'(cslot_r[2]) + csum_t'(cd1_r);
+    drop_r          <= !s3_r.hole && (lwin_bad || cwin_bad);
+    ls0_r           <= lsum_t'(lslot3_r) + lsum_t'(ld0_r);
+    ls1_r           <= lsum_t'(lslot3_r) + lsum_t'(ld1_r);
+    cs0_r           <= csum_t'(cslot3_r) + csum_t'(cd0_r);
+    cs1_r           <= csum_t'(cslot3_r) + csum_t'(cd1_r);
     lword4_r        <= lword_r;
     cword4_r        <= cword_r;
     lcol0_4_r       <= lcol0_r;
@@ -267,8 +281,8 @@ module fdb_rev_addr
   // ==========================================================================
   // Stage 5: ring wrap and request
   // ==========================================================================
-  // Offsets inside the window stay within one ring length, so one
-  // correction in either direction gives the slot.
+  // The widest window, ZROWS + 2 * BAND + 2 rows, is shorter than the ring,
+  // so one correction in either direction gives the slot.
   function automatic logic [TEX_SLOT_BITS-1:0] lwrap(input lsum_t sum);
     if (sum < 0) begin
       return TEX_SLOT_BITS'(sum + lsum_t'(TEX_ROWS));
@@ -352,6 +366,7 @@ module fdb_rev_addr
 
   always_ff @(posedge i_clk) begin
     s5_r.hole       <= s4_r.hole || drop_r;
+    s5_r.outside    <= s4_r.outside;
     s5_r.csite      <= s4_r.csite;
     s5_r.sel        <= s4_r.sel;
     s5_r.row_last   <= s4_r.row_last;
@@ -393,6 +408,7 @@ module fdb_rev_addr
   assign o_win_drop   = win_drop_r && i_rst_n;
   assign o_valid      = valid_r[5];
   assign o_hole       = s5_r.hole;
+  assign o_outside    = s5_r.outside;
   assign o_csite      = s5_r.csite;
   assign o_sel        = s5_r.sel;
   assign o_row_last   = s5_r.row_last;
@@ -414,11 +430,10 @@ module fdb_rev_addr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[2] |-> ((cr1_r == cr0_r) || (cr1_r == cr0_r + 1'b1)))
   else $error("CbCr footprint rows not adjacent");
-  a_cwin :
+  a_outside_hole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r[3] && s3_r.csite && !lwin_bad)
-    |-> ((cd0_r >= -rel_t'(CWIN)) && (cd1_r <= rel_t'(CWIN))))
-  else $error("CbCr footprint outside its window while luma is inside");
+    (o_valid && o_outside) |-> (o_hole && !o_req.lvalid))
+  else $error("outside pixel reads the band");
   a_drop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_drop |-> !o_req.lvalid)
   else $error("dropped pixel reads the band");

@@ -16,6 +16,7 @@ package fdb_rev_pkg;
   localparam int REV_INTERP_LAT = 3;  // footprint words to samples
   localparam int REV_Q_LAT = 22;  // evaluator output to eye inverse depth
   localparam int REV_FIFO_DEPTH = 64;
+  localparam int REV_PIX_LAT = 4 + ZRING_LAT;  // walk to evaluator entry
 
   // ==========================================================================
   // Reader port of the texture band
@@ -63,12 +64,30 @@ package fdb_rev_pkg;
   // Sideband carried through the evaluator
   // ==========================================================================
   typedef struct packed {
-    logic                      sel;         // table bank of the frame
-    logic                      row_last;
-    logic                      frame_last;
-    logic [TEX_SLOT_BITS-1:0]  lslot;       // slot of the eye row's own luma row
-    logic [TEX_CSLOT_BITS-1:0] cslot;       // slot of CbCr row t/2
+    logic sel;         // table bank of the frame
+    logic row_last;
+    logic frame_last;
+    logic outside;     // round(p) outside the eye view
   } rev_tag_t;
+
+  // ==========================================================================
+  // Texture window of one output row
+  // ==========================================================================
+  // Offsets count from the row's oldest held pinhole row lo (luma) and from
+  // CbCr row lo / 2. A row that goes back above released rows has an empty
+  // window, and then lhi may be negative.
+  localparam int WIN_BITS = Y_BITS + 2;
+
+  typedef logic signed [WIN_BITS-1:0] win_off_t;
+
+  typedef struct packed {
+    logic [Y_BITS-1:0]         lo;
+    logic [TEX_SLOT_BITS-1:0]  lslot;  // slot of luma row lo
+    logic [TEX_CSLOT_BITS-1:0] cslot;  // slot of CbCr row lo / 2
+    win_off_t                  lhi;    // last luma row
+    win_off_t                  clo;    // first CbCr row
+    win_off_t                  chi;    // last CbCr row
+  } rev_win_t;
 
   localparam int REV_TAG_BITS = $bits(rev_tag_t);
 

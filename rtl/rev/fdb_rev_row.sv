@@ -13,54 +13,64 @@ module fdb_rev_row
 
     input bank_t [1:0] i_bank,
 
-    input  logic  i_med_valid,
-    output logic  o_med_ready,
-    input  code_t i_med_code,
+    input  logic   i_seed_valid,
+    output logic   o_seed_ready,
+    input  mitem_t i_seed,
 
-    input logic [ROW_BITS-1:0] i_tex_rows,
-    input logic [ROW_BITS-1:0] i_tex_crows,
+    input  logic      [ROW_BITS-1:0] i_zr_rows,
+    output logic      [ROW_BITS-1:0] o_zr_release,
+    input  logic      [ROW_BITS-1:0] i_tex_rows,
+    input  logic      [ROW_BITS-1:0] i_tex_crows,
+    output tex_need_t                o_tex_need,
 
     input logic i_pop,
+    input logic i_row_done,
 
-    output logic                  o_row_valid,
-    output logic     [Y_BITS-1:0] o_row_y,
-    output map_t                  o_map,
-    output logic                  o_valid,
-    output logic     [X_BITS-1:0] o_x,
-    output code_t                 o_code,
-    output rev_tag_t              o_tag
+    output logic              o_row_valid,
+    output logic [Y_BITS-1:0] o_row_y,
+    output map_t              o_map,
+
+    output logic                      o_take,
+    output logic     [    X_BITS-1:0] o_x,
+    output logic                      o_cell_first,
+    output rev_tag_t                  o_tag,
+    output mseed_t                    o_seed,
+    output logic                      o_seed_send,
+    output logic                      o_lit,
+    output logic     [    Y_BITS-1:0] o_lo,
+    output logic     [    Y_BITS-1:0] o_top,
+    output logic     [ZSLOT_BITS-1:0] o_zslot,
+    output logic     [  DIM_BITS-1:0] o_width,
+    output logic     [  DIM_BITS-1:0] o_height,
+    output logic     [  ROW_BITS-1:0] o_base,
+    output rev_win_t [           1:0] o_win
 );
 
   localparam int CREDIT_BITS = $clog2(REV_FIFO_DEPTH + 1);
   localparam int SETUP_BITS = $clog2(PROJ_ROW_SETUP + 1);
+  localparam int CSETUP_BITS = $clog2(PROJ_CELL_SETUP + 1);
   localparam int REL_BITS = DIM_BITS + 1;
+  localparam int HDR_STEPS = 4;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     ST_IDLE,
-    ST_RUN
+    ST_RUN,
+    ST_DRAIN
   } state_e;
 
-  state_e                      state_r;
-  logic   [      SEQ_BITS-1:0] frame_r;
-  logic   [      DIM_BITS-1:0] height_r;
-  logic   [      DIM_BITS-1:0] last_x_r;
-  logic   [      DIM_BITS-1:0] last_t_r;
-  logic   [      ROW_BITS-1:0] lbase_r;
-  logic   [      ROW_BITS-1:0] cbase_r;
-  logic   [        Y_BITS-1:0] t_r;
-  logic   [        X_BITS-1:0] x_r;
-  logic   [ TEX_SLOT_BITS-1:0] lslot_r;
-  logic   [TEX_CSLOT_BITS-1:0] cslot_r;
-  logic                        cur_ann_r;
-  logic                        next_ann_r;
-  logic   [    SETUP_BITS-1:0] setup_r;
-  logic   [      DIM_BITS-1:0] lrel_r;
-  logic   [      DIM_BITS-1:0] crel_r;
-  logic   [      ROW_BITS-1:0] tex_rows_r;
-  logic   [      ROW_BITS-1:0] tex_crows_r;
-  logic   [      DIM_BITS-1:0] lavail_r;
-  logic   [      DIM_BITS-1:0] cavail_r;
-  logic   [   CREDIT_BITS-1:0] credit_r;
+  state_e                   state_r;
+  logic   [   SEQ_BITS-1:0] frame_r;
+  logic   [   DIM_BITS-1:0] width_r;
+  logic   [   DIM_BITS-1:0] height_r;
+  logic   [   DIM_BITS-1:0] last_x_r;
+  logic   [   DIM_BITS-1:0] last_y_r;
+  logic   [   DIM_BITS-1:0] out_rows_r;
+  logic   [     Y_BITS-1:0] y_r;
+  logic   [     X_BITS-1:0] x_r;
+  logic                     cur_ann_r;
+  logic                     next_ann_r;
+  logic   [ SETUP_BITS-1:0] setup_r;
+  logic   [CREDIT_BITS-1:0] credit_r;
 
   // ==========================================================================
   // Frame start
@@ -68,25 +78,69 @@ module fdb_rev_row
   // The bank bit of frame_r has kept copies, one for the job check and one
   // for each job field, to keep its load within the limit. While a frame
   // runs they hold the bank of the next frame, which is the bank of frame_r
-  // by the time start can be asserted. They are loaded in ST_RUN rather than
-  // at the frame end to keep them off the take path.
-  localparam int START_SELECTS = 3;
+  // by the time start can be asserted.
+  localparam int START_SELECTS = 5;
 
   (* keep *)logic [START_SELECTS-1:0] start_bank_r;
   logic                     start;
   logic [     DIM_BITS-1:0] start_width;
   logic [     DIM_BITS-1:0] start_height;
+  logic [     DIM_BITS-1:0] start_out_width;
+  logic [     DIM_BITS-1:0] start_out_height;
 
   assign start_width = i_bank[start_bank_r[1]].job.width;
   assign start_height = i_bank[start_bank_r[2]].job.height;
-  assign start        = (state_r == ST_IDLE) && i_bank[start_bank_r[0]].valid
-                        && (i_bank[start_bank_r[0]].job.seq == frame_r);
+  assign start_out_width = i_bank[start_bank_r[3]].job.out_width;
+  assign start_out_height = i_bank[start_bank_r[4]].job.out_height;
+  assign start            = (state_r == ST_IDLE) && i_bank[start_bank_r[0]].valid
+                            && (i_bank[start_bank_r[0]].job.seq == frame_r);
 
   // ==========================================================================
-  // Texture rows needed by a row
+  // Held rows and releases
   // ==========================================================================
-  // Rows through min(H-1, t+BAND+1) and CbCr rows through
-  // min(H/2-1, floor((t+BAND+1)/2) + 1), relative to the frame.
+  logic                      push;
+  logic                      push_ready;
+  logic [      DIM_BITS-1:0] push_row;
+  logic [        Y_BITS-1:0] push_lo;
+  logic [        Y_BITS-1:0] rel_prev;
+  logic                      ptr_end;
+  logic [      DIM_BITS-1:0] ptr;
+  logic [    ZSLOT_BITS-1:0] ptr_zslot;
+  logic [ TEX_SLOT_BITS-1:0] ptr_lslot;
+  logic [TEX_CSLOT_BITS-1:0] ptr_cslot;
+  logic [      ROW_BITS-1:0] base;
+  logic [      ROW_BITS-1:0] cbase;
+  logic                      retired;
+
+  fdb_rev_rel u_rel (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (start),
+      .i_height    (start_height),
+      .i_out_height(start_out_height),
+      .i_push      (push),
+      .i_push_row  (push_row),
+      .i_push_lo   (push_lo),
+      .o_push_ready(push_ready),
+      .o_rel_prev  (rel_prev),
+      .i_ptr_end   (ptr_end),
+      .i_row_done  (i_row_done),
+      .o_ptr       (ptr),
+      .o_zslot     (ptr_zslot),
+      .o_lslot     (ptr_lslot),
+      .o_cslot     (ptr_cslot),
+      .o_base      (base),
+      .o_cbase     (cbase),
+      .o_retired   (retired),
+      .o_zr_release(o_zr_release),
+      .o_tex_need  (o_tex_need)
+  );
+
+  // ==========================================================================
+  // Rows complete in the ring and the texture band
+  // ==========================================================================
+  // Rows through min(H-1, top+BAND+1) and CbCr rows through
+  // min(H/2-1, floor((top+BAND+1)/2) + 1), relative to the frame.
   function automatic logic [DIM_BITS-1:0] luma_last(input logic [REL_BITS-1:0] row,
                                                     input logic [DIM_BITS-1:0] height);
     logic [REL_BITS-1:0] reach;
@@ -103,7 +157,7 @@ module fdb_rev_row
     return (reach < limit) ? reach[DIM_BITS-1:0] : limit[DIM_BITS-1:0];
   endfunction
 
-  // Rows complete in the band, relative to the frame and saturated
+  // Rows complete, relative to the frame and saturated
   function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] diff);
     if (diff[ROW_BITS-1]) begin
       return '0;
@@ -113,14 +167,30 @@ module fdb_rev_row
     return diff[DIM_BITS-1:0];
   endfunction
 
+  logic [ROW_BITS-1:0] zr_rows_r;
+  logic [ROW_BITS-1:0] tex_rows_r;
+  logic [ROW_BITS-1:0] tex_crows_r;
+  logic [DIM_BITS-1:0] zavail_r;
+  logic [DIM_BITS-1:0] lavail_r;
+  logic [DIM_BITS-1:0] cavail_r;
+  logic [ROW_BITS-1:0] zdiff;
   logic [ROW_BITS-1:0] ldiff;
   logic [ROW_BITS-1:0] cdiff;
 
   fdb_add #(
       .WIDTH(ROW_BITS)
+  ) u_add_zdiff (
+      .i_a  (zr_rows_r),
+      .i_b  (~base),
+      .i_cin(1'b1),
+      .o_sum(zdiff)
+  );
+
+  fdb_add #(
+      .WIDTH(ROW_BITS)
   ) u_add_ldiff (
       .i_a  (tex_rows_r),
-      .i_b  (~lbase_r),
+      .i_b  (~base),
       .i_cin(1'b1),
       .o_sum(ldiff)
   );
@@ -129,77 +199,213 @@ module fdb_rev_row
       .WIDTH(ROW_BITS)
   ) u_add_cdiff (
       .i_a  (tex_crows_r),
-      .i_b  (~cbase_r),
+      .i_b  (~cbase),
       .i_cin(1'b1),
       .o_sum(cdiff)
   );
 
   // The counts are registered before the subtract to take the port delay off
-  // it. Both only grow, so the older view can only hold a row back.
+  // it. They only grow, so the older view can only hold a row back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      zr_rows_r   <= '0;
       tex_rows_r  <= '0;
       tex_crows_r <= '0;
+      zavail_r    <= '0;
       lavail_r    <= '0;
       cavail_r    <= '0;
     end else begin
+      zr_rows_r   <= i_zr_rows;
       tex_rows_r  <= i_tex_rows;
       tex_crows_r <= i_tex_crows;
+      zavail_r    <= avail(zdiff);
       lavail_r    <= avail(ldiff);
       cavail_r    <= avail(cdiff);
     end
   end
 
   // ==========================================================================
-  // Pixel entry
+  // Row headers
   // ==========================================================================
-  logic take;
-  logic row_ready;
-  logic row_last;
-  logic frame_last;
-  logic announce_next;
-  logic more_rows_r;
-  logic [Y_BITS-1:0] t_next;
+  // A header is taken once the row before it has started, and its steps run
+  // while that row is walked: held range, window, then admission.
+  logic                       hdr_valid_r;
+  logic     [  HDR_STEPS-1:0] hdr_step_r;
+  logic     [   DIM_BITS-1:0] hdr_count_r;
+  logic     [   DIM_BITS-1:0] hdr_row_r;
+  mrange_t                    hdr_range_r;
+  logic     [     Y_BITS-1:0] hdr_lo_r;
+  logic     [     Y_BITS-1:0] hdr_top_r;
+  logic     [   DIM_BITS-1:0] hdr_lneed_r;
+  logic     [   DIM_BITS-1:0] hdr_cneed_r;
+  win_off_t                   hdr_lhi_r;
+  win_off_t                   hdr_clo_r;
+  win_off_t                   hdr_chi_r;
+  logic                       hdr_ok_r;
+  logic                       hdr_take;
+  logic                       seed_take;
+  logic                       hdr_open;
+  logic                       seed_open;
+  logic                       first_seed_r;
+  logic                       pend_valid_r;
+  mseed_t                     pend_r;
+  logic     [CSETUP_BITS-1:0] cell_setup_r;
+  logic                       take;
+  logic                       row_first;
 
-  assign row_ready   = (x_r != '0)
-                       || ((setup_r >= SETUP_BITS'(PROJ_ROW_SETUP))
-                           && (lavail_r > lrel_r) && (cavail_r > crel_r));
-  assign o_med_ready = i_rst_n && (state_r == ST_RUN) && cur_ann_r && row_ready && (credit_r != '0);
-  assign take = i_med_valid && o_med_ready;
+  logic     [     Y_BITS-1:0] lo_next;
+  logic     [     Y_BITS-1:0] top_reach;
+  win_off_t                   lo_s;
+  win_off_t                   top_s;
+
+  assign hdr_open = (state_r == ST_RUN) && !hdr_valid_r && (hdr_count_r != out_rows_r)
+                    && push_ready;
+  assign seed_open = (state_r == ST_RUN) && !pend_valid_r
+                     && (!first_seed_r || (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)));
+  assign o_seed_ready = i_rst_n && (i_seed.head ? hdr_open : seed_open);
+  assign hdr_take = i_seed_valid && o_seed_ready && i_seed.head;
+  assign seed_take = i_seed_valid && o_seed_ready && !i_seed.head;
+
+  assign lo_next = (hdr_range_r.y_lo > rel_prev) ? hdr_range_r.y_lo : rel_prev;
+  assign top_reach = hdr_lo_r + Y_BITS'(ZROWS - 1);
+  assign lo_s = win_off_t'(hdr_lo_r);
+  assign top_s = win_off_t'(hdr_top_r);
+
+  // The CbCr window floor((lo-BAND-1)/2) .. floor((top+BAND+1)/2) + 1 is
+  // kept as offsets from CbCr row floor(lo/2).
+  always_ff @(posedge i_clk) begin
+    if (hdr_take) begin
+      hdr_range_r <= i_seed.range;
+      hdr_row_r   <= hdr_count_r;
+    end
+    if (hdr_step_r[0]) begin
+      hdr_lo_r <= lo_next;
+    end
+    if (hdr_step_r[1]) begin
+      hdr_top_r <= ((hdr_range_r.y_hi < top_reach) || (top_reach < hdr_lo_r))
+                   ? hdr_range_r.y_hi : top_reach;
+    end
+    if (hdr_step_r[2]) begin
+      hdr_lneed_r <= luma_last(REL_BITS'(hdr_top_r), height_r);
+      hdr_cneed_r <= chroma_last(REL_BITS'(hdr_top_r), height_r);
+      hdr_lhi_r   <= top_s - lo_s + win_off_t'(BAND + 1);
+      hdr_clo_r   <= ((lo_s - win_off_t'(BAND + 1)) >>> 1) - (lo_s >>> 1);
+      hdr_chi_r   <= ((top_s + win_off_t'(BAND + 1)) >>> 1) + win_off_t'(1) - (lo_s >>> 1);
+    end
+  end
+
+  assign push     = hdr_step_r[1] && hdr_range_r.lit;
+  assign push_row = hdr_row_r;
+  assign push_lo  = hdr_lo_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_valid_r <= 1'b0;
+      hdr_step_r  <= '0;
+      hdr_count_r <= '0;
+      hdr_ok_r    <= 1'b0;
+    end else begin
+      hdr_step_r <= {hdr_step_r[HDR_STEPS-2:0], hdr_take};
+      if (start) begin
+        hdr_count_r <= '0;
+      end else if (hdr_take) begin
+        hdr_count_r <= hdr_count_r + 1'b1;
+      end
+      if (hdr_take) begin
+        hdr_valid_r <= 1'b1;
+      end else if (take && row_first) begin
+        hdr_valid_r <= 1'b0;
+      end
+
+      // Admission
+      if (!hdr_valid_r || (hdr_step_r != '0)) begin
+        hdr_ok_r <= 1'b0;
+      end else begin
+        hdr_ok_r <= !hdr_range_r.lit
+                    || ((ptr == DIM_BITS'(hdr_lo_r)) && (zavail_r > DIM_BITS'(hdr_top_r))
+                        && (lavail_r > hdr_lneed_r) && (cavail_r > hdr_cneed_r));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cell seeds
+  // ==========================================================================
+  // A seed is held from its take to its cell's first pixel and goes to the
+  // evaluator in the cycle it is taken, so the cell before it has already
+  // entered. The first seed of a frame waits out the row setup, so the
+  // evaluator holds the new frame's map before the seed products start.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+      first_seed_r <= 1'b0;
+      cell_setup_r <= '0;
+    end else begin
+      if (seed_take) begin
+        pend_valid_r <= 1'b1;
+      end else if (take && (x_r[CELL_LOG2-1:0] == '0)) begin
+        pend_valid_r <= 1'b0;
+      end
+
+      if (start) begin
+        first_seed_r <= 1'b1;
+      end else if (seed_take) begin
+        first_seed_r <= 1'b0;
+      end
+
+      if (seed_take) begin
+        cell_setup_r <= CSETUP_BITS'(1);
+      end else if (cell_setup_r < CSETUP_BITS'(PROJ_CELL_SETUP)) begin
+        cell_setup_r <= cell_setup_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seed_take) begin
+      pend_r <= i_seed.seed;
+    end
+  end
+
+  // ==========================================================================
+  // Pixel walk
+  // ==========================================================================
+  logic              row_go;
+  logic              cell_go;
+  logic              row_last;
+  logic              frame_last;
+  logic              announce_next;
+  logic              more_rows_r;
+  logic [Y_BITS-1:0] y_next;
+
+  assign row_first = (x_r == '0);
+  assign row_go = hdr_valid_r && hdr_ok_r && cur_ann_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
+  assign cell_go = pend_valid_r && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
+  assign take = (state_r == ST_RUN) && (credit_r != '0) && (!row_first || row_go)
+                && ((x_r[CELL_LOG2-1:0] != '0) || cell_go);
   assign row_last = (DIM_BITS'(x_r) == last_x_r);
-  assign frame_last = row_last && (DIM_BITS'(t_r) == last_t_r);
-  assign t_next = t_r + 1'b1;
+  assign frame_last = row_last && (DIM_BITS'(y_r) == last_y_r);
+  assign y_next = y_r + 1'b1;
+  assign ptr_end = take && row_first && (DIM_BITS'(y_r) == last_y_r);
 
   // The next row is announced once the current row's first pixel has entered
-  assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && (x_r != '0)
+  assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && !row_first
                          && more_rows_r;
-
-  function automatic logic [TEX_SLOT_BITS-1:0] next_lslot(input logic [TEX_SLOT_BITS-1:0] slot);
-    return (int'(slot) == TEX_ROWS - 1) ? '0 : slot + 1'b1;
-  endfunction
-
-  function automatic logic [TEX_CSLOT_BITS-1:0] next_cslot(input logic [TEX_CSLOT_BITS-1:0] slot);
-    return (int'(slot) == TEX_CROWS - 1) ? '0 : slot + 1'b1;
-  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ST_IDLE;
       frame_r    <= '0;
+      width_r    <= '0;
       height_r   <= '0;
       last_x_r   <= '0;
-      last_t_r   <= '0;
-      lbase_r    <= '0;
-      cbase_r    <= '0;
-      t_r        <= '0;
+      last_y_r   <= '0;
+      out_rows_r <= '0;
+      y_r        <= '0;
       x_r        <= '0;
-      lslot_r    <= '0;
-      cslot_r    <= '0;
       cur_ann_r  <= 1'b0;
       next_ann_r <= 1'b0;
       setup_r    <= '0;
-      lrel_r     <= '0;
-      crel_r     <= '0;
     end else begin
       if (start || announce_next) begin
         setup_r <= '0;
@@ -212,38 +418,34 @@ module fdb_rev_row
       end
 
       if (start) begin
-        state_r   <= ST_RUN;
-        height_r  <= start_height;
-        last_x_r  <= start_width - 1'b1;
-        last_t_r  <= start_height - 1'b1;
-        t_r       <= '0;
-        x_r       <= '0;
-        cur_ann_r <= 1'b1;
-        lrel_r    <= luma_last('0, start_height);
-        crel_r    <= chroma_last('0, start_height);
+        state_r    <= ST_RUN;
+        width_r    <= start_width;
+        height_r   <= start_height;
+        last_x_r   <= start_out_width - 1'b1;
+        last_y_r   <= start_out_height - 1'b1;
+        out_rows_r <= start_out_height;
+        y_r        <= '0;
+        x_r        <= '0;
+        cur_ann_r  <= 1'b1;
       end
 
       if (take) begin
         x_r <= x_r + 1'b1;
         if (row_last) begin
           x_r        <= '0;
-          t_r        <= t_next;
-          lslot_r    <= next_lslot(lslot_r);
+          y_r        <= y_next;
           cur_ann_r  <= next_ann_r || announce_next;
           next_ann_r <= 1'b0;
-          lrel_r     <= luma_last(REL_BITS'(t_next), height_r);
-          crel_r     <= chroma_last(REL_BITS'(t_next), height_r);
-          if (t_r[0]) begin
-            cslot_r <= next_cslot(cslot_r);
-          end
         end
         if (frame_last) begin
-          state_r   <= ST_IDLE;
-          frame_r   <= frame_r + 1'b1;
-          lbase_r   <= lbase_r + ROW_BITS'(height_r);
-          cbase_r   <= cbase_r + ROW_BITS'(height_r >> 1);
+          state_r   <= ST_DRAIN;
           cur_ann_r <= 1'b0;
         end
+      end
+
+      if ((state_r == ST_DRAIN) && retired) begin
+        state_r <= ST_IDLE;
+        frame_r <= frame_r + 1'b1;
       end
     end
   end
@@ -251,21 +453,70 @@ module fdb_rev_row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_bank_r <= '0;
-    end else if (state_r == ST_RUN) begin
+    end else if (state_r != ST_IDLE) begin
       start_bank_r <= {START_SELECTS{~frame_r[0]}};
     end
   end
 
   // The row check is registered, because the announcement fans out to every
-  // row register of the evaluator. It is a cycle late after t_r or last_t_r
-  // changes, which is harmless because x_r is zero for that cycle. The check
-  // compares t_r itself, because t_next wraps to 0 after row 2047.
+  // row register of the evaluator. It is a cycle late after y_r or last_y_r
+  // changes, which is harmless because x_r is zero for that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       more_rows_r <= 1'b0;
     end else begin
-      more_rows_r <= (DIM_BITS'(t_r) < last_t_r);
+      more_rows_r <= (DIM_BITS'(y_r) < last_y_r);
     end
+  end
+
+  // ==========================================================================
+  // Row being walked
+  // ==========================================================================
+  // The row's range and ring slot are taken from the header at its first
+  // pixel. The texture window goes into the table entry of the row's parity,
+  // which the address stage reads well within one row time.
+  logic                      cur_lit_r;
+  logic     [    Y_BITS-1:0] cur_lo_r;
+  logic     [    Y_BITS-1:0] cur_top_r;
+  logic     [ZSLOT_BITS-1:0] cur_zslot_r;
+  rev_win_t [           1:0] win_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take && row_first) begin
+      cur_lit_r <= hdr_range_r.lit;
+      cur_lo_r <= hdr_lo_r;
+      cur_top_r <= hdr_top_r;
+      cur_zslot_r <= ptr_zslot;
+      win_r[y_r[0]] <= '{
+          lo: hdr_lo_r,
+          lslot: ptr_lslot,
+          cslot: ptr_cslot,
+          lhi: hdr_lhi_r,
+          clo: hdr_clo_r,
+          chi: hdr_chi_r
+      };
+    end
+  end
+
+  assign o_take       = take;
+  assign o_x          = x_r;
+  assign o_cell_first = (x_r[CELL_LOG2-1:0] == '0);
+  assign o_seed       = pend_r;
+  assign o_seed_send  = seed_take;
+  assign o_lit        = row_first ? hdr_range_r.lit : cur_lit_r;
+  assign o_lo         = row_first ? hdr_lo_r : cur_lo_r;
+  assign o_top        = row_first ? hdr_top_r : cur_top_r;
+  assign o_zslot      = row_first ? ptr_zslot : cur_zslot_r;
+  assign o_width      = width_r;
+  assign o_height     = height_r;
+  assign o_base       = base;
+  assign o_win        = win_r;
+
+  always_comb begin
+    o_tag            = '0;
+    o_tag.sel        = frame_r[0];
+    o_tag.row_last   = row_last;
+    o_tag.frame_last = frame_last;
   end
 
   // ==========================================================================
@@ -280,7 +531,7 @@ module fdb_rev_row
   end
 
   // ==========================================================================
-  // Evaluator inputs
+  // Evaluator row announcement
   // ==========================================================================
   // The announcement reaches the evaluator a cycle after the row check, from
   // its own register, because it enables every row register there. The setup
@@ -307,7 +558,7 @@ module fdb_rev_row
 
   always_ff @(posedge i_clk) begin
     if (start || announce_next) begin
-      row_y_r <= start ? '0 : t_next;
+      row_y_r <= start ? '0 : y_next;
     end
     map_bank_r <= {MAP_SELECTS{frame_r[0]}};
   end
@@ -325,24 +576,16 @@ module fdb_rev_row
 
   assign o_row_valid = row_valid_r;
   assign o_row_y     = row_y_r;
-  assign o_valid     = take;
-  assign o_x         = x_r;
-  assign o_code      = i_med_code;
-
-  always_comb begin
-    o_tag            = '0;
-    o_tag.sel        = frame_r[0];
-    o_tag.row_last   = row_last;
-    o_tag.frame_last = frame_last;
-    o_tag.lslot      = lslot_r;
-    o_tag.cslot      = cslot_r;
-  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [DIM_BITS-1:0] announced_r;
+  localparam int CELLS_BITS = X_BITS - CELL_LOG2 + 1;
+
+  logic [  DIM_BITS-1:0] announced_r;
+  logic [CELLS_BITS-1:0] row_seeds_r;
+  logic                  hdr_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,40 +597,77 @@ module fdb_rev_row
     end
   end
 
-  initial begin
-    assert (PROJ_ROW_SETUP >= 2)
-    else $error("row setup must cover the refresh of the texture row counts");
-    assert (BAND % 2 == 0)
-    else $error("BAND must be even");
+  // Items of a row: one header, then OUT_W / CELL seeds
+  logic [CELLS_BITS-1:0] row_cells_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_seeds_r <= '0;
+      row_cells_r <= '0;
+      hdr_seen_r  <= 1'b0;
+    end else if (hdr_take) begin
+      row_seeds_r <= '0;
+      row_cells_r <= CELLS_BITS'((last_x_r + 1'b1) >> CELL_LOG2);
+      hdr_seen_r  <= 1'b1;
+    end else if (seed_take) begin
+      row_seeds_r <= row_seeds_r + 1'b1;
+    end
   end
 
-  a_med_hold :
+  initial begin
+    assert (PROJ_ROW_SETUP >= 2)
+    else $error("row setup must cover the refresh of the row counts");
+    assert (BAND % 2 == 0)
+    else $error("BAND must be even");
+    assert (PROJ_CELL_SETUP < CELL)
+    else $error("cell setup longer than a cell, one pixel a clock is lost");
+  end
+
+  a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_med_valid && !o_med_ready) |=> i_med_valid)
-  else $error("post-filter valid dropped before the transfer");
-  a_med_stable :
+    (i_seed_valid && !o_seed_ready) |=> i_seed_valid)
+  else $error("rev %0d: mesh item valid dropped before the transfer", INDEX);
+  a_item_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_med_valid && !o_med_ready) |=> $stable(
-      i_med_code
+    (i_seed_valid && !o_seed_ready) |=> $stable(
+      i_seed
   ))
-  else $error("post-filter code changed before the transfer");
+  else $error("rev %0d: mesh item changed before the transfer", INDEX);
+  a_item_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_seed_valid && o_seed_ready) |-> (i_seed.head ? (!hdr_seen_r || (row_seeds_r == row_cells_r))
+                                                    : (hdr_seen_r && (row_seeds_r < row_cells_r))))
+  else $error("rev %0d: mesh items out of order", INDEX);
+  a_seed_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && (x_r[CELL_LOG2-1:0] == '0)) |-> pend_valid_r
+                                             && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP)))
+  else $error("rev %0d: cell entered before its seed setup", INDEX);
+  a_row_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && row_first && hdr_range_r.lit) |-> (ptr == DIM_BITS'(hdr_lo_r))
+                                               && (zavail_r > DIM_BITS'(hdr_top_r)))
+  else $error("rev %0d: row walked before its rows are held", INDEX);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");
   a_more_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN && x_r != '0) |-> (more_rows_r == (DIM_BITS'(t_r) < last_t_r)))
+    (state_r == ST_RUN && !row_first) |-> (more_rows_r == (DIM_BITS'(y_r) < last_y_r)))
   else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((start_width >= DIM_BITS'(WORD_PIX))
                && (start_width <= DIM_BITS'(MAX_WIDTH))
-               && (start_height >= DIM_BITS'(2))
-               && !start_height[0]))
+               && (start_height >= DIM_BITS'(2)) && !start_height[0]
+               && (start_out_width >= DIM_BITS'(2 * CELL)) && (start_out_width <= start_width)
+               && (start_out_width[CELL_LOG2:0] == '0)
+               && (start_out_height >= DIM_BITS'(2)) && (start_out_height <= start_height)
+               && !start_out_height[0]))
   else $error("frame size outside the supported range");
   a_row_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    announce_next |-> (announced_r < height_r))
+    announce_next |-> (announced_r < out_rows_r))
   else $error("rev %0d: row announced past the last row of the frame", INDEX);
   a_start_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -399,8 +679,12 @@ module fdb_rev_row
   else $error("rev %0d: map bank changed before the evaluator took the row", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take && (x_r == '0)) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))
+    (take && row_first) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))
   else $error("row entered before its setup time");
+  a_header_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && row_first) |-> (hdr_row_r == DIM_BITS'(y_r)))
+  else $error("rev %0d: row walked with the header of another row", INDEX);
 `endif
 
 endmodule
