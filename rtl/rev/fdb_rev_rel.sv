@@ -268,7 +268,7 @@ module fdb_rev_rel
   else $error("release queue overflow");
   a_push_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> (DIM_BITS'(i_push_lo) >= ptgt_r) && (i_push_lo < Y_BITS'(height_r)))
+    i_push |-> (DIM_BITS'(i_push_lo) >= ptgt_r) && (DIM_BITS'(i_push_lo) < height_r))
   else $error("held row moved backward or past the frame");
   a_ptr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -67,8 +67,6 @@ module fdb_rev_row
   logic   [   DIM_BITS-1:0] out_rows_r;
   logic   [     Y_BITS-1:0] y_r;
   logic   [     X_BITS-1:0] x_r;
-  logic                     cur_ann_r;
-  logic                     next_ann_r;
   logic   [ SETUP_BITS-1:0] setup_r;
   logic   [CREDIT_BITS-1:0] credit_r;
 
@@ -246,7 +244,7 @@ module fdb_rev_row
   logic                       seed_take;
   logic                       hdr_open;
   logic                       seed_open;
-  logic                       first_seed_r;
+  logic                       row_seed_r;
   logic                       pend_valid_r;
   mseed_t                     pend_r;
   logic     [CSETUP_BITS-1:0] cell_setup_r;
@@ -261,7 +259,7 @@ module fdb_rev_row
   assign hdr_open = (state_r == ST_RUN) && !hdr_valid_r && (hdr_count_r != out_rows_r)
                     && push_ready;
   assign seed_open = (state_r == ST_RUN) && !pend_valid_r
-                     && (!first_seed_r || (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)));
+                     && (!row_seed_r || (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)));
   assign o_seed_ready = i_rst_n && (i_seed.head ? hdr_open : seed_open);
   assign hdr_take = i_seed_valid && o_seed_ready && i_seed.head;
   assign seed_take = i_seed_valid && o_seed_ready && !i_seed.head;
@@ -333,12 +331,12 @@ module fdb_rev_row
   // ==========================================================================
   // A seed is held from its take to its cell's first pixel and goes to the
   // evaluator in the cycle it is taken, so the cell before it has already
-  // entered. The first seed of a frame waits out the row setup, so the
-  // evaluator holds the new frame's map before the seed products start.
+  // entered. The first seed of a row waits out the row setup, so the
+  // evaluator holds the announced map before the seed products start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-      first_seed_r <= 1'b0;
+      row_seed_r   <= 1'b0;
       cell_setup_r <= '0;
     end else begin
       if (seed_take) begin
@@ -347,10 +345,10 @@ module fdb_rev_row
         pend_valid_r <= 1'b0;
       end
 
-      if (start) begin
-        first_seed_r <= 1'b1;
+      if (hdr_take) begin
+        row_seed_r <= 1'b1;
       end else if (seed_take) begin
-        first_seed_r <= 1'b0;
+        row_seed_r <= 1'b0;
       end
 
       if (seed_take) begin
@@ -370,27 +368,20 @@ module fdb_rev_row
   // ==========================================================================
   // Pixel walk
   // ==========================================================================
-  logic              row_go;
-  logic              cell_go;
-  logic              row_last;
-  logic              frame_last;
-  logic              announce_next;
-  logic              more_rows_r;
-  logic [Y_BITS-1:0] y_next;
+  logic row_go;
+  logic cell_go;
+  logic row_last;
+  logic frame_last;
 
   assign row_first = (x_r == '0);
-  assign row_go = hdr_valid_r && hdr_ok_r && cur_ann_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
+  assign row_go = hdr_valid_r && hdr_ok_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
   assign cell_go = pend_valid_r && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
   assign take = (state_r == ST_RUN) && (credit_r != '0) && (!row_first || row_go)
                 && ((x_r[CELL_LOG2-1:0] != '0) || cell_go);
   assign row_last = (DIM_BITS'(x_r) == last_x_r);
   assign frame_last = row_last && (DIM_BITS'(y_r) == last_y_r);
-  assign y_next = y_r + 1'b1;
   assign ptr_end = take && row_first && (DIM_BITS'(y_r) == last_y_r);
 
-  // The next row is announced once the current row's first pixel has entered
-  assign announce_next = (state_r == ST_RUN) && cur_ann_r && !next_ann_r && !row_first
-                         && more_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,18 +394,12 @@ module fdb_rev_row
       out_rows_r <= '0;
       y_r        <= '0;
       x_r        <= '0;
-      cur_ann_r  <= 1'b0;
-      next_ann_r <= 1'b0;
       setup_r    <= '0;
     end else begin
-      if (start || announce_next) begin
+      if (hdr_take) begin
         setup_r <= '0;
       end else if (setup_r < SETUP_BITS'(PROJ_ROW_SETUP)) begin
         setup_r <= setup_r + 1'b1;
-      end
-
-      if (announce_next) begin
-        next_ann_r <= 1'b1;
       end
 
       if (start) begin
@@ -426,20 +411,16 @@ module fdb_rev_row
         out_rows_r <= start_out_height;
         y_r        <= '0;
         x_r        <= '0;
-        cur_ann_r  <= 1'b1;
       end
 
       if (take) begin
         x_r <= x_r + 1'b1;
         if (row_last) begin
-          x_r        <= '0;
-          y_r        <= y_next;
-          cur_ann_r  <= next_ann_r || announce_next;
-          next_ann_r <= 1'b0;
+          x_r <= '0;
+          y_r <= y_r + 1'b1;
         end
         if (frame_last) begin
-          state_r   <= ST_DRAIN;
-          cur_ann_r <= 1'b0;
+          state_r <= ST_DRAIN;
         end
       end
 
@@ -455,17 +436,6 @@ module fdb_rev_row
       start_bank_r <= '0;
     end else if (state_r != ST_IDLE) begin
       start_bank_r <= {START_SELECTS{~frame_r[0]}};
-    end
-  end
-
-  // The row check is registered, because the announcement fans out to every
-  // row register of the evaluator. It is a cycle late after y_r or last_y_r
-  // changes, which is harmless because x_r is zero for that cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      more_rows_r <= 1'b0;
-    end else begin
-      more_rows_r <= (DIM_BITS'(y_r) < last_y_r);
     end
   end
 
@@ -533,9 +503,11 @@ module fdb_rev_row
   // ==========================================================================
   // Evaluator row announcement
   // ==========================================================================
-  // The announcement reaches the evaluator a cycle after the row check, from
-  // its own register, because it enables every row register there. The setup
-  // count starts at zero to cover the extra cycle. Each half of a map entry
+  // A row is announced when its header is taken, which falls between the
+  // last seed of the row before and its own first seed. The announcement
+  // leaves from its own register, because it enables every row register of
+  // the evaluator, and the setup count starts at zero to cover the extra
+  // cycle. Each half of a map entry
   // is selected by its own kept copy of the frame bank bit, because the
   // evaluator registers the map every cycle and a single select would drive
   // all 864 map bits.
@@ -552,13 +524,13 @@ module fdb_rev_row
     if (!i_rst_n) begin
       row_valid_r <= 1'b0;
     end else begin
-      row_valid_r <= start || announce_next;
+      row_valid_r <= hdr_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (start || announce_next) begin
-      row_y_r <= start ? '0 : y_next;
+    if (hdr_take) begin
+      row_y_r <= Y_BITS'(hdr_count_r);
     end
     map_bank_r <= {MAP_SELECTS{frame_r[0]}};
   end
@@ -583,19 +555,8 @@ module fdb_rev_row
 `ifndef SYNTHESIS
   localparam int CELLS_BITS = X_BITS - CELL_LOG2 + 1;
 
-  logic [  DIM_BITS-1:0] announced_r;
   logic [CELLS_BITS-1:0] row_seeds_r;
   logic                  hdr_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      announced_r <= '0;
-    end else if (start) begin
-      announced_r <= DIM_BITS'(1);
-    end else if (announce_next) begin
-      announced_r <= announced_r + 1'b1;
-    end
-  end
 
   // Items of a row: one header, then OUT_W / CELL seeds
   logic [CELLS_BITS-1:0] row_cells_r;
@@ -651,10 +612,6 @@ module fdb_rev_row
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");
-  a_more_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN && !row_first) |-> (more_rows_r == (DIM_BITS'(y_r) < last_y_r)))
-  else $error("registered row check differs from the current row");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> ((start_width >= DIM_BITS'(WORD_PIX))
@@ -667,7 +624,7 @@ module fdb_rev_row
   else $error("frame size outside the supported range");
   a_row_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    announce_next |-> (announced_r < out_rows_r))
+    hdr_take |-> (state_r == ST_RUN) && (hdr_count_r < out_rows_r))
   else $error("rev %0d: row announced past the last row of the frame", INDEX);
   a_start_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
