@@ -16,6 +16,7 @@ constexpr int MAP_XY_FRAC    = 28;
 constexpr int MAP_H1_XY_FRAC = 40;
 constexpr int MAP_W_FRAC     = 44;
 constexpr int QDEPTH_MAX     = (1 << 24) - 1;
+constexpr int MESH_FRAC      = 18;
 
 struct Map {
   int64_t h0[9];
@@ -35,8 +36,10 @@ struct Pixel {
   unsigned cb;
   unsigned cr;
   unsigned q;
+  bool     outside = false;
   bool operator==(const Pixel &o) const {
-    return valid == o.valid && y == o.y && cb == o.cb && cr == o.cr && q == o.q;
+    return valid == o.valid && y == o.y && cb == o.cb && cr == o.cr && q == o.q &&
+           outside == o.outside;
   }
 };
 
@@ -84,16 +87,8 @@ inline wide rhu(wide value, int shift) { return (value + (wide(1) << (shift - 1)
 // ==========================================================================
 // Projective evaluation
 // ==========================================================================
-inline Eval evaluate(const Map &m, int x, int y, unsigned d) {
-  wide a[3], b[3];
-  for (int row = 0; row < 3; ++row) {
-    a[row] = wide(m.h0[3 * row]) * x + wide(m.h0[3 * row + 1]) * y + m.h0[3 * row + 2];
-    b[row] = wide(m.h1[3 * row]) * x + wide(m.h1[3 * row + 1]) * y + m.h1[3 * row + 2];
-  }
-  const int extra = MAP_H1_XY_FRAC - MAP_XY_FRAC;
-  wide X = a[0] + ((wide(d) * b[0]) >> extra);
-  wide Y = a[1] + ((wide(d) * b[1]) >> extra);
-  wide W = a[2] + wide(d) * b[2];
+// Homogeneous point (X, Y, W) to a position
+inline Eval project(wide X, wide Y, wide W) {
   Eval e{false, 0, 0, int64_t(W)};
   if (W <= 0) return e;
   int p = leading_one(uint64_t(W));
@@ -111,6 +106,34 @@ inline Eval evaluate(const Map &m, int x, int y, unsigned d) {
   return e;
 }
 
+inline Eval evaluate(const Map &m, int x, int y, unsigned d) {
+  wide a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    a[row] = wide(m.h0[3 * row]) * x + wide(m.h0[3 * row + 1]) * y + m.h0[3 * row + 2];
+    b[row] = wide(m.h1[3 * row]) * x + wide(m.h1[3 * row + 1]) * y + m.h1[3 * row + 2];
+  }
+  const int extra = MAP_H1_XY_FRAC - MAP_XY_FRAC;
+  return project(a[0] + ((wide(d) * b[0]) >> extra), a[1] + ((wide(d) * b[1]) >> extra),
+                 a[2] + wide(d) * b[2]);
+}
+
+// At a mesh position (x, y) with MESH_FRAC fraction bits the sums are kept
+// exact and floored once, after the code term, to the scale of the integer
+// path. For whole-pixel positions this equals evaluate().
+inline Eval evaluate_mesh(const Map &m, int64_t x, int64_t y, unsigned d) {
+  wide a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    a[row] = wide(m.h0[3 * row]) * x + wide(m.h0[3 * row + 1]) * y +
+             (wide(m.h0[3 * row + 2]) << MESH_FRAC);
+    b[row] = wide(m.h1[3 * row]) * x + wide(m.h1[3 * row + 1]) * y +
+             (wide(m.h1[3 * row + 2]) << MESH_FRAC);
+  }
+  const int extra = MAP_H1_XY_FRAC - MAP_XY_FRAC;
+  return project((a[0] + ((wide(d) * b[0]) >> extra)) >> MESH_FRAC,
+                 (a[1] + ((wide(d) * b[1]) >> extra)) >> MESH_FRAC,
+                 (a[2] + wide(d) * b[2]) >> MESH_FRAC);
+}
+
 // ==========================================================================
 // Reverse warp of one eye pixel
 // ==========================================================================
@@ -126,6 +149,9 @@ struct Stats {
   long clamp_bottom = 0;
   long chroma_sites = 0;
   long saturated = 0;
+  long outside = 0;
+  long mesh_drops = 0;
+  long fractional = 0;
 };
 
 inline int clampi(int64_t v, int lo, int hi) { return int(std::min<int64_t>(std::max<int64_t>(v, lo), hi)); }
@@ -138,17 +164,13 @@ inline unsigned bilinear(unsigned fx, unsigned fy, unsigned s00, unsigned s01, u
           fx * fy * s11 + 2048) >> 12;
 }
 
-inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t, unsigned d,
-                  bool &drop, Stats &st) {
+// Samples one pixel whose held rows are lo to top, as mapped by ev
+inline Pixel sample(const Params &prm, const Texture &tex, int band, const Eval &ev, int lo,
+                    int top, bool csite, unsigned d, bool &drop, Stats &st) {
   Pixel hole{false, 0, 0, 0, 0};
   drop = false;
   const int W = tex.width;
   const int H = tex.height;
-  if (d == 0) {
-    ++st.holes_code;
-    return hole;
-  }
-  Eval ev = evaluate(prm.map, x, t, d);
   if (!ev.ok) {
     ++st.holes_eval;
     return hole;
@@ -164,7 +186,7 @@ inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t,
   if (x0 + 1 > W - 1) ++st.clamp_right;
   if (y0 < 0) ++st.clamp_top;
   if (y0 + 1 > H - 1) ++st.clamp_bottom;
-  if (r0 < t - band - 1 || r1 > t + band + 1) {
+  if (r0 < lo - band - 1 || r1 > top + band + 1) {
     ++st.drops_luma;
     drop = true;
     return hole;
@@ -172,7 +194,7 @@ inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t,
   Pixel out{true, 0, 0, 0, 0};
   out.y = bilinear(fx, fy, tex.l(r0, c0), tex.l(r0, c1), tex.l(r1, c0), tex.l(r1, c1));
 
-  if ((x % 2 == 0) && (t % 2 == 0)) {
+  if (csite) {
     ++st.chroma_sites;
     int64_t pc  = (ev.u + 4) >> 3;
     int64_t qc  = (ev.v + 4) >> 3;
@@ -180,7 +202,7 @@ inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t,
     unsigned cfx = unsigned(pc & 63), cfy = unsigned(qc & 63);
     int cc0 = clampi(cx0, 0, W / 2 - 1), cc1 = clampi(cx0 + 1, 0, W / 2 - 1);
     int cr0 = clampi(cy0, 0, H / 2 - 1), cr1 = clampi(cy0 + 1, 0, H / 2 - 1);
-    if (cr0 < floor_div2(t - band - 1) || cr1 > floor_div2(t + band + 1) + 1) {
+    if (cr0 < floor_div2(lo - band - 1) || cr1 > floor_div2(top + band + 1) + 1) {
       ++st.drops_chroma;
       drop = true;
       return hole;
@@ -208,6 +230,56 @@ inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t,
   }
   out.q = unsigned(qv);
   return out;
+}
+
+inline Pixel warp(const Params &prm, const Texture &tex, int band, int x, int t, unsigned d,
+                  bool &drop, Stats &st) {
+  drop = false;
+  if (d == 0) {
+    ++st.holes_code;
+    return Pixel{false, 0, 0, 0, 0};
+  }
+  Eval ev = evaluate(prm.map, x, t, d);
+  return sample(prm, tex, band, ev, t, t, (x % 2 == 0) && (t % 2 == 0), d, drop, st);
+}
+
+// ==========================================================================
+// Reverse warp of one output pixel of a mesh
+// ==========================================================================
+// (px, py) is p with MESH_FRAC fraction bits, lo and top the row's held
+// pinhole rows, and code the eye-view code plane of width x height. Sets
+// mesh_drop for a pixel whose rounded row is not held.
+inline int64_t round_mesh(int64_t v) { return (v + (int64_t(1) << (MESH_FRAC - 1))) >> MESH_FRAC; }
+
+inline Pixel warp_mesh(const Params &prm, const Texture &tex, const std::vector<uint16_t> &code,
+                       int band, int X, int Y, int64_t px, int64_t py, bool lit, int lo, int top,
+                       bool &drop, bool &mesh_drop, Stats &st) {
+  drop = false;
+  mesh_drop = false;
+  const int W = tex.width;
+  const int H = tex.height;
+  int64_t rx = round_mesh(px), ry = round_mesh(py);
+  if (!lit || rx < 0 || rx > W - 1 || ry < 0 || ry > H - 1) {
+    ++st.outside;
+    Pixel out{false, 0, 0, 0, 0};
+    out.outside = true;
+    return out;
+  }
+  if (ry < lo || ry > top) {
+    ++st.mesh_drops;
+    mesh_drop = true;
+    return Pixel{false, 0, 0, 0, 0};
+  }
+  unsigned d = code[size_t(ry) * W + size_t(rx)];
+  if (d == 0) {
+    ++st.holes_code;
+    return Pixel{false, 0, 0, 0, 0};
+  }
+  if ((px & ((int64_t(1) << MESH_FRAC) - 1)) || (py & ((int64_t(1) << MESH_FRAC) - 1))) {
+    ++st.fractional;
+  }
+  Eval ev = evaluate_mesh(prm.map, px, py, d);
+  return sample(prm, tex, band, ev, lo, top, (X % 2 == 0) && (Y % 2 == 0), d, drop, st);
 }
 
 }  // namespace rev_model

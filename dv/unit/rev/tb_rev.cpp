@@ -19,13 +19,26 @@ using namespace rev_model;
 // ============================================================================
 // Build constants
 // ============================================================================
+#ifndef MESH_ROWS
+#define MESH_ROWS 32
+#endif
+
 constexpr int CODE_MAX   = (1 << DEPTH_BITS) - 1;
-constexpr int TEX_ROWS   = (3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16;
+constexpr int TEX_ROWS   = ((3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16) + MESH_ROWS;
 constexpr int TEX_CROWS  = TEX_ROWS / 2;
+constexpr int ZROWS      = MESH_ROWS + 4;
 constexpr int WORD_PIX   = 16;
 constexpr int PIX_BITS   = 10;
 constexpr int MAX_HEIGHT = 2048;
+constexpr int Y_BITS     = 11;
+constexpr int CELL       = 32;
+constexpr int KNOT_FRAC  = 8;
+constexpr int ZRING_LAT  = 2;
 constexpr long WATCHDOG  = 200000;
+
+constexpr int clog2(int n) { return n <= 1 ? 0 : 1 + clog2((n + 1) / 2); }
+constexpr int X_BITS     = clog2(MAX_WIDTH);
+constexpr int ZSLOT_BITS = clog2(ZROWS);
 
 // Reference whose readers are under test
 #ifndef REF
@@ -43,12 +56,143 @@ static bool chance(double p) { return uniform(0.0, 1.0) < p; }
 static int64_t fixed(double value, int frac) { return int64_t(std::llround(std::ldexp(value, frac))); }
 
 // ============================================================================
+// Mesh items
+// ============================================================================
+struct Item {
+  bool head;
+  bool lit;
+  int y_lo, y_hi;
+  int64_t x, y, dx, dy;  // MESH_FRAC fraction bits
+};
+
+struct Knot {
+  int64_t x, y;  // KNOT_FRAC fraction bits
+};
+
+// Knot grid of an output frame, knot (i, j) at output pixel (32 i, 32 j)
+struct Knots {
+  int nk = 0, nkr = 0;
+  std::vector<Knot> k;
+  Knot &at(int i, int j) { return k[size_t(j) * nk + i]; }
+  const Knot &at(int i, int j) const { return k[size_t(j) * nk + i]; }
+};
+
+static Knots make_knots(int out_w, int out_h) {
+  Knots g;
+  g.nk  = out_w / CELL + 1;
+  g.nkr = (out_h + CELL - 1) / CELL + 1;
+  g.k.resize(size_t(g.nk) * g.nkr);
+  return g;
+}
+
+static int64_t round13(int64_t v) { return (v + (int64_t(1) << 12)) >> 13; }
+
+// Interpolates the knots exactly: knot column values with 13 fraction bits
+// down the cell, positions with 18 along the row.
+static std::vector<Item> items_from_knots(const Knots &g, int out_w, int out_h, int height) {
+  std::vector<Item> items;
+  for (int Y = 0; Y < out_h; ++Y) {
+    int j = Y >> 5, fy = Y & 31;
+    std::vector<int64_t> px(g.nk), py(g.nk);
+    int64_t lo = INT64_MAX, hi = INT64_MIN;
+    for (int i = 0; i < g.nk; ++i) {
+      const Knot &a = g.at(i, j), &b = g.at(i, j + 1);
+      px[i] = 32 * a.x + fy * (b.x - a.x);
+      py[i] = 32 * a.y + fy * (b.y - a.y);
+      lo = std::min(lo, round13(py[i]));
+      hi = std::max(hi, round13(py[i]));
+    }
+    Item h{};
+    h.head = true;
+    h.lit  = hi >= 0 && lo <= height - 1;
+    h.y_lo = int(std::min<int64_t>(std::max<int64_t>(lo, 0), height - 1));
+    h.y_hi = int(std::min<int64_t>(std::max<int64_t>(hi, 0), height - 1));
+    items.push_back(h);
+    for (int i = 0; i < out_w / CELL; ++i) {
+      Item s{};
+      s.x  = 32 * px[i];
+      s.y  = 32 * py[i];
+      s.dx = px[i + 1] - px[i];
+      s.dy = py[i + 1] - py[i];
+      items.push_back(s);
+    }
+  }
+  return items;
+}
+
+// The seeds of the disabled mesh, formed without knots
+static std::vector<Item> identity_items(int out_w, int out_h) {
+  std::vector<Item> items;
+  for (int Y = 0; Y < out_h; ++Y) {
+    items.push_back(Item{true, true, Y, Y, 0, 0, 0, 0});
+    for (int i = 0; i < out_w / CELL; ++i) {
+      items.push_back(Item{false, false, 0, 0, int64_t(CELL * i) << MESH_FRAC,
+                           int64_t(Y) << MESH_FRAC, int64_t(1) << MESH_FRAC, 0});
+    }
+  }
+  return items;
+}
+
+enum class MeshKind { OFF, OFFSET, RADIAL, ROLLED, BACK };
+
+// Knots of one kind, in eye-view pixels before the 1/256 scaling
+static Knots kind_knots(MeshKind kind, int out_w, int out_h, int width, int height, double a,
+                        double b) {
+  Knots g = make_knots(out_w, out_h);
+  const double cx = 0.5 * width, cy = 0.5 * height;
+  for (int j = 0; j < g.nkr; ++j) {
+    for (int i = 0; i < g.nk; ++i) {
+      double X = CELL * i, Y = CELL * j, x = X, y = Y;
+      switch (kind) {
+        case MeshKind::OFF:
+          break;
+        case MeshKind::OFFSET:
+          x = X + a;
+          y = Y + b;
+          break;
+        case MeshKind::RADIAL: {
+          // Output centred on the view, scaled by b, barrel term a
+          double u = (X - 0.5 * out_w) * b, v = (Y - 0.5 * out_h) * b;
+          double r2 = (u * u + v * v) / (cy * cy);
+          x = cx + u * (1.0 + a * r2);
+          y = cy + v * (1.0 + a * r2);
+          break;
+        }
+        case MeshKind::ROLLED: {
+          double u = X - 0.5 * out_w, v = Y - 0.5 * out_h;
+          x = cx + u * std::cos(a) - v * std::sin(a);
+          y = cy + u * std::sin(a) + v * std::cos(a);
+          break;
+        }
+        case MeshKind::BACK:
+          // Every third knot row lies b rows above the one before it
+          y = (j % 3 == 2) ? CELL * (j - 1) - b : Y;
+          x = X + a * std::sin(0.05 * Y);
+          break;
+      }
+      bool exact = kind == MeshKind::OFF || kind == MeshKind::OFFSET;
+      g.at(i, j).x = exact ? int64_t(std::llround(x)) << KNOT_FRAC : fixed(x, KNOT_FRAC);
+      g.at(i, j).y = exact ? int64_t(std::llround(y)) << KNOT_FRAC : fixed(y, KNOT_FRAC);
+      if (!exact) {
+        g.at(i, j).x += irand(-40, 40);
+        g.at(i, j).y += irand(-40, 40);
+      }
+    }
+  }
+  return g;
+}
+
+// ============================================================================
 // Frames
 // ============================================================================
 struct Frame {
   Texture tex;
   Params prm[2];
-  std::vector<uint16_t> code[2];
+  std::vector<uint16_t> code[2];  // eye-view codes, the rows of the filtered ring
+  int out_w = 0;
+  int out_h = 0;
+  bool mesh = false;              // reference from the mesh path
+  std::vector<Item> items[2];
   long lbase = 0;
   long cbase = 0;
 };
@@ -112,7 +256,20 @@ static Frame make_frame(int width, int height, double zero_rate, bool behind = f
     f.code[e].resize(size_t(width) * height);
     for (auto &c : f.code[e]) c = chance(zero_rate) ? 0 : uint16_t(irand(1, CODE_MAX));
   }
+  f.out_w = width;
+  f.out_h = height;
+  for (int e = 0; e < 2; ++e) f.items[e] = identity_items(width, height);
   return f;
+}
+
+// Puts a mesh of one kind on eye e, on an output of out_w x out_h
+static void set_mesh(Frame &f, int e, MeshKind kind, int out_w, int out_h, double a = 0.0,
+                     double b = 0.0) {
+  f.mesh  = true;
+  f.out_w = out_w;
+  f.out_h = out_h;
+  Knots g = kind_knots(kind, out_w, out_h, f.tex.width, f.tex.height, a, b);
+  f.items[e] = items_from_knots(g, out_w, out_h, f.tex.height);
 }
 
 // ============================================================================
@@ -121,7 +278,9 @@ static Frame make_frame(int width, int height, double zero_rate, bool behind = f
 struct Options {
   double tex_word_gap  = 0.0;   // idle probability per texture word
   double tex_late      = 0.0;   // probability that a row arrives late
-  double med_gap       = 0.0;   // idle probability on the post-filter stream
+  double item_gap      = 0.0;   // idle probability on the mesh item stream
+  double ring_late     = 0.0;   // probability that a filtered row arrives late
+  int    ring_row_gap  = 0;     // idle cycles after each filtered row
   bool   backpressure  = false;
   long   reset_after   = -1;    // outputs of eye 0 before a reset in mid-frame
   int    reset_cycles  = 1;
@@ -132,12 +291,35 @@ struct Result {
   long failed = 0;
 };
 
+// Filtered depth ring of one reader: rows written in order into slot
+// row % ZROWS, row r only once r < release + ZROWS.
+struct Ring {
+  std::vector<uint16_t> data;
+  std::vector<long> slot_row;
+  long next_row = 0;
+  long total = 0;
+  long gap = 0;
+  struct Read {
+    long due;
+    unsigned code;
+  };
+  std::deque<Read> reads;
+  void clear() {
+    data.assign(size_t(ZROWS) * MAX_WIDTH, 0);
+    slot_row.assign(ZROWS, -1);
+    next_row = 0;
+    gap = 0;
+    reads.clear();
+  }
+};
+
 class Bench {
  public:
   Bench() : ctx_(new VerilatedContext), top_(new Vtb_rev_top(ctx_.get())) {}
 
   Result result;
-  Stats stats;
+  Stats stats;       // frames with the mesh disabled
+  Stats mesh_stats;  // frames with a mesh
   long cycle = 0;
   char rate_text[160] = "rev: throughput not measured";
 
@@ -172,32 +354,34 @@ class Bench {
     opt_    = opt;
     start_run();
     long idle = 0;
-    long first_take = -1, last_take = -1, takes = 0, last_pop = -1;
+    long first_take = -1, last_pop = -1;
     while (!done()) {
       top_->i_rst_n = 1;
       drive_cfg();
       drive_tex();
-      drive_med();
+      drive_ring();
+      drive_items();
       drive_ready();
       top_->eval();
 
       bool progress = false;
       for (int e = 0; e < 2; ++e) {
-        if ((top_->i_med_valid >> e & 1) && (top_->o_med_ready >> e & 1)) {
-          med_taken(e);
+        if ((top_->i_item_valid >> e & 1) && (top_->o_item_ready >> e & 1)) {
+          item_taken(e);
           progress = true;
-          if (e == 0) {
-            if (first_take < 0) first_take = cycle;
-            last_take = cycle;
-            ++takes;
-          }
+          if (e == 0 && first_take < 0) first_take = cycle;
         }
         if ((top_->o_pix_valid >> e & 1) && (top_->i_pix_ready >> e & 1)) {
           check_pixel(e);
           progress = true;
           if (e == 0) last_pop = cycle;
         }
-        if (top_->o_win_drop >> e & 1) check_drop(e, top_->o_win_drop_bank >> e & 1);
+        if (top_->o_win_drop >> e & 1) check_event(e, drops_[e], top_->o_win_drop_bank >> e & 1,
+                                                   "window drop");
+        if (top_->o_mesh_drop >> e & 1) check_event(e, mesh_drops_[e],
+                                                    top_->o_mesh_drop_bank >> e & 1, "mesh drop");
+        if (top_->o_zr_en >> e & 1) ring_read(e);
+        check_releases(e);
       }
       tick();
       if (ctx_->gotFinish() || ctx_->gotError()) {
@@ -222,15 +406,18 @@ class Bench {
         std::printf("rev: eye %d missed %zu window drop pulses\n", e, drops_[e].size());
         ++result.failed;
       }
+      if (!mesh_drops_[e].empty()) {
+        std::printf("rev: eye %d missed %zu mesh drop pulses\n", e, mesh_drops_[e].size());
+        ++result.failed;
+      }
     }
+    drain_releases();
     if (rate) {
       long pixels = 0;
-      for (auto &f : frames_) pixels += long(f.tex.width) * f.tex.height;
+      for (auto &f : frames_) pixels += long(f.out_w) * f.out_h;
       std::snprintf(rate_text, sizeof rate_text,
-                    "rev: eye 0 entry %.4f pixels per clock over %ld cycles, "
-                    "end to end %.4f pixels per clock",
-                    double(takes) / double(last_take - first_take + 1),
-                    last_take - first_take + 1, double(pixels) / double(last_pop - first_take + 1));
+                    "rev: eye 0 %.4f pixels per clock end to end over %ld cycles",
+                    double(pixels) / double(last_pop - first_take + 1), last_pop - first_take + 1);
       *rate = double(pixels) / double(last_pop - first_take + 1);
     }
     return true;
@@ -266,10 +453,17 @@ class Bench {
   int  busy_word_ = 0;
   long gap_ = 0;
 
-  // Post-filter stream state, per eye
-  size_t med_frame_[2] = {0, 0};
-  size_t med_index_[2] = {0, 0};
-  bool   med_valid_[2] = {false, false};
+  // Mesh item streams and rings, per eye
+  size_t item_frame_[2] = {0, 0};
+  size_t item_index_[2] = {0, 0};
+  bool   item_valid_[2] = {false, false};
+  int    head_frame_[2] = {-1, -1};      // frame of the last header taken
+  int    head_row_[2] = {-1, -1};        // its output row
+  int    held_lo_[2] = {0, 0};           // lo of the newest lit row of that frame
+  Ring   ring_[2];
+  uint64_t last_release_[2] = {0, 0};
+  uint64_t last_lneed_[2] = {0, 0};
+  uint64_t last_cneed_[2] = {0, 0};
 
   // Expected outputs
   struct Expect {
@@ -278,6 +472,7 @@ class Bench {
   };
   std::deque<Expect> expect_[2];
   std::deque<int> drops_[2];
+  std::deque<int> mesh_drops_[2];
   std::vector<long> remaining_[2];
   long popped_[2] = {0, 0};
 
@@ -297,16 +492,26 @@ class Bench {
   void clear_inputs() {
     top_->i_cfg_we     = 0;
     top_->i_tex_wvalid = 0;
-    top_->i_med_valid  = 0;
+    top_->i_item_valid = 0;
     top_->i_pix_ready  = 0;
+    top_->i_zr_rows    = 0;
+    top_->i_zr_code    = 0;
+    for (int e = 0; e < 2; ++e) ring_[e].clear();
   }
 
   void dump_state() {
-    std::printf("  lfree %u cfree %u, written luma %ld CbCr %ld, med frame %zu/%zu index %zu/%zu, "
-                "expected left %zu %zu\n",
-                top_->o_lfree, top_->o_cfree, lrow_next_, crow_next_, med_frame_[0], med_frame_[1],
-                med_index_[0], med_index_[1], expect_[0].size(), expect_[1].size());
+    std::printf("  lfree %u cfree %u, written luma %ld CbCr %ld, items frame %zu/%zu index %zu/%zu, "
+                "ring rows %ld %ld, releases %lu %lu, expected left %zu %zu\n",
+                top_->o_lfree, top_->o_cfree, lrow_next_, crow_next_, item_frame_[0],
+                item_frame_[1], item_index_[0], item_index_[1], ring_[0].next_row,
+                ring_[1].next_row, (unsigned long)release(0), (unsigned long)release(1),
+                expect_[0].size(), expect_[1].size());
   }
+
+  uint64_t field(uint64_t packed, int e, int bits) const {
+    return (packed >> (e * bits)) & ((uint64_t(1) << bits) - 1);
+  }
+  uint64_t release(int e) const { return field(top_->o_zr_release, e, 32); }
 
   void start_run() {
     lrow_next_ = crow_next_ = 0;
@@ -324,29 +529,65 @@ class Bench {
     top_->i_tex_rows  = 0;
     top_->i_tex_crows = 0;
     for (int e = 0; e < 2; ++e) {
-      med_frame_[e] = med_index_[e] = 0;
-      med_valid_[e] = false;
+      item_frame_[e] = item_index_[e] = 0;
+      item_valid_[e] = false;
+      head_frame_[e] = head_row_[e] = -1;
+      held_lo_[e] = 0;
+      ring_[e].clear();
+      ring_[e].total = lb;
+      last_release_[e] = last_lneed_[e] = last_cneed_[e] = 0;
       expect_[e].clear();
       drops_[e].clear();
+      mesh_drops_[e].clear();
       popped_[e] = 0;
       remaining_[e].assign(frames_.size(), 0);
     }
-    // Expected results of every frame
     for (size_t n = 0; n < frames_.size(); ++n) {
-      const Frame &f = frames_[n];
-      for (int e = 0; e < 2; ++e) {
-        for (int t = 0; t < f.tex.height; ++t) {
-          for (int x = 0; x < f.tex.width; ++x) {
-            bool drop;
-            Pixel p = warp(f.prm[e], f.tex, BAND, x, t, f.code[e][size_t(t) * f.tex.width + x],
-                           drop, stats);
-            expect_[e].push_back({p, int(n), x, t});
-            if (drop) drops_[e].push_back(int(n % 2));
-          }
+      for (int e = 0; e < 2; ++e) expect_frame(int(n), e);
+    }
+  }
+
+  // Expected results of one frame and eye. Without a mesh the release 1.0
+  // warp gives them, with one the mesh path with the held-row rule.
+  void expect_frame(int n, int e) {
+    const Frame &f = frames_[n];
+    if (!f.mesh) {
+      for (int t = 0; t < f.tex.height; ++t) {
+        for (int x = 0; x < f.tex.width; ++x) {
+          bool drop;
+          Pixel p = warp(f.prm[e], f.tex, BAND, x, t, f.code[e][size_t(t) * f.tex.width + x],
+                         drop, stats);
+          expect_[e].push_back({p, n, x, t});
+          if (drop) drops_[e].push_back(n % 2);
         }
-        remaining_[e][n] = long(f.tex.width) * f.tex.height;
+      }
+      remaining_[e][n] = long(f.tex.width) * f.tex.height;
+      return;
+    }
+    size_t k = 0;
+    int rel_prev = 0;
+    for (int Y = 0; Y < f.out_h; ++Y) {
+      const Item &h = f.items[e][k++];
+      int lo = 0, top = -1;
+      if (h.lit) {
+        lo  = std::max(h.y_lo, rel_prev);
+        top = std::min(h.y_hi, lo + ZROWS - 1);
+        rel_prev = lo;
+      }
+      for (int c = 0; c < f.out_w / CELL; ++c) {
+        const Item &s = f.items[e][k++];
+        for (int i = 0; i < CELL; ++i) {
+          int X = CELL * c + i;
+          bool drop, mesh_drop;
+          Pixel p = warp_mesh(f.prm[e], f.tex, f.code[e], BAND, X, Y, s.x + i * s.dx,
+                              s.y + i * s.dy, h.lit, lo, top, drop, mesh_drop, mesh_stats);
+          expect_[e].push_back({p, n, X, Y});
+          if (drop) drops_[e].push_back(n % 2);
+          if (mesh_drop) mesh_drops_[e].push_back(n % 2);
+        }
       }
     }
+    remaining_[e][n] = long(f.out_w) * f.out_h;
   }
 
   bool done() const { return expect_[0].empty() && expect_[1].empty(); }
@@ -360,6 +601,8 @@ class Bench {
     cfg_.push_back({base + 2, uint64_t(f.tex.width)});
     cfg_.push_back({base + 3, uint64_t(f.tex.height)});
     cfg_.push_back({base + 4, f.prm[0].g});
+    cfg_.push_back({base + 5, uint64_t(f.out_w)});
+    cfg_.push_back({base + 6, uint64_t(f.out_h)});
     for (int e = 0; e < 2; ++e) {
       // Reverse map index 2e + REF; g is shared by the frame's maps
       const int map = 2 * e + REF;
@@ -461,28 +704,163 @@ class Bench {
   }
 
   // ------------------------------------------------------------------------
-  // Post-filter streams and output backpressure
+  // Filtered depth rings: a whole row is written in one clock when its slot
+  // is free, and codes return ZRING_LAT clocks after the read
   // ------------------------------------------------------------------------
-  void drive_med() {
-    unsigned valid = 0, codes = 0;
+  void drive_ring() {
+    uint64_t rows = 0, codes = 0;
     for (int e = 0; e < 2; ++e) {
-      if (!med_valid_[e] && med_frame_[e] < frames_.size()) {
-        med_valid_[e] = !(opt_.med_gap > 0 && chance(opt_.med_gap));
+      Ring &r = ring_[e];
+      unsigned code = 0;
+      while (!r.reads.empty() && r.reads.front().due <= cycle) {
+        if (r.reads.front().due == cycle) code = r.reads.front().code;
+        r.reads.pop_front();
       }
-      if (med_valid_[e]) {
-        valid |= 1u << e;
-        codes |= unsigned(frames_[med_frame_[e]].code[e][med_index_[e]]) << (e * DEPTH_BITS);
+      codes |= uint64_t(code) << (e * DEPTH_BITS);
+      if (r.gap > 0) {
+        --r.gap;
+      } else if (r.next_row < r.total && r.next_row < long(release(e)) + ZROWS) {
+        int local;
+        const Frame *f = frame_of(r.next_row, false, local);
+        int slot = int(r.next_row % ZROWS);
+        if (r.slot_row[slot] >= long(release(e))) {
+          std::printf("rev: eye %d ring row %ld overwritten while held\n", e, r.slot_row[slot]);
+          ++result.failed;
+        }
+        for (int x = 0; x < f->tex.width; ++x) {
+          r.data[size_t(slot) * MAX_WIDTH + x] = f->code[e][size_t(local) * f->tex.width + x];
+        }
+        r.slot_row[slot] = r.next_row++;
+        r.gap = opt_.ring_row_gap;
+        if (opt_.ring_late > 0 && chance(opt_.ring_late)) r.gap += irand(200, 3000);
       }
+      rows |= uint64_t(uint32_t(r.next_row)) << (32 * e);
     }
-    top_->i_med_valid = valid;
-    top_->i_med_code  = codes;
+    top_->i_zr_rows = rows;
+    top_->i_zr_code = codes;
   }
 
-  void med_taken(int e) {
-    med_valid_[e] = false;
-    if (++med_index_[e] == frames_[med_frame_[e]].code[e].size()) {
-      med_index_[e] = 0;
-      ++med_frame_[e];
+  void ring_read(int e) {
+    Ring &r = ring_[e];
+    int slot = int(field(top_->o_zr_slot, e, ZSLOT_BITS));
+    int x = int(field(top_->o_zr_x, e, X_BITS));
+    long rows = long(field(top_->i_zr_rows, e, 32));
+    if (slot >= ZROWS || r.slot_row[slot] < 0 || r.slot_row[slot] >= rows ||
+        r.slot_row[slot] < long(release(e))) {
+      std::printf("rev: eye %d ring read of slot %d holding row %ld, rows %ld release %lu\n", e,
+                  slot, slot < ZROWS ? r.slot_row[slot] : -1, rows, (unsigned long)release(e));
+      ++result.failed;
+      r.reads.push_back({cycle + ZRING_LAT, 0});
+      return;
+    }
+    r.reads.push_back({cycle + ZRING_LAT, r.data[size_t(slot) * MAX_WIDTH + x]});
+  }
+
+  // Releases and needs never go back, never pass the held rows of the newest
+  // header, and never pass the end of its frame.
+  void check_releases(int e) {
+    uint64_t rel = release(e);
+    uint64_t lneed = field(top_->o_lneed, e, 32), cneed = field(top_->o_cneed, e, 32);
+    if (int32_t(rel - last_release_[e]) < 0 || int32_t(lneed - last_lneed_[e]) < 0 ||
+        int32_t(cneed - last_cneed_[e]) < 0) {
+      std::printf("rev: eye %d release moved backward at cycle %ld\n", e, cycle);
+      ++result.failed;
+    }
+    last_release_[e] = rel;
+    last_lneed_[e] = lneed;
+    last_cneed_[e] = cneed;
+    int n = head_frame_[e];
+    if (n < 0) {
+      if (rel != 0 && frames_.size() && long(rel) > frames_[0].lbase) {
+        std::printf("rev: eye %d release before any header\n", e);
+        ++result.failed;
+      }
+      return;
+    }
+    const Frame &f = frames_[n];
+    bool last = head_row_[e] == f.out_h - 1;
+    long zlimit = f.lbase + (last ? f.tex.height : held_lo_[e]);
+    long llimit = last ? f.lbase + f.tex.height : f.lbase + std::max(0, held_lo_[e] - BAND - 1);
+    long climit = last ? f.cbase + f.tex.height / 2
+                       : f.cbase + std::max(0, (held_lo_[e] - BAND - 1) >> 1);
+    if (long(rel) > zlimit || long(lneed) > llimit || long(cneed) > climit) {
+      std::printf("rev: eye %d frame %d row %d: release %lu need %lu %lu past %ld %ld %ld\n", e, n,
+                  head_row_[e], (unsigned long)rel, (unsigned long)lneed, (unsigned long)cneed,
+                  zlimit, llimit, climit);
+      ++result.failed;
+    }
+  }
+
+  // Every row of the run is released once the last frame has ended
+  void drain_releases() {
+    for (int i = 0; i < 4 * MAX_HEIGHT + 200; ++i) {
+      bool all = true;
+      for (int e = 0; e < 2; ++e) {
+        all = all && long(release(e)) == lrows_total_ &&
+              long(field(top_->o_lneed, e, 32)) == lrows_total_ &&
+              long(field(top_->o_cneed, e, 32)) == crows_total_;
+      }
+      if (all) {
+        ++result.passed;
+        return;
+      }
+      top_->i_item_valid = 0;
+      top_->i_tex_wvalid = 0;
+      top_->eval();
+      for (int e = 0; e < 2; ++e) check_releases(e);
+      tick();
+    }
+    std::printf("rev: rows not all released at the end, release %lu %lu of %ld\n",
+                (unsigned long)release(0), (unsigned long)release(1), lrows_total_);
+    ++result.failed;
+  }
+
+  // ------------------------------------------------------------------------
+  // Mesh item streams and output backpressure
+  // ------------------------------------------------------------------------
+  void drive_items() {
+    unsigned valid = 0, head = 0, lit = 0;
+    uint64_t ylo = 0, yhi = 0, x = 0, y = 0, dx = 0, dy = 0;
+    for (int e = 0; e < 2; ++e) {
+      if (!item_valid_[e] && item_frame_[e] < frames_.size()) {
+        item_valid_[e] = !(opt_.item_gap > 0 && chance(opt_.item_gap));
+      }
+      if (!item_valid_[e]) continue;
+      const Item &it = frames_[item_frame_[e]].items[e][item_index_[e]];
+      valid |= 1u << e;
+      head |= unsigned(it.head) << e;
+      lit |= unsigned(it.lit) << e;
+      ylo |= uint64_t(it.y_lo) << (e * Y_BITS);
+      yhi |= uint64_t(it.y_hi) << (e * Y_BITS);
+      x |= uint64_t(uint32_t(it.x)) << (32 * e);
+      y |= uint64_t(uint32_t(it.y)) << (32 * e);
+      dx |= uint64_t(uint32_t(it.dx)) << (32 * e);
+      dy |= uint64_t(uint32_t(it.dy)) << (32 * e);
+    }
+    top_->i_item_valid = valid;
+    top_->i_item_head  = head;
+    top_->i_item_lit   = lit;
+    top_->i_item_y_lo  = ylo;
+    top_->i_item_y_hi  = yhi;
+    top_->i_item_x     = x;
+    top_->i_item_y     = y;
+    top_->i_item_dx    = dx;
+    top_->i_item_dy    = dy;
+  }
+
+  void item_taken(int e) {
+    const Frame &f = frames_[item_frame_[e]];
+    const Item &it = f.items[e][item_index_[e]];
+    if (it.head) {
+      if (head_frame_[e] != int(item_frame_[e])) held_lo_[e] = 0;
+      head_frame_[e] = int(item_frame_[e]);
+      head_row_[e] = int(item_index_[e] / (1 + f.out_w / CELL));
+      if (it.lit) held_lo_[e] = std::max(held_lo_[e], it.y_lo);
+    }
+    item_valid_[e] = false;
+    if (++item_index_[e] == f.items[e].size()) {
+      item_index_[e] = 0;
+      ++item_frame_[e];
     }
   }
 
@@ -506,11 +884,12 @@ class Bench {
   // ------------------------------------------------------------------------
   void check_pixel(int e) {
     Pixel got;
-    got.valid = top_->o_pix_v >> e & 1;
-    got.y     = (top_->o_pix_y >> (e * PIX_BITS)) & 1023;
-    got.cb    = (top_->o_pix_cb >> (e * PIX_BITS)) & 1023;
-    got.cr    = (top_->o_pix_cr >> (e * PIX_BITS)) & 1023;
-    got.q     = unsigned((top_->o_pix_q >> (e * 24)) & 0xFFFFFF);
+    got.valid   = top_->o_pix_v >> e & 1;
+    got.outside = top_->o_pix_outside >> e & 1;
+    got.y       = (top_->o_pix_y >> (e * PIX_BITS)) & 1023;
+    got.cb      = (top_->o_pix_cb >> (e * PIX_BITS)) & 1023;
+    got.cr      = (top_->o_pix_cr >> (e * PIX_BITS)) & 1023;
+    got.q       = unsigned((top_->o_pix_q >> (e * 24)) & 0xFFFFFF);
     ++popped_[e];
     if (expect_[e].empty()) {
       std::printf("rev: eye %d produced a pixel beyond the frames\n", e);
@@ -525,26 +904,27 @@ class Bench {
       return;
     }
     if (++result.failed <= 10) {
-      std::printf("rev: eye %d frame %d pixel (%d, %d): got v%d y%u cb%u cr%u q%u, "
-                  "expected v%d y%u cb%u cr%u q%u\n",
-                  e, ex.frame, ex.x, ex.t, got.valid, got.y, got.cb, got.cr, got.q,
-                  ex.pixel.valid, ex.pixel.y, ex.pixel.cb, ex.pixel.cr, ex.pixel.q);
+      std::printf("rev: eye %d frame %d pixel (%d, %d): got o%d v%d y%u cb%u cr%u q%u, "
+                  "expected o%d v%d y%u cb%u cr%u q%u\n",
+                  e, ex.frame, ex.x, ex.t, got.outside, got.valid, got.y, got.cb, got.cr, got.q,
+                  ex.pixel.outside, ex.pixel.valid, ex.pixel.y, ex.pixel.cb, ex.pixel.cr,
+                  ex.pixel.q);
     }
   }
 
-  void check_drop(int e, int bank) {
-    if (drops_[e].empty()) {
-      std::printf("rev: eye %d window drop pulse not expected\n", e);
+  void check_event(int e, std::deque<int> &expected, int bank, const char *what) {
+    if (expected.empty()) {
+      std::printf("rev: eye %d %s pulse not expected\n", e, what);
       ++result.failed;
       return;
     }
-    if (drops_[e].front() != bank) {
-      std::printf("rev: eye %d window drop on bank %d, expected %d\n", e, bank, drops_[e].front());
+    if (expected.front() != bank) {
+      std::printf("rev: eye %d %s on bank %d, expected %d\n", e, what, bank, expected.front());
       ++result.failed;
     } else {
       ++result.passed;
     }
-    drops_[e].pop_front();
+    expected.pop_front();
   }
 };
 
@@ -554,6 +934,25 @@ class Bench {
 static int random_width() {
   int steps = std::min(MAX_WIDTH, 256) / 64;
   return 64 * irand(1, steps);
+}
+
+// Identity seeds formed from knots equal the seeds of the disabled mesh
+static bool identity_check() {
+  for (int w : {64, 128}) {
+    for (int h : {2, 34, 64}) {
+      Knots g = kind_knots(MeshKind::OFF, w, h, w, h, 0.0, 0.0);
+      std::vector<Item> a = items_from_knots(g, w, h, h), b = identity_items(w, h);
+      for (size_t k = 0; k < a.size(); ++k) {
+        const Item &p = a[k], &q = b[k];
+        if (p.head != q.head || p.lit != q.lit || p.y_lo != q.y_lo || p.y_hi != q.y_hi ||
+            p.x != q.x || p.y != q.y || p.dx != q.dx || p.dy != q.dy) {
+          std::printf("rev: identity knots give other seeds at item %zu of %dx%d\n", k, w, h);
+          return false;
+        }
+      }
+    }
+  }
+  return true;
 }
 
 int main(int argc, char **argv) {
@@ -567,8 +966,9 @@ int main(int argc, char **argv) {
     std::printf("rev: reciprocal seed table wrong in the model\n");
     return 1;
   }
+  if (!identity_check()) ++bench.result.failed;
 
-  // Throughput with texture ahead and no backpressure
+  // Throughput with texture and filtered rows ahead and no backpressure
   bench.reset(4);
   double rate = 0.0;
   {
@@ -580,7 +980,8 @@ int main(int argc, char **argv) {
   // Random traffic with late rows, gaps and backpressure, frames back to back
   opt.tex_word_gap = 0.15;
   opt.tex_late     = 0.03;
-  opt.med_gap      = 0.2;
+  opt.item_gap     = 0.2;
+  opt.ring_late    = 0.01;
   opt.backpressure = true;
   for (int round = 0; round < 2; ++round) {
     std::vector<Frame> frames;
@@ -620,11 +1021,56 @@ int main(int argc, char **argv) {
       ++bench.result.failed;
     }
   }
+
+  // Meshes: identity on a smaller output, whole-pixel offsets (one past the
+  // ring), then fractional radial, rolled and backward meshes, back to back
+  {
+    const int w = std::min(MAX_WIDTH, 256), h = 2 * (BAND + 24);
+    std::vector<Frame> frames;
+    Frame f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::OFF, w - 64, h - 6);
+    set_mesh(f, 1, MeshKind::OFF, w - 64, h - 6);
+    frames.push_back(f);
+    f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::OFFSET, w, h, 8.0, 3.0);
+    set_mesh(f, 1, MeshKind::OFFSET, w, h, -40.0, ZROWS + 4);
+    frames.push_back(f);
+    f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::RADIAL, w, h, 0.03, 0.9);
+    set_mesh(f, 1, MeshKind::ROLLED, w, h, 0.04);
+    frames.push_back(f);
+    f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::BACK, w, h, 1.5, 10.0);
+    set_mesh(f, 1, MeshKind::ROLLED, w, h, std::asin(double(ZROWS + 6) / w));
+    frames.push_back(f);
+    bench.reset(2);
+    bench.run(frames, opt);
+  }
+
+  // A large vertical offset moves the releases by many rows at once, and a
+  // minifying mesh walks a small output over a tall view
+  {
+    const int w = 64, h = 2 * (BAND + 300);
+    std::vector<Frame> frames;
+    Frame f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::OFFSET, w, h, 0.0, 512.0);
+    set_mesh(f, 1, MeshKind::OFFSET, w, h, 3.0, 100.0);
+    frames.push_back(f);
+    f = make_frame(w, h, 0.05);
+    set_mesh(f, 0, MeshKind::RADIAL, w, 64, -0.02, 3.5);
+    set_mesh(f, 1, MeshKind::OFFSET, w, 64, 0.0, 400.0);
+    frames.push_back(f);
+    Options slow = opt;
+    slow.ring_row_gap = w / 2;
+    bench.reset(2);
+    bench.run(frames, slow);
+  }
   bench.finish();
 
   // Every reachable case must have been exercised. A CbCr window drop cannot
-  // occur, because the CbCr window covers the luma window.
+  // occur without a mesh, because the CbCr window covers the luma window.
   const Stats &s = bench.stats;
+  const Stats &m = bench.mesh_stats;
   if (s.drops_chroma != 0) {
     std::printf("rev: the model dropped a pixel for its CbCr window alone\n");
     ++bench.result.failed;
@@ -633,9 +1079,15 @@ int main(int argc, char **argv) {
               "right %ld top %ld bottom %ld, chroma sites %ld, saturated %ld\n",
               s.holes_code, s.holes_eval, s.holes_den, s.drops_luma, s.drops_chroma, s.clamp_left,
               s.clamp_right, s.clamp_top, s.clamp_bottom, s.chroma_sites, s.saturated);
+  std::printf("rev: mesh outside %ld, mesh drops %ld, fractional %ld, holes code %ld eval %ld, "
+              "drops luma %ld chroma %ld, chroma sites %ld\n",
+              m.outside, m.mesh_drops, m.fractional, m.holes_code, m.holes_eval, m.drops_luma,
+              m.drops_chroma, m.chroma_sites);
   long missing = (s.holes_code == 0) + (s.holes_eval == 0) + (s.holes_den == 0) +
                  (s.drops_luma == 0) + (s.clamp_left == 0) +
-                 (s.clamp_right == 0) + (s.clamp_top == 0) + (s.clamp_bottom == 0);
+                 (s.clamp_right == 0) + (s.clamp_top == 0) + (s.clamp_bottom == 0) +
+                 (m.outside == 0) + (m.mesh_drops == 0) + (m.fractional == 0) +
+                 (m.drops_luma == 0) + (m.chroma_sites == 0);
   if (missing) {
     std::printf("rev: %ld cases not exercised\n", missing);
     bench.result.failed += missing;

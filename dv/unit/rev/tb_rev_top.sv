@@ -25,25 +25,45 @@ module tb_rev_top
     output logic [     ROW_BITS-1:0] o_lfree,
     output logic [     ROW_BITS-1:0] o_cfree,
 
-    input  logic [1:0]                 i_med_valid,
-    output logic [1:0]                 o_med_ready,
-    input  logic [1:0][DEPTH_BITS-1:0] i_med_code,
+    input  logic [1:0]                i_item_valid,
+    output logic [1:0]                o_item_ready,
+    input  logic [1:0]                i_item_head,
+    input  logic [1:0]                i_item_lit,
+    input  logic [1:0][   Y_BITS-1:0] i_item_y_lo,
+    input  logic [1:0][   Y_BITS-1:0] i_item_y_hi,
+    input  logic [1:0][MPOS_BITS-1:0] i_item_x,
+    input  logic [1:0][MPOS_BITS-1:0] i_item_y,
+    input  logic [1:0][MPOS_BITS-1:0] i_item_dx,
+    input  logic [1:0][MPOS_BITS-1:0] i_item_dy,
+
+    output logic [1:0]                 o_zr_en,
+    output logic [1:0][ZSLOT_BITS-1:0] o_zr_slot,
+    output logic [1:0][    X_BITS-1:0] o_zr_x,
+    input  logic [1:0][DEPTH_BITS-1:0] i_zr_code,
+    input  logic [1:0][  ROW_BITS-1:0] i_zr_rows,
+    output logic [1:0][  ROW_BITS-1:0] o_zr_release,
+    output logic [1:0][  ROW_BITS-1:0] o_lneed,
+    output logic [1:0][  ROW_BITS-1:0] o_cneed,
 
     output logic [1:0]                  o_pix_valid,
     input  logic [1:0]                  i_pix_ready,
     output logic [1:0]                  o_pix_v,
+    output logic [1:0]                  o_pix_outside,
     output logic [1:0][   PIX_BITS-1:0] o_pix_y,
     output logic [1:0][   PIX_BITS-1:0] o_pix_cb,
     output logic [1:0][   PIX_BITS-1:0] o_pix_cr,
     output logic [1:0][QDEPTH_BITS-1:0] o_pix_q,
     output logic [1:0]                  o_win_drop,
-    output logic [1:0]                  o_win_drop_bank
+    output logic [1:0]                  o_win_drop_bank,
+    output logic [1:0]                  o_mesh_drop,
+    output logic [1:0]                  o_mesh_drop_bank
 );
 
   // ==========================================================================
   // Table banks from a word-addressed configuration store
   // ==========================================================================
   // Per bank of 64 words: 0 valid, 1 seq, 2 width, 3 height, 4 g,
+  // 5 output width, 6 output height,
   // 8 + 2k c0 and 9 + 2k c1 of reverse map k, 16 + 18m the map of eye m
   // (reverse map index 2m + REF), base entries then increments. The other
   // reference's maps stay zero.
@@ -68,12 +88,14 @@ module tb_rev_top
   /* verilator lint_off WIDTHCONCAT */
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank[b]            = '0;
-      bank[b].valid      = cfg_r[64*b][0];
-      bank[b].job.seq    = SEQ_BITS'(cfg_r[64*b+1]);
-      bank[b].job.width  = DIM_BITS'(cfg_r[64*b+2]);
-      bank[b].job.height = DIM_BITS'(cfg_r[64*b+3]);
-      bank[b].g          = G_BITS'(cfg_r[64*b+4]);
+      bank[b]                = '0;
+      bank[b].valid          = cfg_r[64*b][0];
+      bank[b].job.seq        = SEQ_BITS'(cfg_r[64*b+1]);
+      bank[b].job.width      = DIM_BITS'(cfg_r[64*b+2]);
+      bank[b].job.height     = DIM_BITS'(cfg_r[64*b+3]);
+      bank[b].job.out_width  = DIM_BITS'(cfg_r[64*b+5]);
+      bank[b].job.out_height = DIM_BITS'(cfg_r[64*b+6]);
+      bank[b].g              = G_BITS'(cfg_r[64*b+4]);
       for (int k = 0; k < 4; k++) begin
         bank[b].qc[k].c0 = MAP_BITS'(cfg_r[64*b+8+2*k]);
         bank[b].qc[k].c1 = MAP_BITS'(cfg_r[64*b+9+2*k]);
@@ -124,32 +146,57 @@ module tb_rev_top
   );
 
   for (genvar eye = 0; eye < 2; eye++) begin : g_eye
+    mitem_t item;
+
+    always_comb begin
+      item            = '0;
+      item.head       = i_item_head[eye];
+      item.range.lit  = i_item_lit[eye];
+      item.range.y_lo = i_item_y_lo[eye];
+      item.range.y_hi = i_item_y_hi[eye];
+      item.seed.x     = i_item_x[eye];
+      item.seed.y     = i_item_y[eye];
+      item.seed.dx    = i_item_dx[eye];
+      item.seed.dy    = i_item_dy[eye];
+    end
+
     fdb_rev #(
         .INDEX(2 * eye + REF)
     ) u_rev (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_bank         (bank),
-        .i_med_valid    (i_med_valid[eye]),
-        .o_med_ready    (o_med_ready[eye]),
-        .i_med_code     (i_med_code[eye]),
-        .o_pix_valid    (o_pix_valid[eye]),
-        .i_pix_ready    (i_pix_ready[eye]),
-        .o_pix          (pix[eye]),
-        .o_win_drop     (o_win_drop[eye]),
-        .o_win_drop_bank(o_win_drop_bank[eye]),
-        .o_tex_req      (req[eye]),
-        .i_tex_rsp      (rsp[eye]),
-        .o_tex_need     (need[eye]),
-        .i_tex_rows     (rows),
-        .i_tex_crows    (crows)
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_bank          (bank),
+        .i_seed_valid    (i_item_valid[eye]),
+        .o_seed_ready    (o_item_ready[eye]),
+        .i_seed          (item),
+        .o_zr_en         (o_zr_en[eye]),
+        .o_zr_slot       (o_zr_slot[eye]),
+        .o_zr_x          (o_zr_x[eye]),
+        .i_zr_code       (i_zr_code[eye]),
+        .i_zr_rows       (i_zr_rows[eye]),
+        .o_zr_release    (o_zr_release[eye]),
+        .o_pix_valid     (o_pix_valid[eye]),
+        .i_pix_ready     (i_pix_ready[eye]),
+        .o_pix           (pix[eye]),
+        .o_win_drop      (o_win_drop[eye]),
+        .o_win_drop_bank (o_win_drop_bank[eye]),
+        .o_mesh_drop     (o_mesh_drop[eye]),
+        .o_mesh_drop_bank(o_mesh_drop_bank[eye]),
+        .o_tex_req       (req[eye]),
+        .i_tex_rsp       (rsp[eye]),
+        .o_tex_need      (need[eye]),
+        .i_tex_rows      (rows),
+        .i_tex_crows     (crows)
     );
 
-    assign o_pix_v[eye]  = pix[eye].valid;
-    assign o_pix_y[eye]  = pix[eye].y;
+    assign o_pix_v[eye] = pix[eye].valid;
+    assign o_pix_outside[eye] = pix[eye].outside;
+    assign o_lneed[eye] = need[eye].lrow;
+    assign o_cneed[eye] = need[eye].crow;
+    assign o_pix_y[eye] = pix[eye].y;
     assign o_pix_cb[eye] = pix[eye].cb;
     assign o_pix_cr[eye] = pix[eye].cr;
-    assign o_pix_q[eye]  = pix[eye].q;
+    assign o_pix_q[eye] = pix[eye].q;
   end
 
 endmodule
