@@ -22,5 +22,5 @@ bind fdb_rev_addr fdb_cov_rev u_cov_rev (
     .i_rst_n     (i_rst_n),
     .i_site      (s3_r.csite),
     .i_luma_out  (valid_r[3] && !s3_r.hole && lwin_bad),
-    .i_chroma_out((int'(cd0_r) < -CWIN) || (int'(cd1_r) > CWIN))
+    .i_chroma_out((cd0_r < clo3_r) || (cd1_r > chi3_r))
 );
