@@ -354,6 +354,7 @@ class Bench {
     opt_    = opt;
     start_run();
     long idle = 0;
+    // Throughput counts from the first code read, the first pixel's entry
     long first_take = -1, last_pop = -1;
     while (!done()) {
       top_->i_rst_n = 1;
@@ -369,7 +370,6 @@ class Bench {
         if ((top_->i_item_valid >> e & 1) && (top_->o_item_ready >> e & 1)) {
           item_taken(e);
           progress = true;
-          if (e == 0 && first_take < 0) first_take = cycle;
         }
         if ((top_->o_pix_valid >> e & 1) && (top_->i_pix_ready >> e & 1)) {
           check_pixel(e);
@@ -380,7 +380,10 @@ class Bench {
                                                    "window drop");
         if (top_->o_mesh_drop >> e & 1) check_event(e, mesh_drops_[e],
                                                     top_->o_mesh_drop_bank >> e & 1, "mesh drop");
-        if (top_->o_zr_en >> e & 1) ring_read(e);
+        if (top_->o_zr_en >> e & 1) {
+          ring_read(e);
+          if (e == 0 && first_take < 0) first_take = cycle;
+        }
         check_releases(e);
       }
       tick();
