@@ -51,6 +51,7 @@ module fdb_rev_row
   localparam int CSETUP_BITS = $clog2(PROJ_CELL_SETUP + 1);
   localparam int REL_BITS = DIM_BITS + 1;
   localparam int HDR_STEPS = 4;
+  localparam int SEED_GAP = 2;  // announcement to the row's first seed
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -225,8 +226,10 @@ module fdb_rev_row
   // ==========================================================================
   // Row headers
   // ==========================================================================
-  // A header is taken once the row before it has started, and its steps run
-  // while that row is walked: held range, window, then admission.
+  // A header is taken once the row before it has started and the seed job of
+  // that row's last cell has ended, because the header announces its row and
+  // the evaluator reloads the map there. Its steps run while the row before
+  // is walked: held range, window, then admission.
   logic                       hdr_valid_r;
   logic     [  HDR_STEPS-1:0] hdr_step_r;
   logic     [   DIM_BITS-1:0] hdr_count_r;
@@ -257,9 +260,9 @@ module fdb_rev_row
   win_off_t                   top_s;
 
   assign hdr_open = (state_r == ST_RUN) && !hdr_valid_r && (hdr_count_r != out_rows_r)
-                    && push_ready;
+                    && push_ready && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
   assign seed_open = (state_r == ST_RUN) && !pend_valid_r
-                     && (!row_seed_r || (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)));
+                     && (!row_seed_r || (setup_r >= SETUP_BITS'(SEED_GAP)));
   assign o_seed_ready = i_rst_n && (i_seed.head ? hdr_open : seed_open);
   assign hdr_take = i_seed_valid && o_seed_ready && i_seed.head;
   assign seed_take = i_seed_valid && o_seed_ready && !i_seed.head;
@@ -331,8 +334,8 @@ module fdb_rev_row
   // ==========================================================================
   // A seed is held from its take to its cell's first pixel and goes to the
   // evaluator in the cycle it is taken, so the cell before it has already
-  // entered. The first seed of a row waits out the row setup, so the
-  // evaluator holds the announced map before the seed products start.
+  // entered. The first seed of a row waits a little after the announcement,
+  // so the evaluator holds the announced map before the seed products start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
@@ -580,8 +583,10 @@ module fdb_rev_row
     else $error("row setup must cover the refresh of the row counts");
     assert (BAND % 2 == 0)
     else $error("BAND must be even");
-    assert (PROJ_CELL_SETUP < CELL)
-    else $error("cell setup longer than a cell, one pixel a clock is lost");
+    assert ((PROJ_CELL_SETUP + 1 <= CELL) && (2 * PROJ_CELL_SETUP + SEED_GAP + 2 <= 2 * CELL))
+    else $error("seed setup too long for one pixel a clock");
+    assert (PROJ_ROW_SETUP <= SEED_GAP + PROJ_CELL_SETUP)
+    else $error("row setup longer than the seed setup");
   end
 
   a_item_hold :
