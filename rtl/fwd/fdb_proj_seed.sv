@@ -23,15 +23,16 @@ module fdb_proj_seed
   // ==========================================================================
   // Widths
   // ==========================================================================
-  // Every term is kept modulo 2^HOM_BITS, and the two code terms of X and Y
-  // modulo 2^WIDE_BITS, because their code product drops H1_SHIFT more bits.
-  // That leaves bits HOM_BITS-1:MESH_FRAC of each homogeneous sum exact for
-  // every table and seed, so the sums need no operating range.
+  // Every term is kept modulo 2^HOM_BITS, and the two increment terms of X
+  // and Y modulo 2^WIDE_BITS, because their code product drops H1_SHIFT more
+  // bits. Each term is floored by MESH_FRAC to the scale of the forward use
+  // before the code product, which leaves the same widths as there.
   localparam int TERMS = 6;
   localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
   localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
   localparam int HOM_BITS = EVAL_BITS + MESH_FRAC;
   localparam int WIDE_BITS = HOM_BITS + H1_SHIFT;
+  localparam int CODE_B_BITS = EVAL_BITS + H1_SHIFT;
   localparam int CODE_OP = DEPTH_BITS + 1;
   localparam int CODE_LAT = 3;
   localparam int JOB_LAT = 3;
@@ -39,7 +40,7 @@ module fdb_proj_seed
   localparam int TERM_BITS = $clog2(TERMS);
 
   typedef logic signed [WIDE_BITS-1:0] wide_t;
-  typedef logic signed [HOM_BITS-1:0] hom_t;
+  typedef logic signed [EVAL_BITS-1:0] eval_t;
 
   // Phases run in this order, so that each row product adds onto the column
   // product of its term, formed TERMS products earlier.
@@ -255,9 +256,9 @@ module fdb_proj_seed
   // so that one Booth encoder does not drive the rows of all three.
   (* keep *) code_t code_r[3];
 
-  hom_t [2:0] code_term;
-  hom_t [2:0] acc_d_r   [CODE_LAT];
-  hom_t [2:0] hom_sum;
+  eval_t [2:0] code_term;
+  eval_t [2:0] acc_d_r   [CODE_LAT];
+  eval_t [2:0] hom_sum;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 3; k++) begin
@@ -265,8 +266,9 @@ module fdb_proj_seed
     end
   end
 
+  // The W product keeps only the bits of the homogeneous sum
   for (genvar k = 0; k < 3; k++) begin : g_code_mul
-    localparam int BITS = term_bits(3 + k);
+    localparam int BITS = (k < 2) ? CODE_B_BITS : EVAL_BITS;
 
     logic signed [BITS-1:0] code_prod;
 
@@ -278,20 +280,20 @@ module fdb_proj_seed
     ) u_mul_code (
         .i_clk(i_clk),
         .i_a  ({1'b0, code_r[k]}),
-        .i_b  (BITS'(term_acc[3+k])),
+        .i_b  (BITS'(term_acc[3+k] >>> MESH_FRAC)),
         .o_p  (code_prod)
     );
 
     if (k < 2) begin : g_xy
-      assign code_term[k] = hom_t'(code_prod >>> H1_SHIFT);
+      assign code_term[k] = eval_t'(code_prod >>> H1_SHIFT);
     end else begin : g_w
-      assign code_term[k] = hom_t'(code_prod);
+      assign code_term[k] = eval_t'(code_prod);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 3; k++) begin
-      acc_d_r[0][k] <= hom_t'(term_acc[k]);
+      acc_d_r[0][k] <= eval_t'(term_acc[k] >>> MESH_FRAC);
     end
     for (int s = 1; s < CODE_LAT; s++) begin
       acc_d_r[s] <= acc_d_r[s-1];
@@ -301,11 +303,9 @@ module fdb_proj_seed
   // ==========================================================================
   // Homogeneous point
   // ==========================================================================
-  // The exact sum is floored once to the scale of the forward use, which is
-  // what the forward use gets from its two truncations when p is integer.
   for (genvar k = 0; k < 3; k++) begin : g_hom
     fdb_add #(
-        .WIDTH(HOM_BITS)
+        .WIDTH(EVAL_BITS)
     ) u_add_hom (
         .i_a  (acc_d_r[CODE_LAT-1][k]),
         .i_b  (code_term[k]),
@@ -313,7 +313,7 @@ module fdb_proj_seed
         .o_sum(hom_sum[k])
     );
 
-    assign o_hom[k] = EVAL_BITS'(hom_sum[k] >>> MESH_FRAC);
+    assign o_hom[k] = hom_sum[k];
   end
 
   // ==========================================================================

@@ -130,9 +130,9 @@ inline Proj project(const Map& map, int x, int y, int code) {
 // ============================================================================
 const int MESH_FRAC = 18;
 
-// Position p = (px, py) in units of 2^-18 pixel. The homogeneous point is
-// formed exactly at that scale and floored once to the scale of step 2, then
-// wrapped to 52 bits like the integer position.
+// Position p = (px, py) in units of 2^-18 pixel. The sums A and B are formed
+// exactly at that scale and each floored to the scale of step 2 before the
+// code products, then the point is wrapped to 52 bits like the integer one.
 inline Proj project_mesh(const Map& map, int64_t px, int64_t py, int code) {
   i128 a[3], b[3];
   for (int k = 0; k < 3; k++) {
@@ -141,9 +141,13 @@ inline Proj project_mesh(const Map& map, int64_t px, int64_t py, int code) {
     b[k] = (i128)map.h1[3 * k] * px + (i128)map.h1[3 * k + 1] * py +
            (i128)map.h1[3 * k + 2] * ((i128)1 << MESH_FRAC);
   }
-  const i128 xh = wrap((a[0] * 4096 + (i128)code * b[0]) >> (12 + MESH_FRAC), 52);
-  const i128 yh = wrap((a[1] * 4096 + (i128)code * b[1]) >> (12 + MESH_FRAC), 52);
-  const i128 wh = wrap((a[2] + (i128)code * b[2]) >> MESH_FRAC, 52);
+  for (int k = 0; k < 3; k++) {
+    a[k] >>= MESH_FRAC;
+    b[k] >>= MESH_FRAC;
+  }
+  const i128 xh = wrap(a[0] + (((i128)code * b[0]) >> 12), 52);
+  const i128 yh = wrap(a[1] + (((i128)code * b[1]) >> 12), 52);
+  const i128 wh = wrap(a[2] + (i128)code * b[2], 52);
   return finish(xh, yh, wh);
 }
 

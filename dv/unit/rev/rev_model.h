@@ -117,9 +117,9 @@ inline Eval evaluate(const Map &m, int x, int y, unsigned d) {
                  a[2] + wide(d) * b[2]);
 }
 
-// At a mesh position (x, y) with MESH_FRAC fraction bits the sums are kept
-// exact and floored once, after the code term, to the scale of the integer
-// path. For whole-pixel positions this equals evaluate().
+// At a mesh position (x, y) with MESH_FRAC fraction bits the sums are formed
+// exactly and each floored to the scale of the integer path before the code
+// terms. For whole-pixel positions this equals evaluate().
 inline Eval evaluate_mesh(const Map &m, int64_t x, int64_t y, unsigned d) {
   wide a[3], b[3];
   for (int row = 0; row < 3; ++row) {
@@ -129,9 +129,12 @@ inline Eval evaluate_mesh(const Map &m, int64_t x, int64_t y, unsigned d) {
              (wide(m.h1[3 * row + 2]) << MESH_FRAC);
   }
   const int extra = MAP_H1_XY_FRAC - MAP_XY_FRAC;
-  return project((a[0] + ((wide(d) * b[0]) >> extra)) >> MESH_FRAC,
-                 (a[1] + ((wide(d) * b[1]) >> extra)) >> MESH_FRAC,
-                 (a[2] + wide(d) * b[2]) >> MESH_FRAC);
+  for (int row = 0; row < 3; ++row) {
+    a[row] >>= MESH_FRAC;
+    b[row] >>= MESH_FRAC;
+  }
+  return project(a[0] + ((wide(d) * b[0]) >> extra), a[1] + ((wide(d) * b[1]) >> extra),
+                 a[2] + wide(d) * b[2]);
 }
 
 // ==========================================================================
