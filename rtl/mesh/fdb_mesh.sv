@@ -112,7 +112,7 @@ module fdb_mesh
       .i_wen  (load_wen),
       .i_waddr(load_waddr),
       .i_wdata(load_wdata),
-      .i_ren  (knot_ren),
+      .i_ren  (i_rst_n && knot_ren),
       .i_raddr(knot_raddr),
       .o_rdata(knot_rdata)
   );

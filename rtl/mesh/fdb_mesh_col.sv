@@ -233,7 +233,7 @@ module fdb_mesh_col
       .i_wen  (i_rst_n && c_valid_r && c_write_r),
       .i_waddr(c_col_r),
       .i_wdata(c_state_r),
-      .i_ren  (i_op_valid),
+      .i_ren  (i_rst_n && i_op_valid),
       .i_raddr(i_op_col),
       .o_rdata(state_rdata)
   );
