@@ -714,7 +714,9 @@ because the free limit is registered first. A stream that was granted does not
 request in the next two cycles. Addresses and strides are kept in 256-byte
 lines, so the row step adds 32 bits.
 
-The reorder RAM holds 32 slots of eight beats. A slot retires only after its
+The reorder RAM holds 32 slots of eight whole 256-bit beats, because a knot
+beat uses every bit, and the texture and depth samples are taken from a beat
+as it leaves. A slot retires only after its
 RLAST beat has arrived, and its beats then leave at one per clock in slot
 order, with no gap between complete slots. When the slot is the oldest, its
 first beat reaches the texture band 4 cycles after RLAST is accepted and the
@@ -785,11 +787,15 @@ bits than in forward use and are truncated back to the forward formats before
 the code products. Exact seeds and exact increments make the running sums
 equal the direct products, so the position error stays that of the table
 entries and the reciprocal (accuracy document, section 5.1). The shared
-multiplier forms about 20 products per cell and the six row terms, within its
-one product per clock. A seed may be given once the previous cell's first
-pixel has entered, and a cell's first pixel enters no earlier than
-PROJ_CELL_SETUP (30) cycles after its seed. For integer positions, which the
-mesh disabled gives, every output equals release 1.0's bit for bit.
+multiplier, a 32 × 48-bit multiplier of three stages in this use, forms 24
+products per cell (each term from x, y, dx and dy) at one product per clock,
+and no row terms are needed. A seed may be given once the previous cell's
+first pixel has entered, and a cell's first pixel enters no earlier than
+PROJ_CELL_SETUP (30) cycles after its seed. A seed job reads the map of the
+last announced row, so a row is announced only after the last seed job of the
+row before has ended, and its first seed follows the announcement by at least
+one cycle. For integer positions, which the mesh disabled gives, every output
+equals release 1.0's bit for bit.
 
 The evaluator samples its map in the cycle of the row announcement. The map
 is registered in every cycle, and the 18 entries of the announced row are
@@ -1016,14 +1022,14 @@ RAM wrapper.
      - Depth × width
      - Bits at MAX_WIDTH 2048
    * - Line buffers, four
-     - MAX_WIDTH × 55 each
-     - 450,560
-   * - Filled luma row (Y, q)
-     - MAX_WIDTH × 34
-     - 69,632
-   * - Filled chroma row (Cb, Cr, q)
-     - MAX_WIDTH/2 × 44
-     - 45,056
+     - MAX_WIDTH × 56 each
+     - 458,752
+   * - Filled luma row (Y, q, outside)
+     - MAX_WIDTH × 35
+     - 71,680
+   * - Filled chroma row (Cb, Cr, q, outside)
+     - MAX_WIDTH/2 × 45
+     - 46,080
    * - Luma run table
      - 2 · MAX_WIDTH × (X_BITS + 36)
      - 192,512
@@ -1031,7 +1037,7 @@ RAM wrapper.
      - MAX_WIDTH × (X_BITS + 45)
      - 114,688
 
-This is about 107 KB per eye.
+This is about 108 KB per eye.
 
 4.9 Write engine
 ----------------
@@ -1202,10 +1208,12 @@ multiply 1.5 ns, so every pipeline stage holds at most one wide add or half of
 a wide multiply.
 
 With the mesh enabled, output row Y must be written within 48 row times
-(1.1 × W cycles each) of reference row
-min(H − 1, max(y_hi(Y), y_hi(Y + 1) − 1, y_hi(Y + 2) − 2)) becoming ready,
-with clamped ranges, for meshes that keep pace. The later rows count because
-the hole filler needs output row Y + 2 before it writes row Y. With the mesh
+(1.1 × W cycles each) of reference row R(Y) becoming ready, the largest
+min(H − 1, max(y_hi(S), y_hi(S + 1) − 1, y_hi(S + 2) − 2)) over rows S ≤ Y,
+with clamped ranges, for meshes that keep pace (interface document, section
+6.4). The later rows count because the hole filler needs output row S + 2
+before it writes row S, and the rows above count because output rows are
+written in order, which matters for unlit rows below lit ones. With the mesh
 disabled that reference row is row Y, the rule of release 1.0. Frame time and
 latency are measured with a radial pre-distortion at the ring's limit
 (``make test-top-mesh-radial-default`` and ``test-top-mesh-radial-layout``)

@@ -165,3 +165,13 @@ The findings and their resolution are listed below.
      - Medium
      - Latency is counted from reference row min(H − 1, max(y_hi(Y), y_hi(Y + 1) − 1, y_hi(Y + 2) − 2)), which is row Y with the mesh disabled.
      - Latency with a separable minifying mesh (``test-top-mesh-minify-default``, ``test-top-mesh-minify-layout``, ``test-top-mesh-minify16``) and with the radial mesh (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``)
+   * - M6
+     - The latency rule counted an unlit row from reference row 0. With p = (X, Y + 40) on 128 rows, output rows 88 to 127 are unlit and were counted from row 0, although they are written after the lit rows above them, so a correct run reported 143 row times.
+     - Low
+     - Output rows are written in order, so row Y is counted from the largest reference row that any row S ≤ Y needs (interface document, section 6.4). With the mesh disabled this is still row Y.
+     - ``test-top-mesh-offset40-layout``, ``test-top-mesh-radial-layout`` (unlit rows at the bottom)
+   * - M7
+     - A barrel-shaped radial pre-distortion at the ring's limit does not keep pace. The row centres of the lower half lag the forward path by up to the row range, so about a range's worth of output rows is left when the last reference row arrives. At 2048 × 128 on the default build the last rows are written 89.7 row times after that row.
+     - Medium
+     - None. The pace rule flags these meshes, the planes stay equal to the model, and the miss is listed as a known issue.
+     - ``test-top-mesh-radial-default`` and ``test-top-mesh-radial-layout``, listed as known failures

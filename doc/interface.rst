@@ -1170,8 +1170,10 @@ of the frame. The first lit row of a frame raises none. A pace event sets bit e
 of MESH_STATUS for eye e and the frame flag DONE_INFO[23]. It is a status, not
 an error. A mesh that falls behind holds the forward path once the rings fill,
 and through the shared depth stream and texture band it holds the other eye
-too, so the frame completes correctly but more slowly. The slack is derived in
-the architecture document, section 3.8.
+too, so the frame completes correctly but more slowly. The frames queued
+behind it start late, so the frame time and latency targets apply only to
+frames that keep pace and follow no frame that fell behind since the block was
+last idle. The slack is derived in the architecture document, section 3.8.
 
 6.3 Eye row counters
 --------------------
@@ -1210,11 +1212,12 @@ The latency of output row t of frame n is measured between the events below.
 The push matters only for rows that were ready before it. Row t waits for
 reference row
 
-    R(t) = min(H − 1, max(y_hi(t), y_hi(t + 1) − 1, y_hi(t + 2) − 2))
+    R(t) = min(H − 1, max over s ≤ t of max(y_hi(s), y_hi(s + 1) − 1, y_hi(s + 2) − 2))
 
-because the hole filler writes row t only after row t + 2 has been blended.
-Rows past OUT_H − 1 are left out of the maximum, and an unlit row counts with
-y_hi = 0. With the mesh disabled R(t) = t.
+because the hole filler writes row s only after row s + 2 has been blended,
+and output rows are written in order, so row t also waits for every row above
+it. Rows past OUT_H − 1 are left out of the maximum, and an unlit row counts
+with y_hi = 0. With the mesh disabled R(t) = t.
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,7 @@ A C++ harness runs the top level under Verilator, which also measures line
 and branch coverage, and can be built for the team simulator
 (``TOP_SIM=team``). The hardest units
 (transform generator, forward warper with depth band, read engine, reverse
-warper with texture band, hole filler) also have testbenches of their own,
+warper with texture band, hole filler, mesh unit) also have testbenches of their own,
 whose expected values come from independent implementations of the
 specification written in the testbench.
 
@@ -37,9 +37,9 @@ per-change suite.
    * - ``test``
      - Every unit test and the top-level tests
    * - ``test-<unit>``
-     - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, model)
+     - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, and the tests of section 10)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3 and the tests of section 10)
    * - ``test-top-random``
      - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``measure-full``
@@ -344,6 +344,101 @@ test fails unless the model counts window drops. CNT_WIN and the WIN_DROP bits
 of ERR_FLAGS and DONE_INFO are compared with the model like every other
 counter and flag.
 
+2.3 Mesh output grid
+--------------------
+
+The mesh tests (``dv/top/mesh.mk``) render a scene whose eye views are seen
+through a mesh. The ray caster gives the true view at p(X, Y), interpolated
+in double precision from the same knots that the block reads, and black where
+round(p) lies outside the eye view. The harness writes OUT_SIZE, MESH and the
+mesh planes only for jobs whose case file names them, so every case without a
+mesh keeps the register sequence of release 1.0. It places the knots in the
+memory model at the mesh stride, checks that every knot byte is read exactly
+once per frame with the mesh enabled and never with it disabled, compares the
+eye planes of OUT_W × OUT_H exactly with the model, compares CNT_MESH,
+MESH_STATUS, ERR_FLAGS.MESH and DONE_INFO bits 22 and 23 with the model's
+counters, checks reverse positions against the double path at p(X, Y), and
+measures latency by the rule of the interface document (section 6.4) from its
+own fixed-point row ranges, which it also compares with the model's. Frame
+time and latency are reported for every job and checked for jobs that keep
+pace and follow no job of the run that fell behind, unless the test asks for
+the targets regardless (the radial tests at the ring's limit).
+
+The tests are listed below. Each compares the eye planes, counters and flags
+exactly with the model and checks positions and the Y-PSNR margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Mesh and purpose
+   * - mesh-off
+     - b32d12
+     - Mesh disabled with OUT_SIZE and mesh planes that an enabled push would refuse. The model must give the planes of the same case without mesh registers
+   * - mesh-identity
+     - b32d12
+     - Identity mesh. Planes must equal those of the same case with the mesh disabled
+   * - mesh-radial, mesh-radial8
+     - b32d12, b8d8
+     - Radial pre-distortion filling the ring, with unlit rows at top and bottom. At b32d12 the ISP starts late and the knots must be read before any reference row
+   * - mesh-radial-default, mesh-radial-layout
+     - default, layout
+     - Radial at the ring's limit, frame time and latency (review row M5)
+   * - mesh-frames
+     - b32d12
+     - Three radial frames back to back (review row M2)
+   * - mesh-pincushion
+     - b32d12
+     - Pincushion pre-distortion
+   * - mesh-minify-default, mesh-minify-layout
+     - default, layout
+     - Separable minification to half the size, frame time and latency (M5)
+   * - mesh-minify16
+     - b32d12
+     - Vertical 16× minification (M5)
+   * - mesh-offset40-default, -layout, mesh-offset512-default, -layout
+     - default, layout
+     - p = (X, Y + 40), and a centred inset at Y + 512 (M1)
+   * - mesh-zrows, mesh-zrows1
+     - default, layout
+     - Row ranges of exactly ZROWS and ZROWS + 1 rows
+   * - mesh-rolled32, mesh-rolled8
+     - b32d12, b8d8
+     - A rolled mesh whose range exceeds the ring (M3), mesh flag and drops required
+   * - mesh-back
+     - b32d12
+     - A mesh that goes back above released rows, mesh flag and drops required
+   * - mesh-partial
+     - b32d12
+     - A mesh partly outside the eye view, outside pixels required
+   * - mesh-apart
+     - b8d8
+     - Eye meshes 64 rows apart, beyond the ring
+   * - mesh-guard
+     - b8d8
+     - Guard-band mesh magnifying eye 0 only, pace flag of eye 0 only, frame time reported (M4)
+   * - mesh-readerror
+     - b32d12
+     - Error responses on two mesh bursts and one reference burst, against the model run on zeroed knots
+   * - mesh-change
+     - b32d12
+     - Radial, disabled, minifying and partly outside jobs queued while the previous frame drains, later frames delivered late
+   * - mesh-reset
+     - b8d8
+     - Reset in mid-frame with the mesh on and a register access in the first cycle after it
+   * - random301 to random306
+     - b32d12, b8d8
+     - Seeds that draw mesh kind and output size from a random stream of their own
+
+The mesh unit has a testbench of its own (``make test-mesh``, default and
+layout builds and a run in the team simulator), which plays the read engine
+and both reverse warpers with random backpressure and checks every header,
+seed, mesh flag and pace event against a reference written from the
+interface document, including a reset in mid-frame and its rate at full
+speed. The filtered depth ring has a unit test of its own (``make test-zring``,
+four builds) with random stalls and releases against a ring model.
+
 3 Targets
 =========
 
@@ -359,9 +454,9 @@ The customer's targets and where each is measured are listed below.
    * - Y-PSNR no more than 0.1 dB below the double-precision model's
      - Harness, per eye, against the ray caster's true view; model self-test on the general scene
    * - A frame in at most 1.1 × W × H cycles
-     - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048, and on 64-pixel frames at MAX_WIDTH 256
+     - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048, on 64-pixel frames at MAX_WIDTH 256, and with the radial mesh at the ring's limit and the minifying mesh at the default and layout builds (section 2.3)
    * - Each eye row within 48 row times of its reference row becoming ready
-     - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048, at MAX_WIDTH 256 and BAND 32 with the job pushed as its ISP frame starts and 3500 cycles ahead, on 64-pixel frames at BAND 8 and 32 with the job pushed as its ISP frame starts, and in every random seed with a paced ISP
+     - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048, at MAX_WIDTH 256 and BAND 32 with the job pushed as its ISP frame starts and 3500 cycles ahead, on 64-pixel frames at BAND 8 and 32 with the job pushed as its ISP frame starts, in every random seed with a paced ISP, and for the mesh tests of section 2.3 by the rule of the interface document (section 6.4)
 
 4 Corner cases
 ==============
@@ -435,6 +530,12 @@ The cover points below must each be hit by the suite.
      - Blender
    * - Write backpressure on AW, W and B at once
      - Write engine
+   * - Read error on a mesh burst
+     - Read engine
+   * - Outside pixel, mesh drop
+     - Reverse warper
+   * - A row range at the ring's limit, pace event, a mesh job whose output is smaller than the frame
+     - Mesh unit
    * - Push to a full queue, push in the cycle of a take, W1C colliding with a new cause, completion queue overflow
      - Control
 

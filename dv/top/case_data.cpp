@@ -226,11 +226,16 @@ static int outside_count(const std::vector<uint8_t>& knots, int columns, int row
 }
 
 // Reference row from which output row Y's latency counts: the hole filler needs rows Y + 1 and Y + 2
+// Output rows are written in order, so a row also waits for the reference
+// rows of every row above it. Unlit rows need no row of their own.
 int Job::reference_row(int eye, int row) const {
   auto top = [&](int y) { return ranges[eye][y].lit ? ranges[eye][y].y_hi : 0; };
-  int ref = top(row);
-  if (row + 1 < out_height) ref = std::max(ref, top(row + 1) - 1);
-  if (row + 2 < out_height) ref = std::max(ref, top(row + 2) - 2);
+  int ref = 0;
+  for (int y = 0; y <= row; y++) {
+    ref = std::max(ref, top(y));
+    if (y + 1 < out_height) ref = std::max(ref, top(y + 1) - 1);
+    if (y + 2 < out_height) ref = std::max(ref, top(y + 2) - 2);
+  }
   return std::min(height - 1, ref);
 }
 

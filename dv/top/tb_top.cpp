@@ -283,6 +283,7 @@ private:
   double row_time = 0;
   double worst_latency = 0;
   std::vector<bool> latency_target;  // per slot, ISP delivers its rows no faster than one per row time
+  std::vector<bool> behind;          // per slot, this job or an earlier one falls behind the forward path
   uint64_t frame_time_max = 0;
   double worst_psnr_margin = 1e9;
   uint64_t frames_compared = 0, mismatches = 0;
@@ -323,7 +324,9 @@ void Harness::plan_isp() {
   else if (opt.isp_mode == "burst") pace = 1;
   else pace = uint32_t(std::strtoul(opt.isp_mode.c_str(), nullptr, 0));
   latency_target.assign(jobs.size(), false);
+  behind.assign(jobs.size(), false);
   for (int j = 0; j < int(jobs.size()); j++) {
+    behind[j] = jobs[j].mesh_pace[0] || jobs[j].mesh_pace[1] || (j > 0 && behind[j - 1]);
     IspFrame f;
     f.height = jobs[j].height;
     f.pace = (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_pace : pace;
@@ -542,7 +545,7 @@ void Harness::watch_eye_rows() {
         eye_rows_checked++;
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
-        bool paced = opt.pace_targets || (!job.mesh_pace[0] && !job.mesh_pace[1]);
+        bool paced = opt.pace_targets || !behind[slot];
         if (opt.check_latency && latency_target[slot] && paced && latency > 48.0)
           TB_ERROR("eye %d job %d row %d: written %.1f row times after reference row %d was ready (limit 48)", e,
                    slot, t, latency, source);
@@ -862,6 +865,8 @@ int Harness::run() {
               row_time);
     else if ((jobs[j].mesh_pace[0] || jobs[j].mesh_pace[1]) && !opt.pace_targets)
       TB_INFO("job %d: latency measured, not checked, as its mesh falls behind the forward path", j);
+    else if (behind[j] && !opt.pace_targets)
+      TB_INFO("job %d: latency measured, not checked, as an earlier job fell behind the forward path", j);
   start_reset(int(random.range(5, 15)));
   last_progress = cycle;
   while (phase != Phase::Done) {

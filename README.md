@@ -7,14 +7,16 @@ views with full projective warping, at one pixel per clock per warper on one
 450 MHz clock in ASAP7.
 
 ```
-             +---------+  depth  +-------+  +---------+  +----------+
- AXI read -->| fdb_rd  |-------->|fdb_fwd|->|fdb_dband|->|fdb_median|--+
-             |         |  (x4)   +-------+  +---------+  +----------+  |
-             |         | texture +---------+  footprints  +---------+  |
-             |         |-------->|fdb_tband|------------->| fdb_rev |<-+
-             +---------+  (x2)   +---------+              +---------+ (x4)
-                                                               |
- AXI write <-- fdb_wr <-- fdb_hfill (x2) <-- fdb_blend (x2) <--+
+             +---------+  depth  +-------+  +---------+  +----------+  +---------+
+ AXI read -->| fdb_rd  |-------->|fdb_fwd|->|fdb_dband|->|fdb_median|->|fdb_zring|--+
+             |         |  (x4)   +-------+  +---------+  +----------+  +---------+  |
+             |         | texture +---------+  footprints  +---------+               |
+             |         |-------->|fdb_tband|------------->| fdb_rev |<--------------+
+             |         |  (x2)   +---------+              +---------+ (x4)
+             |         |  knots  +---------+   cell seeds      ^   |
+             |         |-------->|fdb_mesh |-------------------+   |
+             +---------+  (x2)   +---------+                       |
+ AXI write <-- fdb_wr <-- fdb_hfill (x2) <-- fdb_blend (x2) <------+
 
  AXI4-Lite --> fdb_ctrl (job queue, ISP rows) --> fdb_xfm (table banks)
 ```
@@ -29,6 +31,11 @@ views with full projective warping, at one pixel per clock per warper on one
   median post-filter, reverse texture warping with bilinear sampling.
 - Two-view blending with hole expansion, background-biased hole interpolation
   and horizontal background extrapolation.
+- Lens-distortion mesh output grid: each eye can write an output frame of its
+  own size on a grid given by a mesh of knots in DRAM (32-pixel cells,
+  bilinear and exact in fixed point), pre-distorted for the display lens.
+  Pixels that fall outside the eye view are written black. With the mesh
+  disabled the eye planes are those of release 1.0, bit for bit.
 - AXI4 256-bit read master with 32 reads in flight and a reorder buffer, AXI4
   256-bit write master, AXI4-Lite registers, four-deep job queue, row-ready
   gating from the ISP, per-eye output row counters, per-frame completion status.
