@@ -389,8 +389,14 @@ issued, as release 1.0 moves its texture need after a row's last band read. At
 the frame's end they move to the frame's last row plus one, never into the
 next frame.
 
-The row is admitted once the ring holds filtered rows through y_top and the
-texture band the rows of the row's luma and CbCr windows. A luma window spans
+The row is admitted once the ring holds filtered rows through y_top − 1, with
+row y_top complete or in progress, and the texture band the rows of the row's
+luma and CbCr windows. A cell of the row that can reach row y_top while that
+row is still being written starts only once the ring has written every column
+that the cell can read there. The cell's first and last pixels bound those
+columns, because p is linear along a cell. The warper thus follows the
+post-filter a cell behind within a row, as the stream of release 1.0 did,
+instead of a whole row behind. A luma window spans
 at most ZROWS + 2 · BAND + 2 rows, and the texture band holds
 TEX_ROWS ≥ ZROWS + 2 · BAND + 12 luma rows at every BAND, so each window fits
 with 10 luma rows and 3 CbCr rows to spare and admission never waits for a row
@@ -928,7 +934,8 @@ identity seeds, and the warper reads the code of row Y at column X, which the
 ring holds because lo_eff = y_top = Y.
 
 Each warper has its own evaluator (index 4 + 2e + r) and reciprocal. A lit
-output row is admitted once the ring reports filtered rows through y_top and
+output row is admitted once the ring reports filtered rows through y_top − 1
+(row y_top may still be in progress, under the cell rule of section 3.6) and
 the texture band luma rows through min(H − 1, y_top + BAND + 1) and CbCr rows
 through min(H/2 − 1, ⌊(y_top + BAND + 1)/2⌋ + 1) complete. The CbCr condition
 is applied to odd rows too. Rows follow each other without a bubble, and a
@@ -1137,14 +1144,15 @@ its reverse warper, which replaces the stream between them. It holds ZROWS
 rows of MAX_WIDTH codes in one-read one-write RAM behind the RAM wrapper, in
 words of WORD_PIX codes. The post-filter writes the codes of each row in
 order, the ring packs them into words, and it counts complete rows in running
-row numbers. A row is written only while it lies below the warper's release
+row numbers and the written columns of the row in progress, a word at a
+time. A row is written only while it lies below the warper's release
 plus ZROWS, so the ring holds back the post-filter while the slot it needs
 still holds a row the warper may read. The reverse warper reads one code per
 cycle anywhere in the rows it holds, by slot and column, and the code arrives
 ZRING_LAT (2) cycles after the read enable. The slot of a running row is kept
-by increment-and-wrap counters, never by a division. A read and a write of
-one slot in the same cycle cannot occur, because the warper reads only rows
-it holds and the post-filter writes only released slots.
+by increment-and-wrap counters, never by a division. A read of the row in
+progress is only of a word written in an earlier cycle, and every other read
+is of a complete row, so no read meets a write of its word.
 
 5 Errors
 ========

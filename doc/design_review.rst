@@ -168,7 +168,7 @@ The findings and their resolution are listed below.
    * - M6
      - The latency rule counted an unlit row from reference row 0. With p = (X, Y + 40) on 128 rows, output rows 88 to 127 are unlit and were counted from row 0, although they are written after the lit rows above them, so a correct run reported 143 row times.
      - Low
-     - Output rows are written in order, so row Y is counted from the largest reference row that any row S ≤ Y needs (interface document, section 6.4). With the mesh disabled this is still row Y.
+     - Output rows are written in order, so row Y is counted from the largest reference row that any row S ≤ Y needs, and the target applies to lit rows, because an unlit row needs no reference row and is walked at one output row per OUT_W cycles after the rows above it (interface document, section 6.4). With the mesh disabled this is still row Y.
      - ``test-top-mesh-offset40-layout``, ``test-top-mesh-radial-layout`` (unlit rows at the bottom)
    * - M7
      - A barrel-shaped radial pre-distortion at the ring's limit does not keep pace. The row centres of the lower half lag the forward path by up to the row range, so about a range's worth of output rows is left when the last reference row arrives. At 2048 × 128 on the default build the last rows are written 89.7 row times after that row.

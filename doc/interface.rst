@@ -943,7 +943,7 @@ outcome is fixed as below.
    * - Mesh events of both eyes, or a mesh event and a pace event, in one cycle
      - Each sets its flag, and ERR_FLAGS.MESH and the frame flag are set once
    * - The post-filter writing a filtered row into a ring slot, and the reverse warper reading that slot
-     - Cannot occur. Filtered row t is written only once the reverse warper has released row t − ZROWS, and the warper reads only rows it holds
+     - Cannot meet on one word. Filtered row t is written only once the reverse warper has released row t − ZROWS. The warper reads complete rows it holds, and of the row in progress only columns written in an earlier cycle, because a cell that can reach that row waits until the ring has written every column the cell can read
    * - A reverse warper releasing ring or texture rows while reads of its previous output row are still to issue
      - The release takes effect only once every ring and texture read of the previous row has issued, so a slot is never refilled under a pending read
    * - Both reverse warpers of a reference releasing texture rows in one cycle
@@ -1136,7 +1136,8 @@ first row of a frame too, it moves its ring release to lo_eff, its luma need to
 max(0, lo_eff − BAND − 1) and its CbCr need to max(0, ⌊(lo_eff − BAND − 1)/2⌋),
 none of them ever below its previous value. The new values take effect once
 every ring and texture read of the previous row has issued. The row is then
-admitted when the ring holds filtered rows through y_top and the texture band
+admitted when the ring holds filtered rows through y_top − 1, row y_top being
+complete or in progress, and the texture band
 holds luma rows through min(H − 1, y_top + BAND + 1) and CbCr rows through
 min(H/2 − 1, ⌊(y_top + BAND + 1)/2⌋ + 1). At the end of a frame the warper
 releases every row of the frame and no row of the next one.
@@ -1217,7 +1218,10 @@ reference row
 because the hole filler writes row s only after row s + 2 has been blended,
 and output rows are written in order, so row t also waits for every row above
 it. Rows past OUT_H − 1 are left out of the maximum, and an unlit row counts
-with y_hi = 0. With the mesh disabled R(t) = t.
+with y_hi = 0. The target applies to lit rows. An unlit row needs no reference
+row and is written in order after the rows above it, at one output row per
+OUT_W cycles, so a mesh with many unlit rows below its last lit row ends its
+frame that many output rows later. With the mesh disabled R(t) = t.
 
 .. list-table::
    :header-rows: 1

@@ -284,6 +284,7 @@ module fdb_top
   logic  [3:0][X_BITS-1:0]     zr_x;
   code_t [3:0]                 zr_code;
   logic  [3:0][ROW_BITS-1:0]   zr_rows;
+  logic  [3:0][DIM_BITS-1:0]   zr_cols;
   logic  [3:0][ROW_BITS-1:0]   zr_release;
 
   for (genvar i = 0; i < 4; i++) begin : g_fwd
@@ -392,6 +393,7 @@ module fdb_top
         .i_wr_code (med_code[i]),
         .i_wr_last (med_last[i]),
         .o_rows    (zr_rows[i]),
+        .o_cols    (zr_cols[i]),
         .i_release (zr_release[i]),
         .i_rd_en   (zr_en[i]),
         .i_rd_slot (zr_slot[i]),
@@ -476,6 +478,7 @@ module fdb_top
           .o_zr_x          (zr_x[2*r+e]),
           .i_zr_code       (zr_code[2*r+e]),
           .i_zr_rows       (zr_rows[2*r+e]),
+          .i_zr_cols       (zr_cols[2*r+e]),
           .o_zr_release    (zr_release[2*r+e]),
           .o_pix_valid     (rev_valid[e][r]),
           .i_pix_ready     (rev_ready[e][r]),

@@ -546,7 +546,9 @@ void Harness::watch_eye_rows() {
         double latency = double(cycle - ready) / row_time;
         worst_latency = std::max(worst_latency, latency);
         bool paced = opt.pace_targets || !behind[slot];
-        if (opt.check_latency && latency_target[slot] && paced && latency > 48.0)
+        // An unlit row needs no reference row and follows the lit rows above it
+        bool lit = job.ranges[e][t].lit;
+        if (opt.check_latency && latency_target[slot] && paced && lit && latency > 48.0)
           TB_ERROR("eye %d job %d row %d: written %.1f row times after reference row %d was ready (limit 48)", e,
                    slot, t, latency, source);
       }

@@ -22,6 +22,7 @@ module fdb_rev
     output logic  [    X_BITS-1:0] o_zr_x,
     input  code_t                  i_zr_code,
     input  logic  [  ROW_BITS-1:0] i_zr_rows,
+    input  logic  [  DIM_BITS-1:0] i_zr_cols,
     output logic  [  ROW_BITS-1:0] o_zr_release,
 
     output logic  o_pix_valid,
@@ -78,6 +79,7 @@ module fdb_rev
       .o_seed_ready(o_seed_ready),
       .i_seed      (i_seed),
       .i_zr_rows   (i_zr_rows),
+      .i_zr_cols   (i_zr_cols),
       .o_zr_release(o_zr_release),
       .i_tex_rows  (i_tex_rows),
       .i_tex_crows (i_tex_crows),
@@ -139,6 +141,7 @@ module fdb_rev
       .o_zr_x          (o_zr_x),
       .i_zr_code       (i_zr_code),
       .i_zr_rows       (i_zr_rows),
+      .i_zr_cols       (i_zr_cols),
       .i_zr_release    (o_zr_release),
       .o_mesh_drop     (o_mesh_drop),
       .o_mesh_drop_bank(o_mesh_drop_bank),

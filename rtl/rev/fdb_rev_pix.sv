@@ -31,6 +31,7 @@ module fdb_rev_pix
     output logic  [    X_BITS-1:0] o_zr_x,
     input  code_t                  i_zr_code,
     input  logic  [  ROW_BITS-1:0] i_zr_rows,
+    input  logic  [  DIM_BITS-1:0] i_zr_cols,
     input  logic  [  ROW_BITS-1:0] i_zr_release,
 
     output logic o_mesh_drop,
@@ -268,9 +269,9 @@ module fdb_rev_pix
       read_row - lo_row
   ) >= 0) && ($signed(
       top_row - read_row
-  ) >= 0) && ($signed(
-      i_zr_rows - top_row
-  ) > 0) && ($signed(
+  ) >= 0) && (($signed(
+      i_zr_rows - read_row
+  ) > 0) || ((i_zr_rows == read_row) && (DIM_BITS'(o_zr_x) < i_zr_cols))) && ($signed(
       lo_row - i_zr_release
   ) >= 0);
 

@@ -18,6 +18,7 @@ module fdb_rev_row
     input  mitem_t i_seed,
 
     input  logic      [ROW_BITS-1:0] i_zr_rows,
+    input  logic      [DIM_BITS-1:0] i_zr_cols,
     output logic      [ROW_BITS-1:0] o_zr_release,
     input  logic      [ROW_BITS-1:0] i_tex_rows,
     input  logic      [ROW_BITS-1:0] i_tex_crows,
@@ -167,6 +168,8 @@ module fdb_rev_row
   endfunction
 
   logic [ROW_BITS-1:0] zr_rows_r;
+  logic [DIM_BITS-1:0] zr_cols_r;
+  logic [DIM_BITS-1:0] zcols_r;
   logic [ROW_BITS-1:0] tex_rows_r;
   logic [ROW_BITS-1:0] tex_crows_r;
   logic [DIM_BITS-1:0] zavail_r;
@@ -208,6 +211,8 @@ module fdb_rev_row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       zr_rows_r   <= '0;
+      zr_cols_r   <= '0;
+      zcols_r     <= '0;
       tex_rows_r  <= '0;
       tex_crows_r <= '0;
       zavail_r    <= '0;
@@ -215,6 +220,8 @@ module fdb_rev_row
       cavail_r    <= '0;
     end else begin
       zr_rows_r   <= i_zr_rows;
+      zr_cols_r   <= i_zr_cols;
+      zcols_r     <= zr_cols_r;
       tex_rows_r  <= i_tex_rows;
       tex_crows_r <= i_tex_crows;
       zavail_r    <= avail(zdiff);
@@ -323,7 +330,7 @@ module fdb_rev_row
         hdr_ok_r <= 1'b0;
       end else begin
         hdr_ok_r <= !hdr_range_r.lit
-                    || ((ptr == DIM_BITS'(hdr_lo_r)) && (zavail_r > DIM_BITS'(hdr_top_r))
+                    || ((ptr == DIM_BITS'(hdr_lo_r)) && (zavail_r >= DIM_BITS'(hdr_top_r))
                         && (lavail_r > hdr_lneed_r) && (cavail_r > hdr_cneed_r));
       end
     end
@@ -369,6 +376,54 @@ module fdb_rev_row
   end
 
   // ==========================================================================
+  // Cell reach into the row being written
+  // ==========================================================================
+  // A row is admitted while its last held row may still be written. A cell
+  // that reaches that row starts only once the ring holds every column that
+  // the cell can read there. Because p is linear along the cell, the cell's
+  // first and last pixels bound the rows and columns it reads. The bound is
+  // formed in the cycles after the seed's take, well inside the cell setup.
+  localparam int REACH_BITS = MPOS_BITS + CELL_LOG2 + 1;
+  localparam int PIXEL_BITS = REACH_BITS - MESH_FRAC;
+
+  typedef logic signed [REACH_BITS-1:0] reach_t;
+  typedef logic signed [PIXEL_BITS-1:0] pixel_t;
+
+  function automatic pixel_t round_pixel(input reach_t value);
+    reach_t half;
+    half = reach_t'(1) <<< (MESH_FRAC - 1);
+    return pixel_t'((value + half) >>> MESH_FRAC);
+  endfunction
+
+  reach_t span_x_r;
+  reach_t span_y_r;
+  reach_t far_x_r;
+  reach_t far_y_r;
+  pixel_t near_col_r;
+  pixel_t near_row_r;
+  pixel_t far_col_r;
+  pixel_t far_row_r;
+  pixel_t reach_col_r;
+  pixel_t reach_row_r;
+  logic   ring_ok;
+  logic   lit_now;
+  logic   [Y_BITS-1:0] top_now;
+
+  always_ff @(posedge i_clk) begin
+    span_x_r    <= (reach_t'(pend_r.dx) <<< CELL_LOG2) - reach_t'(pend_r.dx);
+    span_y_r    <= (reach_t'(pend_r.dy) <<< CELL_LOG2) - reach_t'(pend_r.dy);
+    far_x_r     <= reach_t'(pend_r.x) + span_x_r;
+    far_y_r     <= reach_t'(pend_r.y) + span_y_r;
+    near_col_r  <= round_pixel(reach_t'(pend_r.x));
+    near_row_r  <= round_pixel(reach_t'(pend_r.y));
+    far_col_r   <= round_pixel(far_x_r);
+    far_row_r   <= round_pixel(far_y_r);
+    reach_col_r <= (far_col_r > near_col_r) ? far_col_r : near_col_r;
+    reach_row_r <= (far_row_r > near_row_r) ? far_row_r : near_row_r;
+  end
+
+
+  // ==========================================================================
   // Pixel walk
   // ==========================================================================
   logic row_go;
@@ -380,7 +435,7 @@ module fdb_rev_row
   assign row_go = hdr_valid_r && hdr_ok_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
   assign cell_go = pend_valid_r && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
   assign take = (state_r == ST_RUN) && (credit_r != '0) && (!row_first || row_go)
-                && ((x_r[CELL_LOG2-1:0] != '0) || cell_go);
+                && ((x_r[CELL_LOG2-1:0] != '0) || (cell_go && ring_ok));
   assign row_last = (DIM_BITS'(x_r) == last_x_r);
   assign frame_last = row_last && (DIM_BITS'(y_r) == last_y_r);
   assign ptr_end = take && row_first && (DIM_BITS'(y_r) == last_y_r);
@@ -484,6 +539,13 @@ module fdb_rev_row
   assign o_height     = height_r;
   assign o_base       = base;
   assign o_win        = win_r;
+
+  // Cells that reach the row being written wait for its columns
+  assign lit_now = row_first ? hdr_range_r.lit : cur_lit_r;
+  assign top_now = row_first ? hdr_top_r : cur_top_r;
+  assign ring_ok = !lit_now || (zavail_r > DIM_BITS'(top_now))
+                   || (reach_row_r < pixel_t'({1'b0, top_now}))
+                   || (reach_col_r < pixel_t'({1'b0, zcols_r}));
 
   always_comb begin
     o_tag            = '0;
@@ -612,8 +674,13 @@ module fdb_rev_row
   a_row_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && row_first && hdr_range_r.lit) |-> (ptr == DIM_BITS'(hdr_lo_r))
-                                               && (zavail_r > DIM_BITS'(hdr_top_r)))
+                                               && (zavail_r >= DIM_BITS'(hdr_top_r)))
   else $error("rev %0d: row walked before its rows are held", INDEX);
+  a_cell_columns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && (x_r[CELL_LOG2-1:0] == '0) && lit_now && (zavail_r == DIM_BITS'(top_now))
+     && (reach_row_r >= pixel_t'({1'b0, top_now}))) |-> (reach_col_r < pixel_t'({1'b0, zcols_r})))
+  else $error("rev %0d: cell entered before the columns it reads were written", INDEX);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");

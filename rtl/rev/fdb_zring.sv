@@ -18,6 +18,7 @@ module fdb_zring
 
     // Row counts against the reverse warper
     output logic [ROW_BITS-1:0] o_rows,
+    output logic [DIM_BITS-1:0] o_cols,
     input  logic [ROW_BITS-1:0] i_release,
 
     // Code reads of the reverse warper
@@ -132,8 +133,10 @@ module fdb_zring
   // Ring storage
   // ==========================================================================
   // A row counts once its last word is in the RAM, so a read issued after
-  // the count moves sees the whole row.
+  // the count moves sees the whole row. The columns of the row being written
+  // count the same way, word by word.
   row_t   rows_r;
+  logic   [DIM_BITS-1:0] cols_r;
   lane_t  rd_lane_r;
   code_t  rd_code_r;
   dword_t rdata;
@@ -154,8 +157,12 @@ module fdb_zring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rows_r <= '0;
+      cols_r <= '0;
     end else if (wen_r && wlast_r) begin
       rows_r <= rows_r + 1'b1;
+      cols_r <= '0;
+    end else if (wen_r) begin
+      cols_r <= cols_r + DIM_BITS'(WORD_PIX);
     end
   end
 
@@ -165,6 +172,7 @@ module fdb_zring
   end
 
   assign o_rows    = rows_r;
+  assign o_cols    = cols_r;
   assign o_rd_code = rd_code_r;
 
   // ==========================================================================
@@ -229,10 +237,17 @@ module fdb_zring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     release_drift == '0 || release_drift == '1)
   else $error("zring %0d: release %0d far from row %0d", INDEX, i_release, wr_row_r);
+  // A read is of a complete held row, or of a written column of the row in
+  // progress while the ring still has room for it.
+  logic read_partial;
+
+  assign read_partial = !read_held[ROW_BITS-1] && (read_held < row_t'(ZROWS))
+                        && (i_rd_slot == rows_slot_r) && (DIM_BITS'(i_rd_x) < cols_r);
+
   a_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_en |-> !read_held[ROW_BITS-1] && read_back <= int'(read_held))
-  else $error("zring %0d: read of slot %0d, which holds no complete held row", INDEX, i_rd_slot);
+    i_rd_en |-> (!read_held[ROW_BITS-1] && read_back <= int'(read_held)) || read_partial)
+  else $error("zring %0d: read of slot %0d, which holds no complete held row or written column", INDEX, i_rd_slot);
   a_last_on_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_done |-> lane_r == '1)
   else $error("zring %0d: row ends inside a word", INDEX);

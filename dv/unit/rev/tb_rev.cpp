@@ -299,6 +299,7 @@ struct Ring {
   long next_row = 0;
   long total = 0;
   long gap = 0;
+  int cols = 0;  // codes of next_row already written, a word at a time
   struct Read {
     long due;
     unsigned code;
@@ -309,6 +310,7 @@ struct Ring {
     slot_row.assign(ZROWS, -1);
     next_row = 0;
     gap = 0;
+    cols = 0;
     reads.clear();
   }
 };
@@ -498,6 +500,7 @@ class Bench {
     top_->i_item_valid = 0;
     top_->i_pix_ready  = 0;
     top_->i_zr_rows    = 0;
+    top_->i_zr_cols    = 0;
     top_->i_zr_code    = 0;
     for (int e = 0; e < 2; ++e) ring_[e].clear();
   }
@@ -707,11 +710,14 @@ class Bench {
   }
 
   // ------------------------------------------------------------------------
-  // Filtered depth rings: a whole row is written in one clock when its slot
-  // is free, and codes return ZRING_LAT clocks after the read
+  // Filtered depth rings: a row is written one word of WORD_PIX codes a
+  // clock once its slot is free, the written columns of the row in progress
+  // are reported like the ring's, and codes return ZRING_LAT clocks after the
+  // read
   // ------------------------------------------------------------------------
   void drive_ring() {
     uint64_t rows = 0, codes = 0;
+    uint32_t cols = 0;
     for (int e = 0; e < 2; ++e) {
       Ring &r = ring_[e];
       unsigned code = 0;
@@ -726,20 +732,29 @@ class Bench {
         int local;
         const Frame *f = frame_of(r.next_row, false, local);
         int slot = int(r.next_row % ZROWS);
-        if (r.slot_row[slot] >= long(release(e))) {
-          std::printf("rev: eye %d ring row %ld overwritten while held\n", e, r.slot_row[slot]);
-          ++result.failed;
+        if (r.cols == 0) {
+          if (r.slot_row[slot] >= long(release(e))) {
+            std::printf("rev: eye %d ring row %ld overwritten while held\n", e, r.slot_row[slot]);
+            ++result.failed;
+          }
+          r.slot_row[slot] = r.next_row;
         }
-        for (int x = 0; x < f->tex.width; ++x) {
+        for (int x = r.cols; x < r.cols + WORD_PIX; ++x) {
           r.data[size_t(slot) * MAX_WIDTH + x] = f->code[e][size_t(local) * f->tex.width + x];
         }
-        r.slot_row[slot] = r.next_row++;
-        r.gap = opt_.ring_row_gap;
-        if (opt_.ring_late > 0 && chance(opt_.ring_late)) r.gap += irand(200, 3000);
+        r.cols += WORD_PIX;
+        if (r.cols == f->tex.width) {
+          r.cols = 0;
+          r.next_row++;
+          r.gap = opt_.ring_row_gap;
+          if (opt_.ring_late > 0 && chance(opt_.ring_late)) r.gap += irand(200, 3000);
+        }
       }
       rows |= uint64_t(uint32_t(r.next_row)) << (32 * e);
+      cols |= uint32_t(r.cols) << (16 * e);
     }
     top_->i_zr_rows = rows;
+    top_->i_zr_cols = cols;
     top_->i_zr_code = codes;
   }
 
@@ -748,8 +763,10 @@ class Bench {
     int slot = int(field(top_->o_zr_slot, e, ZSLOT_BITS));
     int x = int(field(top_->o_zr_x, e, X_BITS));
     long rows = long(field(top_->i_zr_rows, e, 32));
-    if (slot >= ZROWS || r.slot_row[slot] < 0 || r.slot_row[slot] >= rows ||
-        r.slot_row[slot] < long(release(e))) {
+    int cols = int(field(top_->i_zr_cols, e, 16));
+    bool written = slot < ZROWS && r.slot_row[slot] >= 0 &&
+                   (r.slot_row[slot] < rows || (r.slot_row[slot] == rows && x < cols));
+    if (slot >= ZROWS || !written || r.slot_row[slot] < long(release(e))) {
       std::printf("rev: eye %d ring read of slot %d holding row %ld, rows %ld release %lu\n", e,
                   slot, slot < ZROWS ? r.slot_row[slot] : -1, rows, (unsigned long)release(e));
       ++result.failed;

@@ -57,6 +57,7 @@ module tb_fdb_zring;
   code_t                  wr_code;
   logic                   wr_last;
   logic  [  ROW_BITS-1:0] rows;
+  logic  [  DIM_BITS-1:0] cols;
   logic  [  ROW_BITS-1:0] release_row;
   logic                   rd_en;
   logic  [ZSLOT_BITS-1:0] rd_slot;
@@ -74,6 +75,7 @@ module tb_fdb_zring;
       .i_wr_code (wr_code),
       .i_wr_last (wr_last),
       .o_rows    (rows),
+      .o_cols    (cols),
       .i_release (release_row),
       .i_rd_en   (rd_en),
       .i_rd_slot (rd_slot),
@@ -126,6 +128,7 @@ module tb_fdb_zring;
   longint rd_row        [READ_DELAY];
   int     rd_col        [READ_DELAY];
   longint reads;
+  longint partial_reads;
   longint held_max;
   longint release_ahead;
   bit     in_reset;
@@ -173,6 +176,14 @@ module tb_fdb_zring;
             LAG,
             complete_at[LAG-1]
             ));
+      // Columns of the row in progress: whole words, never ahead of the writer
+      check(int'(cols) % WORD_PIX == 0, $sformatf("columns %0d not a whole word", cols));
+      if (rows_now == w_row) begin
+        check(int'(cols) <= w_x, $sformatf("columns %0d ahead of %0d codes written", cols, w_x));
+      end else if (row_width.exists(rows_now)) begin
+        check(int'(cols) < row_width[rows_now], $sformatf("columns %0d of a complete row", cols));
+      end
+
       held = rows_now - release_now;
       if (held > held_max) begin
         held_max = held;
@@ -255,9 +266,21 @@ module tb_fdb_zring;
         release_next = next;
       end
 
-      // Reads of held complete rows
+      // Reads of held complete rows, and of the written columns of the row in
+      // progress
       rd_en <= 1'b0;
-      if (rows_now > release_next && pick(0, 99) < read_pct) begin
+      if (rows_now >= release_next && cols != '0 && pick(0, 99) < read_pct / 4) begin
+        int x;
+        x = pick(0, int'(cols) - 1);
+        rd_en   <= 1'b1;
+        rd_slot <= ZSLOT_BITS'(rows_now % longint'(ZROWS));
+        rd_x    <= X_BITS'(x);
+        rd_pending[0] = 1'b1;
+        rd_row[0]     = rows_now;
+        rd_col[0]     = x;
+        reads++;
+        partial_reads++;
+      end else if (rows_now > release_next && pick(0, 99) < read_pct) begin
         longint row;
         int     x;
         row = (pick(0, 3) == 0) ? rows_now - 1 :
@@ -303,6 +326,7 @@ module tb_fdb_zring;
     writes = 0;
     stalls = 0;
     reads = 0;
+    partial_reads = 0;
     held_max = 0;
     release_ahead = 0;
     repeat (3) @(negedge clk);
@@ -324,8 +348,8 @@ module tb_fdb_zring;
           ));
     check(!busy, $sformatf("%s: busy with every row written and released", name));
     $display(
-        "zring: %s: %0d rows, %0d codes, %0d stalls, %0d reads, %0d held at most, %0d releases ahead",
-        name, complete, writes, stalls, reads, held_max, release_ahead);
+        "zring: %s: %0d rows, %0d codes, %0d stalls, %0d reads (%0d of rows in progress), %0d held at most, %0d releases ahead",
+        name, complete, writes, stalls, reads, partial_reads, held_max, release_ahead);
   endtask
 
   int seed;
@@ -350,6 +374,7 @@ module tb_fdb_zring;
     release_hold = 1'b0;
     finish_session("random", 2000000);
     check(release_ahead > 0, "random: no release past the rows written");
+    check(partial_reads > 0, "random: no read of a row in progress");
     check(stalls > 0, "random: writer never stalled");
 
     // Releases held back until the ring is full, then one past the rows
