@@ -171,7 +171,12 @@ The findings and their resolution are listed below.
      - Output rows are written in order, so row Y is counted from the largest reference row that any row S ≤ Y needs, and the target applies to lit rows, because an unlit row needs no reference row and is walked at one output row per OUT_W cycles after the rows above it (interface document, section 6.4). With the mesh disabled this is still row Y.
      - ``test-top-mesh-offset40-layout``, ``test-top-mesh-radial-layout`` (unlit rows at the bottom)
    * - M7
-     - A barrel-shaped radial pre-distortion at the ring's limit does not keep pace. The row centres of the lower half lag the forward path by up to the row range, so about a range's worth of output rows is left when the last reference row arrives. At 2048 × 128 on the default build the last rows are written 89.7 row times after that row.
+     - A barrel-shaped radial pre-distortion at the ring's limit does not keep pace. The row centres of the lower half lag the forward path by up to the row range, so about a range's worth of output rows is left when the last reference row arrives. At 2048 × 128 on the default build the last lit rows are written 87.0 row times after that row.
      - Medium
      - None. The pace rule flags these meshes, the planes stay equal to the model, and the miss is listed as a known issue.
      - ``test-top-mesh-radial-default`` and ``test-top-mesh-radial-layout``, listed as known failures
+   * - M8
+     - The latency rule cannot hold for wide row ranges at the foot of the frame. After the last reference row arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, about R + BAND + 5 rows for a range of R rows. A slanted mesh of range ZROWS at BAND 32 writes its last rows 70.2 row times after reference row 127.
+     - Medium
+     - None. The miss is listed as a known issue with the range for which the rule holds.
+     - ``test-top-mesh-zrows``, listed as a known failure

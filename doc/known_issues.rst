@@ -15,8 +15,11 @@ reported by it, and it does not fail the per-change suite.
 No known data corruption or hang remains. Every top-level test and random
 seed gives eye planes, counters, flags and completion entries equal to the
 fixed-point model, including the listed failures, which miss a latency or
-frame time figure on 64-pixel frames only. The timing and layout sign-off
-that the README lists for release 1.0 is met.
+frame time figure on 64-pixel frames or with a radial mesh at the ring's
+limit. The timing and layout sign-off that the README lists for release 1.0
+is met by the RTL of that release. The mesh output grid was added after it,
+and its RTL has not been through synthesis, layout or an equivalence check
+(section 3).
 
 2 Missed targets and failing tests
 ==================================
@@ -30,11 +33,15 @@ The open items that miss a stated target are listed below.
    * - Item
      - Reason
    * - Eye-row latency on 64-pixel frames (``test-top-narrow-latency``, ``test-top-narrow-latency8``, known failures)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (91.3 row times worst at BAND 32 and 67.5 at BAND 8). The reverse warpers start on their own maps (877 to 1242 cycles after the take), but the blenders latch their weights and expansion directions at frame start and still wait for the whole bank (2655 cycles, about 38 row times at this width). The row turnaround of the next item adds to it. Frames of 256 pixels and wider meet the limit.
+     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (93.0 row times worst at BAND 32 and 65.1 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). At BAND 32 eye row 0 needs reference row 37, so the wait of the blenders for the whole table bank (2655 cycles after the take, about 38 row times at this width) is not what limits it. The eye rows fall further behind along the frame, because each 64-pixel row carries about 21 cycles of turnaround (next item). Frames of 128 pixels and wider meet the limit.
    * - Frame time on 64-pixel frames (``test-top-narrow-throughput``, known failure)
      - Three 64 × 128 frames back to back take about 1.32 × W × H cycles against 1.1, because each row carries about 21 cycles of turnaround in the pipeline, which is 33% of a 64-pixel row. At 128 pixels and wider the frame time is met.
    * - Eye-row latency on random seed 201 (``test-top-random201``, known failure)
-     - At the layout build with 64 × 84 frames the eye rows miss 48 row times, as on every 64-pixel frame (104.1 row times worst). The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
+     - At the layout build with 64 × 84 frames the eye rows miss 48 row times, as on every 64-pixel frame. The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
+   * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
+     - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
+   * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
+     - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
    * - CI time on 2 cores above its aim of one hour
      - ``.ci/run`` on a clean clone pinned to 2 cores, on the make structure of release 1.0 before its last RTL changes, passed in 78.5 minutes (lint 3.2, test 53.4, elab 0.1, formal 3.6, coverage 0.1 and mutants-parallel 18.1 min), which is inside the two-hour limit of a landing but over the hour aimed at. On 4 cores the RTL and tests of release 1.0 passed in 34 minutes (verification plan, section 11). Most of ``make test`` is the C++ compile of the unit and harness builds and 36 minutes of top-level runs, of which the six tests of the default build take 17. No frame height was cut, because no shorter height was shown to check the same.
 
@@ -50,6 +57,16 @@ verification.
 
    * - Item
      - Reason
+   * - Mesh RTL not through synthesis, layout or equivalence checks
+     - ``make synth``, ``make synth-unit``, ``make pnr`` (with its equivalence checks and gate-level tests) and ``make synth SYN_BUILD=layout`` were not run on the RTL with the mesh output grid, so its timing at 2222 ps, its layouts and the hold buffer counts are unknown. The widest new paths are the 82-bit accumulators and the seed multiplier of the reverse evaluator, the knot select of the mesh unit and the cell bound of the reverse warper. The synthesis and layout figures of the README are those of release 1.0.
+   * - Filtered depth ring and mesh unit without proofs or mutants
+     - The rules that a ring slot is never written while its row is held and that every row of a frame is released once are checked by assertions in simulation (``a_slot_free``, ``a_release_forward``, ``a_read_held`` in the ring and the release assertions of the reverse warper), not proved. The mutation table has no rows over ``fdb_mesh``, ``fdb_zring`` or the changed read engine and control unit; its two newest rows are over the reverse warper.
+   * - Pace flag raised for every mesh whose ranges exceed the ring slack
+     - The pace rule of the interface document (section 6.2.3) tests y_lo alone, so it must allow for the widest held range and flags meshes whose row ranges exceed S (7 rows at BAND 8, 24 at BAND 32), such as every radial mesh at the ring's limit. Such meshes can fall behind by about their range, and the flag is then correct, but a mesh with wide ranges that still keeps pace is flagged too.
+   * - Latency target for lit rows only
+     - An unlit output row needs no reference row and is walked after the rows above it at one output row per OUT_W cycles, so a mesh whose lower output rows are unlit ends its frame that many rows after its last lit row (``test-top-mesh-offset40-layout`` reports 52.5 row times for its unlit rows, which are not held to 48).
+   * - Eye-row latency slightly above release 1.0 on narrow frames
+     - A reverse warper reads the filtered depth ring, where release 1.0 took the post-filter's stream, and a cell that reaches the row still being written waits until the ring has written every column the cell can read. On 128-pixel frames this adds about 0.4 row times (random seed 104: 47.56 row times against 47.17 on the RTL of release 1.0, limit 48). At 256 pixels and wider the difference is under 0.05 row times.
    * - Latency not checked for a reference delivered at once
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit

@@ -98,6 +98,36 @@ the eye-row latency and frame time targets, and CI took 78.5 minutes on 2
 cores, on the make structure of this release but before its last RTL changes,
 against the hour aimed at. Both are listed in `doc/known_issues.rst`.
 
+## Mesh output grid
+
+The lens-distortion mesh output grid was added after release 1.0. Its
+specification is in the interface, architecture and accuracy documents, and
+`make lint test elab` and `make formal` pass with it: every test of release
+1.0 gives the same eye planes, and the mesh tests of the verification plan
+(section 2.3) compare every output plane, counter and flag exactly with the
+model. Two mesh tests are known failures, because a radial pre-distortion at
+the ring's limit falls behind the forward path. Synthesis, layout, the
+equivalence checks and the gate-level tests have not been run on the RTL with
+the mesh, and the mutation table has no rows over the new units yet
+(`doc/known_issues.rst`).
+
+The figures below were measured by `make test` on the RTL with the mesh.
+
+| Quantity | Target | Measured | Make target |
+|---|---|---|---|
+| Eye planes, counters and flags against the bit-exact model, mesh tests and mesh seeds | equal | equal in all 26 mesh tests and seeds 301 to 306, the known failures included | `test-top-mesh-*`, `test-top-random301` to `306` |
+| Identity mesh, and mesh disabled with OUT_SIZE set | equal to the mesh disabled | equal | `test-top-mesh-identity`, `test-top-mesh-off` |
+| Mapped position error at p(X, Y) against double precision | 1/32 px | 0.00261 px worst | `test-top-mesh-radial-default` |
+| Y-PSNR below the double-precision path, through the mesh | at most 0.1 dB | 0.014 dB worst | `test-top-random306` |
+| Frame time, separable minifying mesh, 2048 x 128, default build | 1.1 x W x H | 1.0039 x W x H | `test-top-mesh-minify-default` |
+| Frame time, separable minifying mesh, 512 x 128, layout build | 1.1 x W x H | 1.0046 x W x H | `test-top-mesh-minify-layout` |
+| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
+| Radial mesh at the ring's limit, default build | 48 row times | 87.0 row times (known issue) | `test-top-mesh-radial-default` |
+| Radial mesh at the ring's limit, layout build | 1.1 x W x H, 48 row times | 1.119 x W x H (known issue), 29.5 row times | `test-top-mesh-radial-layout` |
+| Range of exactly ZROWS rows, default build | 48 row times | 70.2 row times (known issue) | `test-top-mesh-zrows` |
+| Guard-band mesh magnifying eye 0, frame time reported | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
+| Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
+
 ## Measured results
 
 The figures below were measured on the RTL of release 1.0, on the scenes of
