@@ -108,7 +108,10 @@ specification is in the interface, architecture and accuracy documents, and
 model. Two mesh tests are known failures, because a radial pre-distortion at
 the ring's limit falls behind the forward path. Synthesis, layout, the
 equivalence checks and the gate-level tests have not been run on the RTL with
-the mesh, and the mutation table has no rows over the new units yet
+the mesh, and the mutation table has no rows over the new units yet. Two rows
+of the table whose lines the reverse warper's changes removed were replaced
+by a new draw, of which m034 survives and is waived because its fault, the
+reset value of a register that every frame start loads, cannot be observed
 (`doc/known_issues.rst`).
 
 The figures below were measured by `make test` on the RTL with the mesh.
