@@ -173,6 +173,7 @@ module fdb_rev_row
   logic [ROW_BITS-1:0] tex_rows_r;
   logic [ROW_BITS-1:0] tex_crows_r;
   logic [DIM_BITS-1:0] zavail_r;
+  logic                zbehind_r;
   logic [DIM_BITS-1:0] lavail_r;
   logic [DIM_BITS-1:0] cavail_r;
   logic [ROW_BITS-1:0] zdiff;
@@ -216,6 +217,7 @@ module fdb_rev_row
       tex_rows_r  <= '0;
       tex_crows_r <= '0;
       zavail_r    <= '0;
+      zbehind_r   <= 1'b1;
       lavail_r    <= '0;
       cavail_r    <= '0;
     end else begin
@@ -225,6 +227,7 @@ module fdb_rev_row
       tex_rows_r  <= i_tex_rows;
       tex_crows_r <= i_tex_crows;
       zavail_r    <= avail(zdiff);
+      zbehind_r   <= zdiff[ROW_BITS-1];
       lavail_r    <= avail(ldiff);
       cavail_r    <= avail(cdiff);
     end
@@ -540,12 +543,15 @@ module fdb_rev_row
   assign o_base       = base;
   assign o_win        = win_r;
 
-  // Cells that reach the row being written wait for its columns
+  // Cells that reach the row being written wait for its columns. The column
+  // count belongs to that row only while the ring has reached the frame,
+  // because it may still be writing rows of the frame before, which the warper
+  // released without reading.
   assign lit_now = row_first ? hdr_range_r.lit : cur_lit_r;
   assign top_now = row_first ? hdr_top_r : cur_top_r;
   assign ring_ok = !lit_now || (zavail_r > DIM_BITS'(top_now))
                    || (reach_row_r < pixel_t'({1'b0, top_now}))
-                   || (reach_col_r < pixel_t'({1'b0, zcols_r}));
+                   || (!zbehind_r && (reach_col_r < pixel_t'({1'b0, zcols_r})));
 
   always_comb begin
     o_tag            = '0;
@@ -679,7 +685,8 @@ module fdb_rev_row
   a_cell_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && (x_r[CELL_LOG2-1:0] == '0) && lit_now && (zavail_r == DIM_BITS'(top_now))
-     && (reach_row_r >= pixel_t'({1'b0, top_now}))) |-> (reach_col_r < pixel_t'({1'b0, zcols_r})))
+     && (reach_row_r >= pixel_t'({1'b0, top_now}))) |-> !zbehind_r
+                                                     && (reach_col_r < pixel_t'({1'b0, zcols_r})))
   else $error("rev %0d: cell entered before the columns it reads were written", INDEX);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
