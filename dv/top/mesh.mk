@@ -143,10 +143,12 @@ $(eval $(call mesh_test,mesh-minify-layout,layout,minify$(comma)minify,$(MESH_LA
 $(eval $(call mesh_test,mesh-minify16,b32d12,minify16,--width 256 --height 256,$(TOP_PACED)))
 
 # p = (X, Y + 40), and a centred inset half as wide at Y + 512, whose 64
-# output rows need a frame of 576 rows.
+# output rows need a frame of 576 rows. The inset runs 256 pixels wide at the
+# default build, because the release order it checks does not depend on the
+# width, and 2048 x 576 took eight times as long.
 $(eval $(call mesh_test,mesh-offset40-default,default,offset40,$(MESH_DEFAULT),$(TOP_PACED)))
 $(eval $(call mesh_test,mesh-offset40-layout,layout,offset40,$(MESH_LAYOUT),$(TOP_PACED)))
-$(eval $(call mesh_test,mesh-offset512-default,default,offset512,--width 2048 --height 576,$(TOP_PACED)))
+$(eval $(call mesh_test,mesh-offset512-default,default,offset512,--width 256 --height 576,$(TOP_PACED)))
 $(eval $(call mesh_test,mesh-offset512-layout,layout,offset512,--width 512 --height 576,$(TOP_PACED)))
 
 # ----------------------------------------------------------------------------
