@@ -8,7 +8,8 @@ FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 tband:row64 tband:row128 \
-                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove wr:pack
+                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove wr:pack \
+                  hold:ring hold:release
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -39,6 +40,10 @@ FORMAL_SRC_wr    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.
 
 FORMAL_SRC_pack  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.sv fdb_wr_pack.sv) \
                     $(FORMAL_DV)/fdb_wr_pack_fv.sv $(FORMAL_DV)/tb_fdb_wr_pack_fv.sv
+FORMAL_SRC_ring  := $(FORMAL_COMMON) $(ROOT)/rtl/rev/fdb_zring.sv \
+                    $(FORMAL_DV)/fdb_zring_fv.sv $(FORMAL_DV)/tb_fdb_zring_fv.sv
+FORMAL_SRC_release := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rev/,fdb_rev_pkg.sv fdb_rev_rel.sv) \
+                    $(FORMAL_DV)/fdb_rev_rel_fv.sv $(FORMAL_DV)/tb_fdb_rev_rel_fv.sv
 
 FORMAL_TOP_ztest := tb_fdb_fwd_fv
 FORMAL_TOP_dband := tb_fdb_dband_fv
@@ -50,8 +55,10 @@ FORMAL_TOP_held  := tb_fdb_ctrl_held_fv
 FORMAL_TOP_rd    := tb_fdb_rd_fv
 FORMAL_TOP_wr    := tb_fdb_wr_fv
 FORMAL_TOP_pack  := tb_fdb_wr_pack_fv
+FORMAL_TOP_ring  := tb_fdb_zring_fv
+FORMAL_TOP_release := tb_fdb_rev_rel_fv
 
-FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr pack
+FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr pack ring release
 
 # The proof sizes and the shipped builds
 FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
@@ -60,7 +67,9 @@ FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) held:$(firstword $(BUILDS)) \
                   $(addprefix rd:,row256:256:1:2 $(BUILDS)) \
                   $(addprefix wr:,row128:128:2:2 $(BUILDS)) \
-                  $(addprefix pack:,row128:128:2:2 $(BUILDS))
+                  $(addprefix pack:,row128:128:2:2 $(BUILDS)) \
+                  $(addprefix ring:,row64:64:1:2 $(BUILDS)) \
+                  $(addprefix release:,row64:64:1:2 $(BUILDS))
 
 .PHONY: formal formal-proof formal-sim
 
@@ -102,6 +111,7 @@ formal-sim:
 	    queue) top=$(FORMAL_TOP_queue) ;; done) top=$(FORMAL_TOP_done) ;; \
 	    ctrl) top=$(FORMAL_TOP_ctrl) ;; held) top=$(FORMAL_TOP_held) ;; \
 	    rd) top=$(FORMAL_TOP_rd) ;; wr) top=$(FORMAL_TOP_wr) ;; pack) top=$(FORMAL_TOP_pack) ;; \
+	    ring) top=$(FORMAL_TOP_ring) ;; release) top=$(FORMAL_TOP_release) ;; \
 	  esac; \
 	  status=0; \
 	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth -D FDB_MESH_ROWS=$${mesh:-8}) \

@@ -1,0 +1,130 @@
+// ============================================================================
+// tb_fdb_zring_fv.sv : random rows and releases under the ring checks
+// ============================================================================
+
+module tb_fdb_zring_fv;
+  import fdb_pkg::*;
+
+  localparam int CYCLES = 400_000;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic                  wr_valid;
+  code_t                 wr_code;
+  logic                  wr_last;
+  logic [  ROW_BITS-1:0] release_row;
+  logic                  rd_en;
+  logic [ZSLOT_BITS-1:0] rd_slot;
+  logic [    X_BITS-1:0] rd_x;
+  logic [ZSLOT_BITS-1:0] slot;
+
+  fdb_zring_fv u_fv (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_wr_valid(wr_valid),
+      .i_wr_code (wr_code),
+      .i_wr_last (wr_last),
+      .i_release (release_row),
+      .i_rd_en   (rd_en),
+      .i_rd_slot (rd_slot),
+      .i_rd_x    (rd_x),
+      .i_slot    (slot)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  // The writer draws a width in words for each row. The reader releases up
+  // to the rows complete in the ring, and now and then runs ahead of them by
+  // up to a frame, as at the end of a frame whose rows it did not need. It
+  // also releases rows while the ring holds the writer back, so that rows
+  // are overwritten right after their release.
+  int resets;
+  int rows;
+  int overwrites;
+  int close_overwrites;
+  int write_weight;
+  int release_weight;
+  int row_words;
+  int wide;
+  logic stalled;
+
+  initial begin
+    resets           = 0;
+    rows             = 0;
+    overwrites       = 0;
+    close_overwrites = 0;
+    write_weight     = 50;
+    release_weight   = 20;
+    row_words        = 1;
+    wide             = 8;
+    rst_n            = 1'b0;
+    wr_valid         = 1'b0;
+    wr_code          = '0;
+    wr_last          = 1'b0;
+    release_row      = '0;
+    rd_en            = 1'b0;
+    rd_slot          = '0;
+    rd_x             = '0;
+    slot             = '0;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle < 2 || $urandom_range(0, 19_999) == 0) begin
+        rst_n          = 1'b0;
+        resets         = resets + 1;
+        write_weight   = $urandom_range(20, 100);
+        release_weight = $urandom_range(0, 20);
+        wide           = $urandom_range(1, (WORDS_PER_ROW < 8) ? WORDS_PER_ROW : 8);
+        slot           = ZSLOT_BITS'($urandom_range(0, ZROWS - 1));
+        release_row    = '0;
+      end else begin
+        rst_n = 1'b1;
+        stalled = wr_valid && !u_fv.wr_ready;
+        if (($urandom_range(0, 999) < release_weight || (stalled && $urandom_range(0, 3) == 0))
+            && $signed(u_fv.u_dut.rows_r - release_row) > 0) begin
+          release_row = release_row + 1'b1;
+        end else if ($urandom_range(0, 1999) == 0) begin
+          release_row = release_row + ROW_BITS'($urandom_range(1, 2 * ZROWS));
+        end
+      end
+
+      if (!wr_valid || u_fv.wr_ready) begin
+        if (u_fv.lane_r == '0 && u_fv.word_r == '0) begin
+          row_words = ($urandom_range(0, 49) == 0) ? WORDS_PER_ROW : $urandom_range(1, wide);
+        end
+        wr_valid = $urandom_range(0, 99) < write_weight;
+        wr_code  = code_t'($urandom);
+      end
+      wr_last = u_fv.lane_r == '1 && int'(u_fv.word_r) == row_words - 1;
+      rd_en   = 1'b0;
+      rd_slot = ZSLOT_BITS'($urandom_range(0, ZROWS - 1));
+      rd_x    = X_BITS'($urandom);
+    end
+
+    if (overwrites == 0 || close_overwrites == 0) begin
+      $error("ring sim: watched slot never overwritten next to the release");
+    end
+    $display("ring sim: %0d cycles, %0d resets, %0d rows, %0d overwrites, %0d of the row just released",
+             CYCLES, resets, rows, overwrites, close_overwrites);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_fv.fire && wr_last) begin
+      rows <= rows + 1;
+    end
+    if (rst_n && u_fv.watch_write && u_fv.stored_r && u_fv.stored_row_r != u_fv.wrow_r) begin
+      overwrites <= overwrites + 1;
+      if (u_fv.stored_row_r + 1'b1 == release_row) begin
+        close_overwrites <= close_overwrites + 1;
+      end
+    end
+  end
+
+endmodule
