@@ -144,12 +144,12 @@ The findings and their resolution are listed below.
      - Rows were released only after an output row. With the mesh p = (X, Y + 40), output row 0 needs ring row 40, but the post-filter can write only rows 0 to 35 until row 0 is released, so row 0 is never admitted. A centred inset p = (X + 512, Y + 512) blocks the texture band the same way.
      - High
      - When the reverse warper takes an output row's range it moves its ring and texture releases to the row's clamped y_lo, before admission and for a frame's first row too.
-     - ``test-top-mesh-offset40-default``, ``test-top-mesh-offset40-layout``, ``test-top-mesh-offset512-default`` and ``test-top-mesh-offset512-layout``; a range of exactly ZROWS rows (``test-top-mesh-zrows``)
+     - ``test-top-mesh-offset40-default``, ``test-top-mesh-offset40-layout``, ``test-top-mesh-offset512-default`` and ``test-top-mesh-offset512-layout``; a range of exactly ZROWS rows (``test-top-mesh-zrows``); properties ``p_held_kept`` and ``p_watched_held`` (``make formal``)
    * - M2
      - Ranges were not clamped to the eye view. A radial mesh at k = 0.03 gives output row 2047 a y_lo of 2078, which is row 30 of the next frame, and the next frame's post-filter overwrites rows 0 to 29 that its own first lit output rows still need.
      - High
      - Every range is clamped to rows 0 to H − 1 before any report, admission or flag test, rows wholly outside are unlit, and a frame's end releases only its own rows.
-     - Radial mesh with unlit rows at top and bottom over three back-to-back frames, planes equal to the model (``test-top-mesh-frames``); ``test-top-mesh-radial`` and ``test-top-mesh-radial8``
+     - Radial mesh with unlit rows at top and bottom over three back-to-back frames, planes equal to the model (``test-top-mesh-frames``); ``test-top-mesh-radial`` and ``test-top-mesh-radial8``; properties ``p_in_frame`` and ``p_idle_held`` (``make formal``)
    * - M3
      - Texture admission was not capped at the rows the ring holds, so at BAND 32 any range of 62 rows or more could never be admitted. A panel rolled 2° spans 71 rows per output row and hangs.
      - High
