@@ -36,19 +36,19 @@ module fdb_rev_rel_fv
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                      push;
-  logic                      push_ready;
-  logic [        Y_BITS-1:0] rel_prev;
-  dim_t                      ptr;
-  logic [    ZSLOT_BITS-1:0] zslot;
-  logic [ TEX_SLOT_BITS-1:0] lslot;
-  logic [TEX_CSLOT_BITS-1:0] cslot;
-  row_t                      base;
-  row_t                      cbase;
-  logic                      retired;
-  row_t                      release_row;
-  tex_need_t                 need;
-  dim_t                      headers_r;
+  logic                           push;
+  logic                           push_ready;
+  logic      [        Y_BITS-1:0] rel_prev;
+  dim_t                           ptr;
+  logic      [    ZSLOT_BITS-1:0] zslot;
+  logic      [ TEX_SLOT_BITS-1:0] lslot;
+  logic      [TEX_CSLOT_BITS-1:0] cslot;
+  row_t                           base;
+  row_t                           cbase;
+  logic                           retired;
+  row_t                           release_row;
+  tex_need_t                      need;
+  dim_t                           headers_r;
 
   assign push = i_header && i_lit;
 
@@ -131,14 +131,14 @@ module fdb_rev_rel_fv
   // ==========================================================================
   // lo_eff of the watched output row once its lit header is taken in the
   // frame, and the releases that row allows while its reads issue.
-  dim_t   watch_r;
-  logic   tagged_r;
-  dim_t   tag_lo_r;
-  row_t   tag_luma;
-  logic   reading;
+  dim_t watch_r;
+  logic tagged_r;
+  dim_t tag_lo_r;
+  row_t tag_luma;
+  logic reading;
 
-  assign tag_luma  = base_r + row_t'(luma_need(tag_lo_r));
-  assign reading   = running_r && tagged_r && done_r == watch_r;
+  assign tag_luma = base_r + row_t'(luma_need(tag_lo_r));
+  assign reading  = running_r && tagged_r && done_r == watch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,10 +191,9 @@ module fdb_rev_rel_fv
   logic moved_forward;
   logic watched_held;
 
-  assign in_frame      = zfrom <= row_t'(height_r) && lfrom <= row_t'(height_r)
-                         && cfrom <= row_t'(height_r >> 1);
-  assign idle_held     = running_r || (zfrom == '0 && lfrom == '0 && cfrom == '0);
-  assign end_all       = !retired || done_r == out_height_r;
+  assign in_frame = zfrom <= row_t'(height_r) && lfrom <= row_t'(height_r) && cfrom <= row_t'(height_r >> 1);
+  assign idle_held = running_r || (zfrom == '0 && lfrom == '0 && cfrom == '0);
+  assign end_all = !retired || done_r == out_height_r;
   assign moved_forward = !ran_r || (!zback[ROW_BITS-1] && !lback[ROW_BITS-1] && !cback[ROW_BITS-1]);
   assign watched_held  = !reading || ((release_row - base_r) <= row_t'(tag_lo_r)
                                       && (need.lrow - base_r) <= (tag_luma - base_r));
@@ -248,8 +247,7 @@ module fdb_rev_rel_fv
       assume (running_r && done_r < headers_r && (ptr_ended_r || done_r + 1'b1 < out_height_r));
     end
     if (i_rst_n && i_ptr_end) begin
-      assume (running_r && !ptr_ended_r && !i_header && headers_r == out_height_r
-              && done_r < out_height_r);
+      assume (running_r && !ptr_ended_r && !i_header && headers_r == out_height_r && done_r < out_height_r);
     end
   end
 
@@ -287,9 +285,10 @@ module fdb_rev_rel_fv
   l_release :
   assert property (@(posedge i_clk)
     !i_rst_n || (u_dut.zrel_r <= height_r && u_dut.crel_r == (u_dut.lrel_r >> 1)
-                 && (u_dut.ended_r || u_dut.lrel_r == luma_need(u_dut.zrel_r))
-                 && (!u_dut.ended_r || (u_dut.zrel_r == height_r && u_dut.lrel_r == height_r))
-                 && release_row == zsum_r && need.lrow == lsum_r && need.crow == csum_r));
+                 && (u_dut.ended_r || u_dut.lrel_r == luma_need(
+      u_dut.zrel_r
+  )) && (!u_dut.ended_r || (u_dut.zrel_r == height_r && u_dut.lrel_r == height_r)) && release_row == zsum_r &&
+      need.lrow == lsum_r && need.crow == csum_r));
   l_tag :
   assert property (@(posedge i_clk)
     !i_rst_n || !running_r || !tagged_r || u_dut.ended_r || done_r > watch_r
@@ -319,12 +318,21 @@ module fdb_rev_rel_fv
   else $error("rev_rel: release %0d between frames, expected %0d", $sampled(release_row), $sampled(base_r));
   p_end_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_all)
-  else $error("rev_rel: frame retired after %0d of %0d output rows", $sampled(done_r), $sampled(out_height_r));
+  else
+    $error("rev_rel: frame retired after %0d of %0d output rows", $sampled(done_r), $sampled(out_height_r));
   p_watched_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) watched_held)
   else
-    $error("rev_rel: release %0d past row %0d while output row %0d reads", $sampled(release_row),
-           $sampled(base_r + row_t'(tag_lo_r)), watch_r);
+    $error(
+        "rev_rel: release %0d past row %0d while output row %0d reads",
+        $sampled(
+            release_row
+        ),
+        $sampled(
+            base_r + row_t'(tag_lo_r)
+        ),
+        watch_r
+    );
 `endif
 
 endmodule

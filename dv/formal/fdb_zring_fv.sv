@@ -41,11 +41,11 @@ module fdb_zring_fv
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                wr_ready;
-  logic [ROW_BITS-1:0] rows;
-  logic [DIM_BITS-1:0] cols;
-  code_t               rd_code;
-  logic                busy;
+  logic                 wr_ready;
+  logic  [ROW_BITS-1:0] rows;
+  logic  [DIM_BITS-1:0] cols;
+  code_t                rd_code;
+  logic                 busy;
 
   fdb_zring u_dut (
       .i_clk     (i_clk),
@@ -177,10 +177,10 @@ module fdb_zring_fv
   row_t  next_row;
   slot_t next_slot;
 
-  assign next_row  = wpend_r ? wrow_r : row_r;
+  assign next_row = wpend_r ? wrow_r : row_r;
   assign next_slot = wpend_r ? wslot_r : slot_r;
 
-  assign ahead     = u_dut.wr_row_r - u_dut.release_r;
+  assign ahead = u_dut.wr_row_r - u_dut.release_r;
   assign room_held = (u_dut.moved_r ? u_dut.room_next_r : u_dut.room_r)
                      -> (ahead[ROW_BITS-1] || ahead < row_t'(ZROWS));
 
@@ -235,21 +235,26 @@ module fdb_zring_fv
   l_pending_row :
   assert property (@(posedge i_clk)
     !i_rst_n || !wpend_r || (wrow_r == row_r && wslot_r == slot_r)
-    || (wrow_r + 1'b1 == row_r && slot_step(wslot_r) == slot_r && u_dut.wlast_r));
+    || (wrow_r + 1'b1 == row_r && slot_step(
+      wslot_r
+  ) == slot_r && u_dut.wlast_r));
   l_release :
   assert property (@(posedge i_clk) !i_rst_n || (u_dut.release_r == release_r && room_held));
   l_pending_room :
-  assert property (@(posedge i_clk)
-    !i_rst_n || !wpend_r || $signed(wrow_r - release_r) < ZROWS);
+  assert property (@(posedge i_clk) !i_rst_n || !wpend_r || $signed(wrow_r - release_r) < ZROWS);
   l_last :
   assert property (@(posedge i_clk)
     !i_rst_n || !last_r || (int'(last_slot_r) < ZROWS
                             && ((last_row_r == next_row && last_slot_r == next_slot)
-                                || (last_row_r + 1'b1 == next_row && slot_step(last_slot_r) == next_slot))));
+                                || (last_row_r + 1'b1 == next_row && slot_step(
+      last_slot_r
+  ) == next_slot))));
   l_stored :
   assert property (@(posedge i_clk)
     !i_rst_n || (int'(watch_r) < ZROWS && (!stored_r
-                 || (last_r && last_row_r - stored_row_r == slot_back(last_slot_r, watch_r)))));
+                 || (last_r && last_row_r - stored_row_r == slot_back(
+      last_slot_r, watch_r
+  )))));
 
   p_word_slot :
   assert property (@(posedge i_clk) !i_rst_n || !ram_write || u_dut.u_ring.i_waddr == {wslot_r, wword_r});
@@ -269,14 +274,34 @@ module fdb_zring_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_write |-> u_dut.u_ring.i_waddr == {wslot_r, wword_r})
   else
-    $error("zring: word of row %0d written at slot %0d, expected %0d", $sampled(wrow_r), $sampled(ram_slot),
-           $sampled(wslot_r));
+    $error(
+        "zring: word of row %0d written at slot %0d, expected %0d",
+        $sampled(
+            wrow_r
+        ),
+        $sampled(
+            ram_slot
+        ),
+        $sampled(
+            wslot_r
+        )
+    );
   p_held_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     watch_write && stored_r && stored_row_r != wrow_r |-> overwrite_age[ROW_BITS-1])
   else
-    $error("zring: row %0d overwritten by row %0d, release %0d", $sampled(stored_row_r), $sampled(wrow_r),
-           $sampled(i_release));
+    $error(
+        "zring: row %0d overwritten by row %0d, release %0d",
+        $sampled(
+            stored_row_r
+        ),
+        $sampled(
+            wrow_r
+        ),
+        $sampled(
+            i_release
+        )
+    );
 `endif
 
 endmodule

@@ -110,14 +110,17 @@ module tb_fdb_rev_rel_fv;
             end
           end
         end
-      end else if (u_fv.headers_r == u_fv.out_height_r && !u_fv.ptr_ended_r
-                   && $urandom_range(0, 99) < event_weight) begin
+      end else if (u_fv.headers_r == u_fv.out_height_r && !u_fv.ptr_ended_r && $urandom_range(
+              0, 99
+          ) < event_weight) begin
         ptr_end = 1'b1;
       end
 
       if (u_fv.done_r < u_fv.headers_r
           && (u_fv.ptr_ended_r || u_fv.done_r + 1'b1 < u_fv.out_height_r)
-          && $urandom_range(0, 99) < event_weight) begin
+          && $urandom_range(
+              0, 99
+          ) < event_weight) begin
         row_done = 1'b1;
       end
     end
@@ -125,8 +128,9 @@ module tb_fdb_rev_rel_fv;
     if (watched == 0 || watched_close == 0) begin
       $error("release sim: watched row never read at its own release");
     end
-    $display("release sim: %0d cycles, %0d resets, %0d frames, %0d lit rows, %0d watched reads, %0d at the watched lo_eff",
-             CYCLES, resets, frames, lit_rows, watched, watched_close);
+    $display(
+        "release sim: %0d cycles, %0d resets, %0d frames, %0d lit rows, %0d watched reads, %0d at the watched lo_eff",
+        CYCLES, resets, frames, lit_rows, watched, watched_close);
     $finish;
   end
 

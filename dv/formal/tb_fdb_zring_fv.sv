@@ -7,16 +7,16 @@ module tb_fdb_zring_fv;
 
   localparam int CYCLES = 400_000;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  wr_valid;
-  code_t                 wr_code;
-  logic                  wr_last;
-  logic [  ROW_BITS-1:0] release_row;
-  logic                  rd_en;
-  logic [ZSLOT_BITS-1:0] rd_slot;
-  logic [    X_BITS-1:0] rd_x;
-  logic [ZSLOT_BITS-1:0] slot;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   wr_valid;
+  code_t                  wr_code;
+  logic                   wr_last;
+  logic  [  ROW_BITS-1:0] release_row;
+  logic                   rd_en;
+  logic  [ZSLOT_BITS-1:0] rd_slot;
+  logic  [    X_BITS-1:0] rd_x;
+  logic  [ZSLOT_BITS-1:0] slot;
 
   fdb_zring_fv u_fv (
       .i_clk     (clk),
@@ -44,14 +44,14 @@ module tb_fdb_zring_fv;
   // up to a frame, as at the end of a frame whose rows it did not need. It
   // also releases rows while the ring holds the writer back, so that rows
   // are overwritten right after their release.
-  int resets;
-  int rows;
-  int overwrites;
-  int close_overwrites;
-  int write_weight;
-  int release_weight;
-  int row_words;
-  int wide;
+  int   resets;
+  int   rows;
+  int   overwrites;
+  int   close_overwrites;
+  int   write_weight;
+  int   release_weight;
+  int   row_words;
+  int   wide;
   logic stalled;
 
   initial begin
@@ -84,10 +84,15 @@ module tb_fdb_zring_fv;
         slot           = ZSLOT_BITS'($urandom_range(0, ZROWS - 1));
         release_row    = '0;
       end else begin
-        rst_n = 1'b1;
+        rst_n   = 1'b1;
         stalled = wr_valid && !u_fv.wr_ready;
-        if (($urandom_range(0, 999) < release_weight || (stalled && $urandom_range(0, 3) == 0))
-            && $signed(u_fv.u_dut.rows_r - release_row) > 0) begin
+        if (($urandom_range(
+                0, 999
+            ) < release_weight || (stalled && $urandom_range(
+                0, 3
+            ) == 0)) && $signed(
+                u_fv.u_dut.rows_r - release_row
+            ) > 0) begin
           release_row = release_row + 1'b1;
         end else if ($urandom_range(0, 1999) == 0) begin
           release_row = release_row + ROW_BITS'($urandom_range(1, 2 * ZROWS));
