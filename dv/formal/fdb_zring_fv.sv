@@ -18,8 +18,10 @@ module fdb_zring_fv
     input logic [ZSLOT_BITS-1:0] i_rd_slot,
     input logic [    X_BITS-1:0] i_rd_x,
 
-    // Watched ring slot, taken in reset
-    input logic [ZSLOT_BITS-1:0] i_slot
+    // Watched ring slot, row and column, taken in reset
+    input logic [ZSLOT_BITS-1:0] i_slot,
+    input logic [  ROW_BITS-1:0] i_row,
+    input logic [    X_BITS-1:0] i_column
 );
 
   localparam int LANE_BITS = $clog2(WORD_PIX);
@@ -28,6 +30,7 @@ module fdb_zring_fv
   typedef logic [WORD_IDX_BITS-1:0] word_t;
   typedef logic [LANE_BITS-1:0] lane_t;
   typedef logic [ROW_BITS-1:0] row_t;
+  typedef logic [X_BITS-1:0] column_t;
 
   function automatic slot_t slot_step(input slot_t slot);
     return (int'(slot) == ZROWS - 1) ? '0 : slot + 1'b1;
@@ -171,6 +174,59 @@ module fdb_zring_fv
     end
   end
 
+  // ==========================================================================
+  // Watched code
+  // ==========================================================================
+  // The code accepted for the watched row and column, and the slot that the
+  // row took. The code stays live until the row lies below the release, since
+  // a released row is never held again. Running rows are 32 bits wide, so
+  // the row number itself comes back after 2^32 rows.
+  row_t    code_row_r;
+  column_t column_r;
+  word_t   column_word;
+  lane_t   column_lane;
+  logic    code_known_r;
+  logic    code_live_r;
+  slot_t   code_slot_r;
+  code_t   code_r;
+  logic    code_accept;
+  row_t    code_above;
+
+  assign column_word = column_r[X_BITS-1:LANE_BITS];
+  assign column_lane = column_r[LANE_BITS-1:0];
+  assign code_accept = fire && row_r == code_row_r && word_r == column_word && lane_r == column_lane;
+  assign code_above = code_row_r - i_release;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_row_r   <= i_row;
+      column_r     <= i_column;
+      code_known_r <= 1'b0;
+      code_live_r  <= 1'b0;
+    end else begin
+      code_live_r <= (code_accept || code_live_r) && !code_above[ROW_BITS-1];
+      if (code_accept) begin
+        code_known_r <= 1'b1;
+        code_slot_r  <= slot_r;
+        code_r       <= i_wr_code;
+      end
+    end
+  end
+
+  // Reads that the reverse warper may issue for the watched code: the row is
+  // at or above the release, and either complete in the ring or in progress
+  // with the column below the columns written.
+  row_t code_behind;
+  logic code_readable;
+  logic read_watched;
+
+  assign code_behind = rows - code_row_r;
+  assign code_readable = code_live_r && !code_above[ROW_BITS-1]
+                         && ((!code_behind[ROW_BITS-1] && code_behind != '0)
+                             || (code_behind == '0 && DIM_BITS'(column_r) < cols));
+  assign read_watched = i_rst_n && i_rd_en && i_rd_slot == code_slot_r && i_rd_x == column_r
+                        && code_readable;
+
   // Used by the lemmas only
   row_t  ahead;
   logic  room_held;
@@ -261,6 +317,68 @@ module fdb_zring_fv
   p_held_kept :
   assert property (@(posedge i_clk)
     !i_rst_n || !watch_write || !stored_r || stored_row_r == wrow_r || overwrite_age[ROW_BITS-1]);
+
+  // Watched code in the packer, in the pending word or in the RAM
+  logic  code_packing;
+  logic  code_pending;
+  row_t  code_ahead;
+  lane_t pack_lane;
+  code_t ring_code;
+  logic  read1_r;
+  logic  read2_r;
+  code_t expect1_r;
+  code_t expect2_r;
+
+  assign code_packing = row_r == code_row_r && word_r == column_word && lane_r != '0
+                        && column_lane < lane_r;
+  assign code_pending = wpend_r && wrow_r == code_row_r && wword_r == column_word;
+  assign code_ahead = row_r - code_row_r;
+  assign pack_lane = column_lane - lane_r;
+  assign ring_code = u_dut.u_ring.g_flops.mem_r[{
+    code_slot_r, column_word
+  }][column_lane*DEPTH_BITS+:DEPTH_BITS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read1_r <= 1'b0;
+      read2_r <= 1'b0;
+    end else begin
+      read1_r <= read_watched;
+      read2_r <= read1_r;
+    end
+    expect1_r <= code_r;
+    expect2_r <= expect1_r;
+  end
+
+  l_count :
+  assert property (@(posedge i_clk)
+    !i_rst_n || (wpend_r ? (rows == wrow_r && cols == DIM_BITS'({wword_r, lane_t'(0)})
+                            && u_dut.wlast_r == (wrow_r != row_r))
+                         : (rows == row_r && cols == DIM_BITS'({word_r, lane_t'(0)})
+                            && !u_dut.wlast_r)));
+  l_code_packing :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !code_packing || (code_known_r && u_dut.pack_r[pack_lane*DEPTH_BITS+:DEPTH_BITS] == code_r));
+  l_code_pending :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !code_pending || (code_known_r && u_dut.pack_r[column_lane*DEPTH_BITS+:DEPTH_BITS] == code_r));
+  l_code_slot :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !code_live_r || (code_known_r && int'(code_slot_r) < ZROWS && !code_ahead[ROW_BITS-1]
+                               && code_ahead <= row_t'(ZROWS) && slot_back(
+      slot_r, code_slot_r
+  ) == ((code_ahead == row_t'(ZROWS)) ? '0 : code_ahead)));
+  l_code_stored :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !code_live_r || code_packing || code_pending
+    || ring_code == code_r);
+  l_read :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !read1_r || (u_dut.rd_lane_r == column_lane
+                             && u_dut.rdata[column_lane*DEPTH_BITS+:DEPTH_BITS] == expect1_r));
+
+  p_read_code :
+  assert property (@(posedge i_clk) !i_rst_n || !read2_r || rd_code == expect2_r);
 `else
   a_last_on_word :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_wr_last |-> lane_r == '1);
@@ -300,6 +418,23 @@ module fdb_zring_fv
         ),
         $sampled(
             i_release
+        )
+    );
+  p_read_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_watched |-> ##ZRING_LAT rd_code == $past(
+      code_r, ZRING_LAT
+  ))
+  else
+    $error(
+        "zring: row %0d column %0d read %0d, written %0d",
+        code_row_r,
+        column_r,
+        $sampled(
+            rd_code
+        ),
+        $past(
+            code_r, ZRING_LAT
         )
     );
 `endif

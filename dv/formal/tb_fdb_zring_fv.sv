@@ -17,6 +17,8 @@ module tb_fdb_zring_fv;
   logic  [ZSLOT_BITS-1:0] rd_slot;
   logic  [    X_BITS-1:0] rd_x;
   logic  [ZSLOT_BITS-1:0] slot;
+  logic  [  ROW_BITS-1:0] watch_row;
+  logic  [    X_BITS-1:0] watch_column;
 
   fdb_zring_fv u_fv (
       .i_clk     (clk),
@@ -28,7 +30,9 @@ module tb_fdb_zring_fv;
       .i_rd_en   (rd_en),
       .i_rd_slot (rd_slot),
       .i_rd_x    (rd_x),
-      .i_slot    (slot)
+      .i_slot    (slot),
+      .i_row     (watch_row),
+      .i_column  (watch_column)
   );
 
   initial begin
@@ -44,15 +48,29 @@ module tb_fdb_zring_fv;
   // up to a frame, as at the end of a frame whose rows it did not need. It
   // also releases rows while the ring holds the writer back, so that rows
   // are overwritten right after their release.
-  int   resets;
-  int   rows;
-  int   overwrites;
-  int   close_overwrites;
-  int   write_weight;
-  int   release_weight;
-  int   row_words;
-  int   wide;
-  logic stalled;
+  int                  resets;
+  int                  rows;
+  int                  overwrites;
+  int                  close_overwrites;
+  int                  write_weight;
+  int                  release_weight;
+  int                  row_words;
+  int                  wide;
+  int                  reads;
+  int                  checks;
+  int                  progress_checks;
+  logic                stalled;
+
+  int                  read_weight;
+  int                  complete;
+  int                  readable;
+  int                  read_width;
+  int                  row_width        [ZROWS];
+  logic [        31:0] read_draw;
+  logic [        31:0] column_draw;
+  logic [ROW_BITS-1:0] held;
+  logic [ROW_BITS-1:0] watch_at;
+  logic [ROW_BITS-1:0] read_row;
 
   initial begin
     resets           = 0;
@@ -63,6 +81,11 @@ module tb_fdb_zring_fv;
     release_weight   = 20;
     row_words        = 1;
     wide             = 8;
+    reads            = 0;
+    checks           = 0;
+    progress_checks  = 0;
+    read_weight      = 30;
+    row_width        = '{default: 0};
     rst_n            = 1'b0;
     wr_valid         = 1'b0;
     wr_code          = '0;
@@ -72,6 +95,8 @@ module tb_fdb_zring_fv;
     rd_slot          = '0;
     rd_x             = '0;
     slot             = '0;
+    watch_row        = '0;
+    watch_column     = '0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -107,22 +132,75 @@ module tb_fdb_zring_fv;
         wr_code  = code_t'($urandom);
       end
       wr_last = u_fv.lane_r == '1 && int'(u_fv.word_r) == row_words - 1;
-      rd_en   = 1'b0;
-      rd_slot = ZSLOT_BITS'($urandom_range(0, ZROWS - 1));
-      rd_x    = X_BITS'($urandom);
+
+      // Reads name a held row and a column below its width, or below the
+      // written columns of the row in progress. A third of them take the
+      // watched row, and while that row is in progress its written column is
+      // read in every cycle, the first one included. The choices take two
+      // random words in every cycle, so the writer's draws do not depend on
+      // them.
+      read_draw = $urandom;
+      column_draw = $urandom;
+      if (!rst_n) begin
+        read_weight  = int'(read_draw % 61);
+        watch_row    = ROW_BITS'((read_draw >> 8) % (4 * ZROWS + 1));
+        watch_column = X_BITS'(column_draw % (wide * WORD_PIX));
+      end
+
+      held     = u_fv.rows - release_row;
+      complete = held[ROW_BITS-1] ? 0 : int'(held);
+      readable = complete + int'(!held[ROW_BITS-1] && u_fv.cols != '0);
+      watch_at = watch_row - release_row;
+      read_row = release_row + ROW_BITS'((readable > 0) ? (read_draw >> 16) % readable : 0);
+      if (!watch_at[ROW_BITS-1] && int'(watch_at) < readable
+          && (watch_row == u_fv.rows || (read_draw >> 8) % 3 == 0)) begin
+        read_row = watch_row;
+      end
+
+      read_width = (read_row == u_fv.rows) ? int'(u_fv.cols) : row_width[read_row%ZROWS];
+      rd_en = rst_n && readable > 0 && read_width > 0 && read_draw % 100 < read_weight;
+      rd_slot = ZSLOT_BITS'(read_row % ZROWS);
+      rd_x = X_BITS'((read_width > 0) ? column_draw % read_width : 0);
+      if (read_row == watch_row && int'(watch_column) < read_width) begin
+        if (read_row == u_fv.rows) begin
+          rd_en = rst_n;
+          rd_x  = watch_column;
+        end else if (column_draw[31]) begin
+          rd_x = watch_column;
+        end
+      end
     end
 
     if (overwrites == 0 || close_overwrites == 0) begin
       $error("ring sim: watched slot never overwritten next to the release");
     end
-    $display("ring sim: %0d cycles, %0d resets, %0d rows, %0d overwrites, %0d of the row just released",
-             CYCLES, resets, rows, overwrites, close_overwrites);
+    if (checks == 0 || progress_checks == 0) begin
+      $error("ring sim: watched code never read from a complete row and from the row in progress");
+    end
+    $display(
+        "ring sim: %0d cycles, %0d resets, %0d rows, %0d overwrites, %0d of the row just released",
+        CYCLES, resets, rows, overwrites, close_overwrites,
+        ", %0d reads, %0d of the watched code, %0d of them in the row in progress", reads, checks,
+        progress_checks);
     $finish;
   end
 
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
   always @(posedge clk) begin
     if (rst_n && u_fv.fire && wr_last) begin
       rows <= rows + 1;
+      row_width[u_fv.slot_r] <= (int'(u_fv.word_r) + 1) * WORD_PIX;
+    end
+    if (rd_en) begin
+      reads <= reads + 1;
+    end
+    if (u_fv.read_watched) begin
+      checks <= checks + 1;
+      if (u_fv.code_behind == '0) begin
+        progress_checks <= progress_checks + 1;
+      end
     end
     if (rst_n && u_fv.watch_write && u_fv.stored_r && u_fv.stored_row_r != u_fv.wrow_r) begin
       overwrites <= overwrites + 1;
