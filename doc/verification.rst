@@ -617,8 +617,8 @@ are described in ``dv/formal/README.rst``.
      - Every accepted luma sample and CbCr site is read out of the burst ring exactly once, in its own lanes of its own beat
      - Rows of 64 or 128 pixels, one width per reset, ring of 32 beats, depth 4
    * - Filtered depth ring
-     - No RAM write goes into a slot whose row is at or above the reverse warper's release, so no held row is overwritten, and every word goes to the slot of its row
-     - MAX_WIDTH 64, MESH_ROWS 8 (12 rows of 4 words), depth 3, 15 s on one core (``make formal``, task ``hold:ring``)
+     - No RAM write goes into a slot whose row is at or above the reverse warper's release, so no held row is overwritten, every word goes to the slot of its row, and every read of a held row, complete or within the written columns of the row in progress, returns the code written for its row and column
+     - MAX_WIDTH 64, MESH_ROWS 8 (12 rows of 4 words), depth 3, 18 s on one core (``make formal-proof``, task ``hold:ring``)
    * - Reverse warper releases
      - Every row of every frame is released exactly once and in its own frame, for the ring and both texture needs, a frame retires only after all its reads, and the release never passes the lo_eff of a lit row whose reads are issuing
      - Any height up to MAX_HEIGHT, BAND 1, depth 3, 41 s on one core (``make formal``, task ``hold:release``)
@@ -629,7 +629,9 @@ are checked by the write engine's unit test and the byte maps of the
 top-level harness. The texture band proof covers words written since
 the last reset. The read engine proof follows one sample of each watched
 beat. The release proof drives the release unit from a model of the
-reverse warper's row unit, and the ring proof leaves its reads unchecked.
+reverse warper's row unit. The ring proof checks only the reads that the
+interface allows, and that the reverse warper keeps to that rule is checked
+in simulation.
 
 10 Parameter range
 ==================
