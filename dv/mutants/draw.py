@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import fnmatch
 import glob
 import hashlib
 import os
@@ -443,18 +444,38 @@ def listed_files():
     return listed
 
 
-def source_files(units):
+def source_files(units, patterns):
     listed = listed_files()
     chosen = []
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl/*/fdb_*.sv"))):
         relative = os.path.relpath(path, ROOT)
         if relative.endswith("_pkg.sv") or relative not in listed or is_generated(path):
             continue
+        if patterns and not any(fnmatch.fnmatchcase(relative, pattern) for pattern in patterns):
+            continue
         unit = unit_of(path)
         if unit is None or (units and unit not in units):
             continue
         chosen.append((relative, unit))
     return chosen
+
+
+def changed_lines(relative, revision):
+    """Line numbers of the file that differ from the given revision, new files whole."""
+    known = subprocess.run(["git", "-C", ROOT, "cat-file", "-e", f"{revision}:{relative}"], capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(
+        ["git", "-C", ROOT, "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", relative],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(start)
+        numbers.update(range(first, first + (1 if count == "" else int(count))))
+    return numbers
 
 
 # ============================================================================
@@ -486,27 +507,54 @@ def pick(seed, key, choices):
     return choices[int.from_bytes(digest[:8], "big") % len(choices)]
 
 
+def read_seed(path, first_id):
+    """Seed of a draw and its name: the line that names the draw's first row
+    id, otherwise the first line, which seeded every draw before the first
+    such line."""
+    with open(path, encoding="utf-8") as handle:
+        lines = [text.strip() for text in handle if text.strip()]
+    for text in lines[1:]:
+        name, _, value = text.partition(" ")
+        if name == first_id:
+            return value.strip(), f"seed line {first_id} of dv/mutants/seed"
+    return lines[0], "seed file dv/mutants/seed"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines into the mutation table.")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.tsv"))
     parser.add_argument("--count", type=int, default=30, help="rows to add, half of them control")
     parser.add_argument("--unit", action="append", default=[], help="draw from this unit only")
+    parser.add_argument("--file", action="append", default=[], help="draw from files matching this pattern only")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     parser.add_argument("--seed-file", default=os.path.join(ROOT, "dv/mutants/seed"))
     parser.add_argument("--candidates", help="write every candidate line to this file")
     args = parser.parse_args()
 
-    with open(args.seed_file, encoding="utf-8") as handle:
-        seed = handle.read().strip()
     notes, rows = table.read(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"m\d+", row["id"])]
     next_number = max(numbers, default=0) + 1
+    first_id = f"m{next_number:03d}"
+    seed, seed_name = read_seed(args.seed_file, first_id)
+    if args.since:
+        resolved = subprocess.run(
+            ["git", "-C", ROOT, "rev-parse", "--verify", "--quiet", f"{args.since}^{{commit}}"],
+            capture_output=True,
+            text=True,
+        )
+        if resolved.returncode != 0:
+            sys.exit(f"draw: {args.since} is no commit")
+        args.since = resolved.stdout.strip()
 
     pool = {"control": [], "data": []}
     details = {}
-    for relative, unit in source_files(set(args.unit)):
+    for relative, unit in source_files(set(args.unit), args.file):
+        changed = changed_lines(relative, args.since) if args.since else None
         for number, text, kind, found in scan_file(os.path.join(ROOT, relative)):
             if (relative, text) in taken:
+                continue
+            if changed is not None and number not in changed:
                 continue
             key = f"{relative}:{number}"
             pool[kind].append(key)
@@ -532,7 +580,10 @@ def main():
             drawn += shuf(pool[kind], count, source)
 
     shuf_version = subprocess.run(["shuf", "--version"], capture_output=True, text=True).stdout.splitlines()[0]
-    notes.append(f"Draw m{next_number:03d}: {args.count} rows, seed file dv/mutants/seed, {shuf_version}")
+    scope = "".join(f", --file {pattern}" for pattern in args.file) + "".join(f", --unit {name}" for name in args.unit)
+    if args.since:
+        scope += f", --since {args.since}"
+    notes.append(f"Draw {first_id}: {args.count} rows{scope}, {seed_name}, {shuf_version}")
 
     for key in drawn:
         relative, number, text, kind, unit, found = details[key]

@@ -2,10 +2,11 @@
 # mutants.mk : mutation campaign targets
 # ============================================================================
 
-MUTANTS_TABLE  ?= dv/mutants/mutants.tsv
-MUTANTS_OUT    ?= $(BUILD)/mutants
-MUTANTS_COUNT  ?= 30
-MUTANTS_FLAGS  ?=
+MUTANTS_TABLE      ?= dv/mutants/mutants.tsv
+MUTANTS_OUT        ?= $(BUILD)/mutants
+MUTANTS_COUNT      ?= 30
+MUTANTS_FLAGS      ?=
+MUTANTS_DRAW_FLAGS ?=
 
 # Warnings stay non-fatal in a mutant's build, because a fault that only draws
 # a lint warning still has to be caught by the test. Mutant builds carry no
@@ -24,7 +25,7 @@ mutants-unit:
 	cd $(ROOT) && $(MUTANTS_RUN) --unit $(UNIT)
 
 mutants-draw:
-	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT)
+	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT) $(MUTANTS_DRAW_FLAGS)
 
 # Rows that name one test target form groups of at most MUTANTS_GROUP rows, and
 # the groups run side by side under make -j. Each group runs its target once
