@@ -81,3 +81,27 @@ mutants-equiv-rtl:
 	  $(call team_equiv_verdict,$$out); tail -n 3 $$out/*.log $$out/*/equiv.log; \
 	  echo "mutants-equiv-rtl $(MUTANT_TOP): not proved"; exit 1; \
 	fi
+
+# Row m036 changes the idle of the mesh check, which the mesh unit reads only
+# in its end and idle states. The proof shows, on the unmutated RTL at the
+# small and default builds, that both idle terms agree in those states.
+MUTANTS_MESH_IDLE_TASKS ?= small default
+MUTANTS_MESH_IDLE_RTL := rtl/common/fdb_pkg.sv rtl/common/fdb_ram_1r1w.sv rtl/common/fdb_fifo.sv \
+                         rtl/common/fdb_add.sv rtl/common/fdb_mul.sv rtl/mesh/fdb_mesh_pkg.sv \
+                         rtl/mesh/fdb_mesh_load.sv rtl/mesh/fdb_mesh_col.sv rtl/mesh/fdb_mesh.sv \
+                         dv/formal/fdb_fv_start.sv dv/mutants/equiv/fdb_mesh_idle_fv.sv
+
+.PHONY: mutants-equiv-mesh-idle
+mutants-equiv-mesh-idle:
+	@test -f "$(MUTANT_GOLD)" || { echo "mutants-equiv-mesh-idle: set MUTANT_GOLD"; exit 1; }
+	@out=$(BUILD)/mutant_mesh_idle; rm -rf $$out; mkdir -p $$out/src; \
+	cp $(MUTANTS_MESH_IDLE_RTL) $$out/src/ && cp $(MUTANT_GOLD) $$out/src/fdb_mesh_check.sv && \
+	cp dv/mutants/equiv/mesh_idle.sby $$out/; \
+	for task in $(MUTANTS_MESH_IDLE_TASKS); do \
+	  start=$$(date +%s); \
+	  ( cd $$out && $(SBY) -f -d $$task mesh_idle.sby $$task ) > $$out/$$task.log 2>&1; \
+	  grep -q "successful proof by k-induction" $$out/$$task.log || \
+	    { grep -E "failed assertion|summary|ERROR" $$out/$$task.log | tail -n 6; \
+	      echo "mutants-equiv-mesh-idle $$task: not proved"; exit 1; }; \
+	  echo "mutants-equiv-mesh-idle $$task: proved by k-induction in $$(( $$(date +%s) - start )) s"; \
+	done
