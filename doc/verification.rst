@@ -557,6 +557,93 @@ the tree. ``make mutants`` runs each against its target, and a survivor
 fails the target unless it is proved equivalent or waived with a reason (at
 most two waivers).
 
+A second draw of twelve rows (m036 to m047) covers the lines that the mesh
+added or changed after release 1.0 in the mesh unit, the filtered depth ring,
+the reverse warper's pixel, release and row logic, the read engine, the
+control unit and the median filter. It has a seed line of its own, and the
+forward projection, transform and back end were left out. The draw put no row
+in the ring, the read engine or the median filter. Each row was run by
+``make mutants`` with its row ids in ``MUTANTS_FLAGS``, and the outcomes are
+listed below with the wall time of each row's test on one core of a loaded
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Block
+     - Target
+     - Outcome
+     - Time (s)
+   * - m036
+     - Mesh check idle term
+     - ``test-mesh-sim``
+     - Survived, proved equivalent by ``mutants-equiv-mesh-idle``
+     - 3 + 37
+   * - m037
+     - Reverse warper row header
+     - ``rev-small``
+     - Killed (ring read of a row not held)
+     - 260
+   * - m038
+     - Mesh knot loader
+     - ``test-mesh-sim``
+     - Killed (knot beat outside a frame)
+     - 5
+   * - m039
+     - Mesh knot loader
+     - ``test-mesh-sim``
+     - Killed (knot beat outside a frame)
+     - 4
+   * - m040
+     - Reverse warper row walk
+     - ``rev-small``
+     - Killed (seed and row announcement out of order)
+     - 142
+   * - m041
+     - Mesh pass control
+     - ``test-mesh-sim``
+     - Killed (stall check)
+     - 2
+   * - m042
+     - Reverse warper row walk
+     - ``rev-small``
+     - Survived, also at ``rev-default``, waived (reset value never read)
+     - 156
+   * - m043
+     - Reverse warper releases
+     - ``rev-small``
+     - Killed (pixel checks)
+     - 160
+   * - m044
+     - Control unit plane checks
+     - ``test-ctrl-sim``
+     - Killed (queue check)
+     - 3
+   * - m045
+     - Control unit plane checks
+     - ``test-ctrl-sim``
+     - Killed (queue check)
+     - 4
+   * - m046
+     - Reverse warper pixel stage
+     - ``rev-small``
+     - Killed (pixel order)
+     - 105
+   * - m047
+     - Reverse warper pixel stage
+     - ``rev-small``
+     - Killed (ring read of a row not held)
+     - 109
+
+The new rows add one group of ``test-mesh-sim`` and two groups of
+``rev-small`` to ``mutants-parallel``, and join the existing group of
+``test-ctrl-sim``. On one core this is about 1,650 s of test runs, of which
+the two unchanged runs of ``rev-small`` that start the new groups take about
+690 s and the six rows of ``rev-small`` about 930 s. The proof of m036 adds
+about 40 s. These runs shared the machine with other work, so the times are
+upper bounds.
+
 9 Coverage and proofs
 =====================
 
