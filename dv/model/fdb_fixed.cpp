@@ -143,7 +143,7 @@ void mesh_position_fixed(const Job& job, int eye, int X, int Y, int64_t& x, int6
 // ============================================================================
 std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& depth, int width,
                                    int height, int band, uint64_t& band_drops,
-                                   const std::vector<uint32_t>& order) {
+                                   const std::vector<uint32_t>& order, uint64_t* ztests) {
   std::vector<uint16_t> target(size_t(width) * height, 0);
   const size_t count = size_t(width) * height;
 
@@ -164,6 +164,7 @@ std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& 
       ++band_drops;
       continue;
     }
+    if (ztests) ++*ztests;
 
     uint16_t& entry = target[size_t(ty) * width + tx];
     entry = std::max<uint16_t>(entry, uint16_t(code));

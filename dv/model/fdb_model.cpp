@@ -421,7 +421,7 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
       const int f = 2 * r + e;
       uint64_t drops = 0;
       const auto band = forward_warp(result.bank.fwd[f], ref[r].depth, width, height, build.band,
-                                     drops);
+                                     drops, {}, &result.ztests);
       result.band_drops_map[f] = drops;
       result.band_drops += drops;
       result.codes[f] = median3x3(band, width, height);

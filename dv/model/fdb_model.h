@@ -242,6 +242,7 @@ struct Result {
   EyeFrame eye[2];
   uint64_t band_drops = 0;
   uint64_t win_drops = 0;
+  uint64_t ztests = 0;
   uint64_t band_drops_map[4] = {};
   uint64_t win_drops_map[4] = {};
   bool pose = false;
@@ -272,10 +273,12 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
 // Stages, exposed for the self-tests
 // ============================================================================
 // Forward warp of one reference into one eye, sources taken in the given order
-// (raster order when empty). Returns the band and counts band drops.
+// (raster order when empty). Returns the band and counts band drops, and
+// the pixels that reach the z-test when given a counter.
 std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& depth, int width,
                                    int height, int band, uint64_t& band_drops,
-                                   const std::vector<uint32_t>& order = {});
+                                   const std::vector<uint32_t>& order = {},
+                                   uint64_t* ztests = nullptr);
 
 std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, int height);
 

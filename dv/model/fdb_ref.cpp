@@ -92,6 +92,7 @@ int main(int argc, char** argv) {
     std::ofstream counters(folder + "/m" + tag + "_counters.txt");
     counters << "BAND_DROPS " << result.band_drops << "\n";
     counters << "WIN_DROPS " << result.win_drops << "\n";
+    counters << "ZTESTS " << result.ztests << "\n";
     counters << "POSE " << (result.pose ? 1 : 0) << "\n";
     counters << "MESH_DROPS " << result.mesh_drops << "\n";
     counters << "MESH_FLAG " << (result.mesh_flag ? 1 : 0) << "\n";
