@@ -498,5 +498,6 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   job.mesh_flag = optional("MESH_FLAG") != 0;
   job.mesh_pace[0] = optional("MESH_PACE0") != 0;
   job.mesh_pace[1] = optional("MESH_PACE1") != 0;
+  job.ztests = optional("ZTESTS");
   return true;
 }

@@ -64,7 +64,7 @@ struct Job {
   std::vector<uint8_t> image[NUM_PLANES];  // reference inputs, expected eye planes, knots in memory
   std::vector<uint16_t> truth_y[2];
 
-  int64_t band_drops = 0, win_drops = 0, mesh_drops = 0;
+  int64_t band_drops = 0, win_drops = 0, mesh_drops = 0, ztests = 0;
   bool pose = false, mesh_flag = false, mesh_pace[2] = {false, false};
   double psnr_double[2] = {0, 0};
   double psnr_fixed[2] = {0, 0};

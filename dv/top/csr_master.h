@@ -40,9 +40,11 @@ public:
   }
   void read(uint32_t addr, Done done) { ops.push_back(Op{false, addr, 0, 0, std::move(done)}); }
 
-  // Read that must return the given value under the mask with OKAY
-  void expect(uint32_t addr, uint32_t value, uint32_t mask, const char* what) {
+  // Read that must return the given value under the mask with OKAY, and
+  // leaves the value read in seen when given
+  void expect(uint32_t addr, uint32_t value, uint32_t mask, const char* what, uint32_t* seen = nullptr) {
     read(addr, [=](uint32_t data, uint32_t resp) {
+      if (seen) *seen = data;
       if (resp != 0 || ((data ^ value) & mask))
         TB_ERROR("CSR %s (0x%03x): read 0x%08x resp %u, expected 0x%08x under mask 0x%08x", what, addr, data, resp,
                  value, mask);

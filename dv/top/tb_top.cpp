@@ -287,6 +287,8 @@ private:
   uint64_t frame_time_max = 0;
   double worst_psnr_margin = 1e9;
   uint64_t frames_compared = 0, mismatches = 0;
+  uint32_t cnt_band = 0, cnt_win = 0;  // as read at the end
+  uint64_t model_ztests = 0;           // of the jobs pushed, from the model
 
   // output grid
   bool mesh_case = false;        // some job names the mesh registers, which are then checked
@@ -799,12 +801,13 @@ void Harness::sequence() {
 
 void Harness::final_checks() {
   busy_sequence = true;
-  int64_t band = 0, win = 0, mesh_drops = 0;
+  int64_t band = 0, win = 0, mesh_drops = 0, ztests = 0;
   uint32_t flags = 0, pace = 0;
   for (int slot = 0; slot < pushed; slot++) {
     const Job& job = *tracker.job(slot);
     band += job.band_drops;
     win += job.win_drops;
+    ztests += job.ztests;
     mesh_drops += job.mesh_drops;
     uint32_t f = expected_flags(slot);
     if (f & 1) flags |= 1u << 0;
@@ -815,9 +818,10 @@ void Harness::final_checks() {
     if (f & 64) flags |= 1u << 8;
     pace |= (job.mesh_pace[0] ? 1u : 0u) | (job.mesh_pace[1] ? 2u : 0u);
   }
+  model_ztests = uint64_t(ztests);
   csr.expect(REG_STATUS, STATUS_IDLE, 0xFF, "STATUS at the end (idle, queue empty, banks free)");
-  csr.expect(REG_CNT_BAND, uint32_t(band), ~0u, "CNT_BAND");
-  csr.expect(REG_CNT_WIN, uint32_t(win), ~0u, "CNT_WIN");
+  csr.expect(REG_CNT_BAND, uint32_t(band), ~0u, "CNT_BAND", &cnt_band);
+  csr.expect(REG_CNT_WIN, uint32_t(win), ~0u, "CNT_WIN", &cnt_win);
   csr.expect(REG_CNT_RD_ERR, uint32_t(mem.stats.read_errors), ~0u, "CNT_RD_ERR");
   csr.expect(REG_CNT_WR_ERR, uint32_t(mem.stats.write_errors), ~0u, "CNT_WR_ERR");
   csr.expect(REG_CNT_REFUSED, 0, ~0u, "CNT_REFUSED");
@@ -947,7 +951,7 @@ void Harness::summary() {
                 "read_bursts %llu\nwrite_bursts %llu\nread_errors %llu\nwrite_errors %llu\n"
                 "early_read_bursts %llu\nbytes_read_outside %llu\nbytes_written_outside %llu\n"
                 "frames_compared %llu\nsample_mismatches %llu\ndone_info_compared %d\neye_rows_checked %llu\n"
-                "mesh_bursts %llu\nmesh_read_errors %llu\n"
+                "cnt_band %u\ncnt_win %u\nmodel_ztests %llu\nmesh_bursts %llu\nmesh_read_errors %llu\n"
                 "cover_mesh_outside_pixels %llu\ncover_mesh_drops %llu\ncover_mesh_ring_limit_rows %llu\n"
                 "cover_mesh_pace_frames %llu\ncover_mesh_read_errors %llu\ncover_mesh_smaller_frames %llu\n"
                 "errors %d\n",
@@ -958,7 +962,8 @@ void Harness::summary() {
                 (unsigned long long)mem.stats.write_errors, (unsigned long long)mem.stats.early_reads,
                 (unsigned long long)mem.stats.read_bytes_outside, (unsigned long long)mem.stats.write_bytes_outside,
                 (unsigned long long)frames_compared, (unsigned long long)mismatches, done_info_compared,
-                (unsigned long long)eye_rows_checked, (unsigned long long)mem.stats.mesh_bursts,
+                (unsigned long long)eye_rows_checked, cnt_band, cnt_win, (unsigned long long)model_ztests,
+                (unsigned long long)mem.stats.mesh_bursts,
                 (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_outside,
                 (unsigned long long)cover_drops, (unsigned long long)cover_ring_limit, (unsigned long long)cover_pace,
                 (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_smaller, Log::get().errors);
