@@ -88,9 +88,9 @@ verification.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
    * - Gate-level top-level test checks no positions
-     - The position monitor binds into the evaluators, which the flat netlist no longer has, so ``pnr-gate-general`` runs with positions unchecked.
+     - The position monitor binds into the evaluators, which the flat netlist no longer has, so the gate-level scenes (``pnr-gate-general``, ``pnr-gate-band8``, ``pnr-gate-mesh``) run with positions unchecked.
    * - Gate-level general scene dominated by band drops
-     - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level.
+     - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Many hold buffers in three layouts
      - Hold repair inserts 56,512 buffers in ``fdb_xfm`` (of 205,330 layout cells, ``make pnr``), 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev``, and in ``fdb_xfm``, ``fdb_fwd`` and ``fdb_tband`` the repair after clock tree synthesis stops at its buffer limit, with the repair after global routing closing the rest. The cause was not analysed.
    * - Three units laid out whole above 40,000 cells

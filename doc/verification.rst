@@ -730,6 +730,70 @@ every eye row. Each throughput test makes every reference row ready at once,
 pushes its jobs back to back and checks the interval between consecutive
 frame-done pulses, which leaves out the first frame's fill.
 
+10.1 Gate level
+---------------
+
+The gate-level tests run the top-level harness around the synthesized
+netlist of the whole layout build (Layout flow, section 5). They run with
+``make pnr`` or ``make pnr-gate``, never in the per-change suite. Every eye
+plane, counter and DONE_INFO entry is compared exactly with the fixed-point
+model at the layout build, and positions are not checked. The general scene
+of ``pnr-gate-general`` was posed for BAND 32 and loses over a quarter of its
+forward pixels to the band at BAND 8. The two scenes below are sized for the
+layout build so that the z-test and the mesh path carry the traffic they are
+for.
+Their frames are 512 × 128, the width of the build with the height of the
+top-level mesh tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Scene
+     - Condition beyond the comparison
+   * - ``pnr-gate-band8``
+     - General scene sized for BAND 8 (row shifts at most 0.7 × BAND), one
+       frame, paced, 48 row time latency limit
+     - CNT_BAND reads 0 and the model sends pixels to the z-test
+   * - ``pnr-gate-mesh``
+     - Mesh scene with the minifying mesh (256 × 64 output) and then the
+       radial mesh, whose widest row range of 11 rows fills the ring of
+       MESH_ROWS 8, paced, 48 row time latency limit where the model raises
+       no pace flag
+     - Knots were read, a row reached the ring's limit and a frame was
+       smaller than its references
+
+The runs below were made by ``make pnr-gate-band8`` and ``make pnr-gate-mesh``
+on the RTL with the mesh output grid, at the same time on a machine whose load
+was about four times its core count, so their CPU time is the better guide.
+The netlist has no z-test counter, so the z-test count is the model's for the
+case, and the run checks the netlist against it through CNT_BAND and the eye
+planes. For comparison, the model counts 62,393 band drops and 159,625 pixels
+to the z-test in the 256 × 256 general scene of ``pnr-gate-general`` at this
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cycles
+     - Band drops (CNT_BAND)
+     - Pixels to the z-test
+     - Run time (min)
+     - Result
+   * - ``pnr-gate-band8``
+     - 81,325
+     - 0
+     - 252,202
+     - 14.3 wall, about 5 CPU
+     - Pass
+   * - ``pnr-gate-mesh``
+     - 159,527
+     - 0
+     - 505,490
+     - 20.2 wall, 9.8 CPU
+     - Pass
+
 11 Run time
 ===========
 
