@@ -43,11 +43,13 @@ module fdb_proj
   // A and B are kept modulo 2^ACC_BITS and X, Y, W modulo 2^EVAL_BITS. Maps
   // from the operating range never wrap, and the wrap keeps the result a
   // defined function of the table outside it. The mesh use keeps wider
-  // terms of its own (fdb_proj_seed).
+  // terms of its own (fdb_proj_seed) and hands them over floored to the
+  // forward scale. The code products need only the low TERM_BITS of a term.
   localparam int TERMS = 6;
   localparam int ACC_BITS = 64;
   localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
   localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
+  localparam int TERM_BITS = EVAL_BITS + H1_SHIFT;
   localparam int OP_BITS = ((X_BITS > Y_BITS) ? X_BITS : Y_BITS) + 2;
   localparam int CODE_OP = DEPTH_BITS + 1;
   localparam int RECIP_OP = RECIP_BITS + 1;
@@ -64,6 +66,7 @@ module fdb_proj
 
   typedef logic signed [ACC_BITS-1:0] acc_t;
   typedef logic signed [EVAL_BITS-1:0] eval_t;
+  typedef logic signed [TERM_BITS-1:0] term_t;
   typedef logic signed [XT_BITS-1:0] xt_t;
 
   typedef struct packed {
@@ -143,9 +146,10 @@ module fdb_proj
     end
   end
 
-  logic        pixel_in;
-  logic        row_first;
-  eval_t [2:0] hom_sum;
+  logic              pixel_in;
+  logic              row_first;
+  term_t [TERMS-1:0] term;
+  eval_t [      2:0] hom_sum;
 
   assign pixel_in  = i_valid;
   assign row_first = pixel_in && (i_x == '0);
@@ -320,62 +324,16 @@ module fdb_proj
       end
     end
 
-    // Code products
-    // Each multiplier reads its own copy of the code, kept apart in
-    // synthesis, so that one Booth encoder does not drive the rows of all
-    // three.
-    acc_t [2:0] code_prod;
-    acc_t [2:0] acc_d_r[CODE_LAT];
-    eval_t [2:0] hom_term;
-
-    (* keep *) code_t code_r[3];
-
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < 3; k++) begin
-        code_r[k] <= i_code;
+    always_comb begin
+      for (int j = 0; j < TERMS; j++) begin
+        term[j] = term_t'(acc_r[j]);
       end
-    end
-
-    for (genvar k = 0; k < 3; k++) begin : g_code_mul
-      fdb_mul #(
-          .A_BITS(CODE_OP),
-          .B_BITS(ACC_BITS),
-          .P_BITS(ACC_BITS),
-          .LAT   (CODE_LAT)
-      ) u_mul_code (
-          .i_clk(i_clk),
-          .i_a  ({1'b0, code_r[k]}),
-          .i_b  (acc_r[3+k]),
-          .o_p  (code_prod[k])
-      );
-    end
-
-    always_ff @(posedge i_clk) begin
-      acc_d_r[0] <= acc_r[2:0];
-      for (int s = 1; s < CODE_LAT; s++) begin
-        acc_d_r[s] <= acc_d_r[s-1];
-      end
-    end
-
-    // Homogeneous point
-    assign hom_term[0] = eval_t'(code_prod[0] >>> H1_SHIFT);
-    assign hom_term[1] = eval_t'(code_prod[1] >>> H1_SHIFT);
-    assign hom_term[2] = eval_t'(code_prod[2]);
-
-    for (genvar k = 0; k < 3; k++) begin : g_hom
-      fdb_add #(
-          .WIDTH(EVAL_BITS)
-      ) u_add_hom (
-          .i_a  (eval_t'(acc_d_r[CODE_LAT-1][k])),
-          .i_b  (hom_term[k]),
-          .i_cin(1'b0),
-          .o_sum(hom_sum[k])
-      );
     end
   end else begin : g_mesh
     // Terms of the reverse mesh use
     fdb_proj_seed #(
-        .INDEX(INDEX)
+        .INDEX   (INDEX),
+        .OUT_BITS(TERM_BITS)
     ) u_seed (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -386,8 +344,69 @@ module fdb_proj
         .i_seed      (i_seed),
         .i_valid     (pixel_in),
         .i_cell_first(i_cell_first),
-        .i_code      (i_code),
-        .o_hom       (hom_sum)
+        .o_term      (term)
+    );
+  end
+
+  // ==========================================================================
+  // Code products
+  // ==========================================================================
+  // Each multiplier reads its own copy of the code, kept apart in synthesis,
+  // so that one Booth encoder does not drive the rows of all three. The W
+  // product keeps only the bits of the homogeneous sum.
+  (* keep *) code_t code_r[3];
+
+  eval_t [2:0] code_term;
+  eval_t [2:0] term_d_r[CODE_LAT];
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 3; k++) begin
+      code_r[k] <= i_code;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_code_mul
+    localparam int BITS = (k < 2) ? TERM_BITS : EVAL_BITS;
+
+    logic signed [BITS-1:0] code_prod;
+
+    fdb_mul #(
+        .A_BITS(CODE_OP),
+        .B_BITS(BITS),
+        .P_BITS(BITS),
+        .LAT   (CODE_LAT)
+    ) u_mul_code (
+        .i_clk(i_clk),
+        .i_a  ({1'b0, code_r[k]}),
+        .i_b  (BITS'(term[3+k])),
+        .o_p  (code_prod)
+    );
+
+    if (k < 2) begin : g_xy
+      assign code_term[k] = eval_t'(code_prod >>> H1_SHIFT);
+    end else begin : g_w
+      assign code_term[k] = eval_t'(code_prod);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 3; k++) begin
+      term_d_r[0][k] <= eval_t'(term[k]);
+    end
+    for (int s = 1; s < CODE_LAT; s++) begin
+      term_d_r[s] <= term_d_r[s-1];
+    end
+  end
+
+  // Homogeneous sums
+  for (genvar k = 0; k < 3; k++) begin : g_hom
+    fdb_add #(
+        .WIDTH(EVAL_BITS)
+    ) u_add_hom (
+        .i_a  (term_d_r[CODE_LAT-1][k]),
+        .i_b  (code_term[k]),
+        .i_cin(1'b0),
+        .o_sum(hom_sum[k])
     );
   end
 
@@ -616,6 +635,8 @@ module fdb_proj
     else $error("pipeline depth differs from PROJ_LAT");
     assert (INDEX >= 0 && INDEX < 8)
     else $error("INDEX out of range");
+    assert (ACC_BITS >= TERM_BITS)
+    else $error("forward terms narrower than the code products");
   end
 
   a_x_order :

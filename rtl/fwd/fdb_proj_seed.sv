@@ -5,19 +5,19 @@
 module fdb_proj_seed
   import fdb_pkg::*;
 #(
-    parameter int INDEX = 0
+    parameter int INDEX    = 0,
+    parameter int OUT_BITS = XT_BITS + XT_SHIFT + MAP_H1_XY_FRAC - MAP_XY_FRAC
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  map_entry_t [5:0]                       i_col,
-    input  map_entry_t [5:0]                       i_row,
-    input  map_entry_t [5:0]                       i_const,
-    input  logic                                   i_seed_valid,
-    input  mseed_t                                 i_seed,
-    input  logic                                   i_valid,
-    input  logic                                   i_cell_first,
-    input  code_t                                  i_code,
-    output logic       [2:0][XT_BITS+XT_SHIFT-1:0] o_hom
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  map_entry_t [5:0]               i_col,
+    input  map_entry_t [5:0]               i_row,
+    input  map_entry_t [5:0]               i_const,
+    input  logic                           i_seed_valid,
+    input  mseed_t                         i_seed,
+    input  logic                           i_valid,
+    input  logic                           i_cell_first,
+    output logic       [5:0][OUT_BITS-1:0] o_term
 );
 
   // ==========================================================================
@@ -25,22 +25,18 @@ module fdb_proj_seed
   // ==========================================================================
   // Every term is kept modulo 2^HOM_BITS, and the two increment terms of X
   // and Y modulo 2^WIDE_BITS, because their code product drops H1_SHIFT more
-  // bits. Each term is floored by MESH_FRAC to the scale of the forward use
-  // before the code product, which leaves the same widths as there.
+  // bits. Each term leaves floored by MESH_FRAC to the scale of the forward
+  // use, and the code products of fdb_proj take it from there.
   localparam int TERMS = 6;
   localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
   localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
   localparam int HOM_BITS = EVAL_BITS + MESH_FRAC;
   localparam int WIDE_BITS = HOM_BITS + H1_SHIFT;
-  localparam int CODE_B_BITS = EVAL_BITS + H1_SHIFT;
-  localparam int CODE_OP = DEPTH_BITS + 1;
-  localparam int CODE_LAT = 3;
   localparam int JOB_LAT = 3;
   localparam int RESULT_AT = JOB_LAT + 1;
   localparam int TERM_BITS = $clog2(TERMS);
 
   typedef logic signed [WIDE_BITS-1:0] wide_t;
-  typedef logic signed [EVAL_BITS-1:0] eval_t;
 
   // Phases run in this order, so that each row product adds onto the column
   // product of its term, formed TERMS products earlier.
@@ -250,70 +246,10 @@ module fdb_proj_seed
   end
 
   // ==========================================================================
-  // Code products
+  // Floored terms
   // ==========================================================================
-  // Each multiplier reads its own copy of the code, kept apart in synthesis,
-  // so that one Booth encoder does not drive the rows of all three.
-  (* keep *) code_t code_r[3];
-
-  eval_t [2:0] code_term;
-  eval_t [2:0] acc_d_r   [CODE_LAT];
-  eval_t [2:0] hom_sum;
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 3; k++) begin
-      code_r[k] <= i_code;
-    end
-  end
-
-  // The W product keeps only the bits of the homogeneous sum
-  for (genvar k = 0; k < 3; k++) begin : g_code_mul
-    localparam int BITS = (k < 2) ? CODE_B_BITS : EVAL_BITS;
-
-    logic signed [BITS-1:0] code_prod;
-
-    fdb_mul #(
-        .A_BITS(CODE_OP),
-        .B_BITS(BITS),
-        .P_BITS(BITS),
-        .LAT   (CODE_LAT)
-    ) u_mul_code (
-        .i_clk(i_clk),
-        .i_a  ({1'b0, code_r[k]}),
-        .i_b  (BITS'(term_acc[3+k] >>> MESH_FRAC)),
-        .o_p  (code_prod)
-    );
-
-    if (k < 2) begin : g_xy
-      assign code_term[k] = eval_t'(code_prod >>> H1_SHIFT);
-    end else begin : g_w
-      assign code_term[k] = eval_t'(code_prod);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 3; k++) begin
-      acc_d_r[0][k] <= eval_t'(term_acc[k] >>> MESH_FRAC);
-    end
-    for (int s = 1; s < CODE_LAT; s++) begin
-      acc_d_r[s] <= acc_d_r[s-1];
-    end
-  end
-
-  // ==========================================================================
-  // Homogeneous point
-  // ==========================================================================
-  for (genvar k = 0; k < 3; k++) begin : g_hom
-    fdb_add #(
-        .WIDTH(EVAL_BITS)
-    ) u_add_hom (
-        .i_a  (acc_d_r[CODE_LAT-1][k]),
-        .i_b  (code_term[k]),
-        .i_cin(1'b0),
-        .o_sum(hom_sum[k])
-    );
-
-    assign o_hom[k] = hom_sum[k];
+  for (genvar j = 0; j < TERMS; j++) begin : g_floor
+    assign o_term[j] = OUT_BITS'(term_acc[j] >>> MESH_FRAC);
   end
 
   // ==========================================================================
@@ -358,6 +294,8 @@ module fdb_proj_seed
     else $error("seed job latency changed, recheck PROJ_CELL_SETUP");
     assert (1 + 4 * TERMS + RESULT_AT <= PROJ_CELL_SETUP)
     else $error("seed job longer than PROJ_CELL_SETUP");
+    assert (OUT_BITS >= EVAL_BITS + H1_SHIFT && OUT_BITS <= WIDE_BITS - MESH_FRAC)
+    else $error("floored terms too narrow for the code products");
   end
 
   a_seed_spacing :
