@@ -25,8 +25,8 @@ module fdb_proj_seed
   // ==========================================================================
   // Every term is kept modulo 2^HOM_BITS, and the two increment terms of X
   // and Y modulo 2^WIDE_BITS, because their code product drops H1_SHIFT more
-  // bits. Each term leaves floored by MESH_FRAC to the scale of the forward
-  // use, and the code products of fdb_proj take it from there.
+  // bits. The terms are handed out floored by MESH_FRAC to the scale of the
+  // forward use, where the code products in fdb_proj take them.
   localparam int TERMS = 6;
   localparam int EVAL_BITS = XT_BITS + XT_SHIFT;
   localparam int H1_SHIFT = MAP_H1_XY_FRAC - MAP_XY_FRAC;
