@@ -778,8 +778,9 @@ The evaluator never stalls. A pixel leaves PROJ_LAT (16) cycles after it
 enters, and a row is announced at least PROJ_ROW_SETUP (16) cycles before its
 first pixel. One shared 13 × 48-bit multiplier of two stages forms the reseed
 values and the six row terms, with the row setup taking priority. Three
-13 × 64-bit multipliers of three stages form d · B and two 40 × 32-bit
-multipliers of two stages form the position products. X, Y and W are reduced
+multipliers of three stages form d · B, 13 × 64 bits for X and Y and 13 × 52
+bits for W, whose product is kept only to the width of the sum. Two
+40 × 32-bit multipliers of two stages form the position products. X, Y and W are reduced
 to signed 52 bits, and a pixel with W ≥ 2^47 is not mapped because W must fit
 the 48-bit reciprocal input. The reciprocal accepts one operand per clock
 and answers RECIP_LAT (8) cycles later.
@@ -789,9 +790,9 @@ It then reloads its sums at the first pixel of every 32-pixel cell from the
 cell's seed, A = H0 · (x, y, 1) and B = H1 · (x, y, 1), and adds the
 increments H0 · (dx, dy, 0) and H1 · (dx, dy, 0) per pixel. The position and
 step have MESH_FRAC = 18 fraction bits, so the sums carry 18 more fraction
-bits than in forward use and are truncated back to the forward formats before
-the code products. Exact seeds and exact increments make the running sums
-equal the direct products, so the position error stays that of the table
+bits than in forward use. They are truncated back to the forward formats and
+then pass through the same code products as in forward use. Exact seeds and
+exact increments make the running sums equal the direct products, so the position error stays that of the table
 entries and the reciprocal (accuracy document, section 5.1). The shared
 multiplier, a 32 × 48-bit multiplier of three stages in this use, forms 24
 products per cell (each term from x, y, dx and dy) at one product per clock,
