@@ -29,8 +29,10 @@ mutants-draw:
 # Rows that name one test target form groups of at most MUTANTS_GROUP rows, and
 # the groups run side by side under make -j. Each group runs its target once
 # without a mutant first, and then its rows one after another in one folder,
-# where the compiler cache rebuilds only what a mutant changes.
-MUTANTS_GROUP  ?= 4
+# where the compiler cache rebuilds only what a mutant changes. Groups of eight
+# hold the seven rows of fwd-band-small in one folder, which saves a second
+# baseline build, and that group still takes less CPU than rev-small.
+MUTANTS_GROUP  ?= 8
 comma          := ,
 MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) '!/^\#/ && $$1 ~ /^m[0-9]+$$/ { \
                     count = seen[$$7]++; key = $$7 "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
