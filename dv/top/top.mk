@@ -61,10 +61,17 @@ top-rtl-present:
 	@test -f $(ROOT)/rtl/fdb_top.sv && test -f $(ROOT)/rtl/fdb.f || \
 	  { echo "test-top: FAIL, rtl/fdb_top.sv or rtl/fdb.f is missing, so no top-level test can run"; exit 1; }
 
+# The model's own build of fdb_ref serves the tests whenever they use that model
+ifeq ($(abspath $(TOP_MODEL_DIR)),$(MODEL_DIR))
+$(TOP_OUT)/fdb_ref: $(MODEL_BUILD)/fdb_ref
+	@mkdir -p $(TOP_OUT)
+	@cp $< $@
+else
 $(TOP_OUT)/fdb_ref: $(wildcard $(TOP_MODEL_DIR)/*.cpp $(TOP_MODEL_DIR)/*.h)
 	@mkdir -p $(TOP_OUT)
 	@g++ $(TOP_CXXFLAGS) -O2 -o $@ $(TOP_MODEL_DIR)/fdb_ref.cpp $(TOP_MODEL) \
 	  > $(TOP_OUT)/fdb_ref.log 2>&1 || { cat $(TOP_OUT)/fdb_ref.log; exit 1; }
+endif
 
 # Any change to the RTL, the harness or the model rebuilds every harness.
 TOP_DEPS     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f \
