@@ -43,7 +43,7 @@ The open items that miss a stated target are listed below.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
    * - CI time on 2 cores above its aim of one hour
-     - ``.ci/run`` on a clean clone pinned to 2 cores, on the make structure of release 1.0 before its last RTL changes, passed in 78.5 minutes (lint 3.2, test 53.4, elab 0.1, formal 3.6, coverage 0.1 and mutants-parallel 18.1 min), which is inside the two-hour limit of a landing but over the hour aimed at. On 4 cores the RTL and tests of release 1.0 passed in 34 minutes (verification plan, section 11). Most of ``make test`` is the C++ compile of the unit and harness builds and 36 minutes of top-level runs, of which the six tests of the default build take 17. No frame height was cut, because no shorter height was shown to check the same. The mesh tests about double the top-level run time: ``.ci/run`` on a clean clone with an empty HOME took 42.3 minutes on 8 cores (lint 1.6, test 26.2, formal 2.2 and mutants-parallel about 12 min), and it was not measured on 2 cores, where it is expected to come closer to the two-hour limit.
+     - ``.ci/run`` on a clean clone pinned to 2 cores, on the make structure of release 1.0 before its last RTL changes, passed in 78.5 minutes (lint 3.2, test 53.4, elab 0.1, formal 3.6, coverage 0.1 and mutants-parallel 18.1 min), which is inside the two-hour limit of a landing but over the hour aimed at. On 4 cores the RTL and tests of release 1.0 passed in 34 minutes (verification plan, section 11). Most of ``make test`` is the C++ compile of the unit and harness builds and 36 minutes of top-level runs, of which the six tests of the default build take 17. No frame height was cut, because no shorter height was shown to check the same. The mesh tests about double the top-level run time: ``.ci/run`` on a clean clone with an empty HOME took 42.3 minutes on 8 cores (lint 1.6, test 26.2, formal 2.2 and mutants-parallel about 12 min), and it was not measured on 2 cores, where it is expected to come closer to the two-hour limit. That run used 236 minutes of CPU, so 2 cores need about 118 minutes at least. The CPU of the unit tests, the mutation campaign and the proofs is broken down in the verification plan, section 11.1.
 
 3 Weaknesses and limits
 =======================

@@ -799,3 +799,93 @@ lint 1.2, test 23.1, elab 0.1, formal 2.4, coverage 0.1 and mutants-parallel
    * - All parts
      - ``.ci/run``
      - 78.5
+
+11.1 CPU by part
+----------------
+
+The CPU time of a part was measured with a timing shell given to make as
+``SHELL``, which logs the target and the wall, user and system time of every
+recipe line. Nested makes log their own lines, so the C++ compile of a
+Verilator build can be told from the verilation and the run. The timing shell
+is a measuring aid and is not part of the flow. Every run started from an
+empty build folder and an empty compiler cache of its own, on six or two cores
+of an 8-core machine whose cores also ran other work, at a load of about 30.
+Its wall times therefore say nothing of the flow, and only CPU times
+(user and system) are given.
+
+``make -j6 test`` finished the unit testbenches, the harness self-test and the
+reference model in 50 minutes of CPU. The run was stopped during the C++
+compile of the harness builds, before any top-level test had run, because make
+started the verilation of the harness builds only after it had started every
+unit test, 70 minutes into the run. Note that in ``.ci/run`` the lint part has
+already verilated the default, b8d8 and layout harness builds, so the test
+part starts with their C++ compile.
+
+The unit builds are listed below by CPU, which is nearly all verilation and
+C++ compile. The runs that could be told apart from their builds took under
+15 s each, except the projection testbench at the default build (32 s). The
+simulator reruns are included, and each took under 11 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Builds
+     - CPU (s)
+   * - ``test-rev``
+     - 3
+     - 634
+   * - ``test-fwd`` (projection)
+     - 3
+     - 553
+   * - ``test-fwd`` (band, with macros)
+     - 4
+     - 412
+   * - ``test-xfm``
+     - 3
+     - 277
+   * - ``test-ctrl``
+     - 1
+     - 215
+   * - ``test-blend``, ``test-hfill``, ``test-mesh``, ``test-rd``, ``test-wr``
+     - 2 each
+     - 101 to 159 each
+   * - ``test-top-selftest``
+     - 1
+     - 74
+   * - ``test-zring``
+     - 4
+     - 40
+
+No two unit builds share their parameters and top module, so none could be
+shared. The projection testbench was also built with the generated code at
+-O0 instead of -O1. Its build took 121 s instead of 156 s, and its run had
+used 78 s instead of 13 s when it was stopped, so the unit builds stay at
+-O1. The top-level tests take ``fdb_ref`` from the model's own build, which
+saves a second compile of the model (20 s), and the two binaries gave
+byte-identical eye planes and counters on a default-build multiframe case and
+a mesh case.
+
+``make -j2 mutants-parallel`` took 42.3 minutes of CPU over 13 groups of at
+most four rows. The rev-small group took 13 minutes, the test-fwd-band group
+9, the two fwd-band-small groups 8 and the fwd-proj-small group 6, and each
+other group under 4. With groups of at most eight rows the seven
+fwd-band-small rows ran as one group in 428 s instead of 471 s, with the same
+seven kills.
+
+``make -j2 formal`` took 6.7 minutes of CPU, of which the simulations in the
+simulator took 1.4. Each proof is one task of its own script, so none was run
+twice.
+
+The lint part, the harness builds and the top-level tests were not measured
+in this way. The ``.ci/run`` of the mesh tests on 8 cores used 236 minutes of
+CPU. Less the measured unit tests (50), mutation campaign (42) and proofs (7),
+about 137 minutes remain for lint, the harness builds and the top-level tests.
+Of these, the verilation of each of the five harness builds took 98 to 104 s
+of CPU in ``make -j6 test``.
+
+The 2-core time is estimated, not measured. Two cores need at least half the
+CPU, about 118 minutes, and the changes above lower this by less than one
+minute. The longest single chain measured is the rev-small mutant group
+(13 minutes of CPU), which starts among the first groups, so it adds no tail
+of its own. The tail of the top-level tests was not measured.
