@@ -885,7 +885,7 @@ Of these, the verilation of each of the five harness builds took 98 to 104 s
 of CPU in ``make -j6 test``.
 
 The 2-core time is estimated, not measured. Two cores need at least half the
-CPU, about 118 minutes, and the changes above lower this by less than one
+CPU, about 118 minutes, and the changes above lower this by about one
 minute. The longest single chain measured is the rev-small mutant group
 (13 minutes of CPU), which starts among the first groups, so it adds no tail
 of its own. The tail of the top-level tests was not measured.
