@@ -48,10 +48,6 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY        ?= 0.35
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired with 20 ps to spare, because routing took a hold path into
-# a macro write pin of fdb_rd from met to -0.1 ps at BC.
-export HOLD_SLACK_MARGIN    = 20
-
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------

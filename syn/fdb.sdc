@@ -12,8 +12,27 @@ set clock_period        2222
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
 # Room for clock skew and jitter until the clock tree is built
+set hold_uncertainty    10
+
 set_clock_uncertainty -setup 50 [get_clocks i_clk]
-set_clock_uncertainty -hold  10 [get_clocks i_clk]
+set_clock_uncertainty -hold  $hold_uncertainty [get_clocks i_clk]
+
+# Routing moved a hold path into a register file write pin of fdb_rd from met
+# to -0.1 ps, after hold repair on placement estimates. Hold at both clock pins
+# of every register file macro is therefore timed with 20 ps more uncertainty.
+set macro_hold_margin   20
+set macro_clock_pins    {}
+
+foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"] {
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_name $pin] in {rclk wclk}} {
+      lappend macro_clock_pins $pin
+    }
+  }
+}
+if {[llength $macro_clock_pins] > 0} {
+  set_clock_uncertainty -hold [expr {$hold_uncertainty + $macro_hold_margin}] $macro_clock_pins
+}
 
 # ----------------------------------------------------------------------------
 # Port budgets
