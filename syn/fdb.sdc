@@ -61,6 +61,37 @@ set_output_delay -max $output_delay_max -clock i_clk [all_outputs]
 set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Unit inputs driven inside the block
+# ----------------------------------------------------------------------------
+# A unit laid out alone has inputs that are not ports of the block. Each is
+# driven by a register of a neighbouring unit on the block's own clock tree, so
+# its minimum delay is counted from the clock at a register of the unit, which
+# stands for the neighbour's register once the clock is propagated. With ideal
+# clocks this is the same budget as above. The hold uncertainty covers the
+# skew between the two registers.
+set block_inputs {
+  i_csr_awvalid i_csr_awaddr i_csr_awprot i_csr_wvalid i_csr_wdata i_csr_wstrb
+  i_csr_bready i_csr_arvalid i_csr_araddr i_csr_arprot i_csr_rready
+  i_rd_arready i_rd_rvalid i_rd_rid i_rd_rdata i_rd_rresp i_rd_rlast
+  i_wr_awready i_wr_wready i_wr_bvalid i_wr_bid i_wr_bresp
+  i_isp_frame_start i_isp_row_done
+}
+
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set bus [regsub {\[[0-9]+\]$} [get_name $port] {}]
+  if {$bus ni $block_inputs && $bus ne "i_rst_n"} {
+    lappend unit_inputs $port
+  }
+}
+
+set tree_registers [all_registers -edge_triggered -clock_pins]
+if {[llength $unit_inputs] > 0 && [llength $tree_registers] > 0} {
+  set_input_delay -min $input_delay_min -clock i_clk \
+    -reference_pin [lindex $tree_registers 0] $unit_inputs
+}
+
+# ----------------------------------------------------------------------------
 # Port drive and load
 # ----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
