@@ -68,7 +68,8 @@ set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
 # its minimum delay is counted from the clock at a register of the unit, which
 # stands for the neighbour's register once the clock is propagated. With ideal
 # clocks this is the same budget as above. The hold uncertainty covers the
-# skew between the two registers.
+# skew between the two registers. The list must name every data input of
+# fdb_top, because an input left out would be timed as driven from the tree.
 set block_inputs {
   i_csr_awvalid i_csr_awaddr i_csr_awprot i_csr_wvalid i_csr_wdata i_csr_wstrb
   i_csr_bready i_csr_arvalid i_csr_araddr i_csr_arprot i_csr_rready
