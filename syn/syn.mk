@@ -17,7 +17,7 @@ SYN_BOXES_default   := fdb_ram_box
 SYN_BOXES_layout    :=
 
 SYN_UNITS      := fdb_ctrl fdb_xfm fdb_rd fdb_proj fdb_fwd fdb_dband fdb_median \
-                  fdb_tband fdb_rev fdb_blend fdb_hfill fdb_wr
+                  fdb_tband fdb_rev fdb_zring fdb_mesh fdb_blend fdb_hfill fdb_wr
 SYN_PRESENT    := $(foreach unit,$(SYN_UNITS),$(if $(wildcard rtl/*/$(unit).sv),$(unit)))
 
 # ----------------------------------------------------------------------------
