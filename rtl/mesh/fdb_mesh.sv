@@ -271,13 +271,26 @@ module fdb_mesh
   // ==========================================================================
   // Knot buffer space
   // ==========================================================================
+  // Both advanced counts are formed a cycle ahead, so the late consume only
+  // selects one. This holds because a consume leaves the drain state.
+  logic [ROW_BITS-1:0] knot_free_one_r;
+  logic [ROW_BITS-1:0] knot_free_two_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      knot_free_r <= ROW_BITS'(KNOT_SLOTS);
-      avail_r     <= '0;
+      knot_free_r     <= ROW_BITS'(KNOT_SLOTS);
+      knot_free_one_r <= ROW_BITS'(KNOT_SLOTS + 1);
+      knot_free_two_r <= ROW_BITS'(KNOT_SLOTS + 2);
+      avail_r         <= '0;
     end else begin
-      knot_free_r <= knot_free_r + ROW_BITS'(consumed);
-      avail_r     <= avail_r + AVAIL_BITS'(row_done) - AVAIL_BITS'(consumed);
+      knot_free_one_r <= knot_free_r + ROW_BITS'(1);
+      knot_free_two_r <= knot_free_r + ROW_BITS'(2);
+      case (consumed)
+        2'd1:    knot_free_r <= knot_free_one_r;
+        2'd2:    knot_free_r <= knot_free_two_r;
+        default: knot_free_r <= knot_free_r;
+      endcase
+      avail_r <= avail_r + AVAIL_BITS'(row_done) - AVAIL_BITS'(consumed);
     end
   end
 
@@ -445,6 +458,9 @@ module fdb_mesh
   a_avail_consume :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (avail_r >= AVAIL_BITS'(consumed)))
   else $error("mesh %0d: knot row released before it was loaded", EYE);
+  a_consume_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) consume |=> !consume)
+  else $error("mesh %0d: knot rows consumed in consecutive cycles", EYE);
   a_knots_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (knot_ren && (state_r == ST_PASS)) |-> (int'(avail_r) >= 2))
