@@ -43,6 +43,24 @@ module fdb_zring
     return (int'(slot) == ZROWS - 1) ? '0 : slot + 1'b1;
   endfunction
 
+  // Row distances over two cycles
+  localparam int HALF_BITS = ROW_BITS / 2;
+
+  typedef logic [HALF_BITS-1:0] half_t;
+  typedef logic [HALF_BITS:0] diff_t;
+
+  function automatic half_t high_half(input row_t value);
+    return half_t'(value >> HALF_BITS);
+  endfunction
+
+  function automatic diff_t low_half(input half_t minuend, input half_t subtrahend);
+    return {1'b0, minuend} - {1'b0, subtrahend};
+  endfunction
+
+  function automatic row_t join_halves(input half_t minuend, input half_t subtrahend, input diff_t low);
+    return {minuend - subtrahend - half_t'(low[HALF_BITS]), low[HALF_BITS-1:0]};
+  endfunction
+
   // ==========================================================================
   // Write position
   // ==========================================================================
@@ -52,6 +70,7 @@ module fdb_zring
   word_t word_r;
   slot_t wr_slot_r;
   row_t wr_row_r;
+  row_t wr_row_inc_r;
   dword_t pack_r;
   logic wen_r;
   logic wlast_r;
@@ -79,9 +98,19 @@ module fdb_zring
         if (i_wr_last) begin
           word_r    <= '0;
           wr_slot_r <= next_slot(wr_slot_r);
-          wr_row_r  <= wr_row_r + 1'b1;
+          wr_row_r  <= wr_row_inc_r;
         end
       end
+    end
+  end
+
+  // Row counts advance at most once a word, so the next one is formed a
+  // cycle ahead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_row_inc_r <= row_t'(1);
+    end else begin
+      wr_row_inc_r <= wr_row_r + 1'b1;
     end
   end
 
@@ -105,22 +134,34 @@ module fdb_zring
   // Both tests are formed from registers and the release only grows, so a
   // stale value only delays the writer. Right after a row ends, the test
   // made for the row after it stands in for one cycle.
-  row_t release_r;
-  row_t ahead;
-  logic room_r;
-  logic room_next_r;
-  logic moved_r;
+  //
+  // The lower half of the distance is taken a cycle early from the release
+  // at the port, for the row and for the row after it, and the upper half
+  // follows with its borrow. No carry then runs through all 32 bits in one
+  // cycle, and the distance is still that of the registers.
+  row_t  release_r;
+  diff_t ahead_low_r;
+  diff_t ahead_low_inc_r;
+  row_t  ahead;
+  logic  room_r;
+  logic  room_next_r;
+  logic  moved_r;
 
-  assign ahead = wr_row_r - release_r;
+  assign ahead = join_halves(high_half(wr_row_r), high_half(release_r),
+                             moved_r ? ahead_low_inc_r : ahead_low_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       release_r   <= '0;
+      ahead_low_r     <= '0;
+      ahead_low_inc_r <= '0;
       room_r      <= 1'b0;
       room_next_r <= 1'b0;
       moved_r     <= 1'b0;
     end else begin
       release_r   <= i_release;
+      ahead_low_r     <= low_half(half_t'(wr_row_r), half_t'(i_release));
+      ahead_low_inc_r <= low_half(half_t'(wr_row_inc_r), half_t'(i_release));
       room_r      <= ahead[ROW_BITS-1] || ahead < row_t'(ZROWS);
       room_next_r <= ahead[ROW_BITS-1] || ahead < row_t'(ZROWS - 1);
       moved_r     <= row_done;
@@ -136,6 +177,7 @@ module fdb_zring
   // the count moves sees the whole row. The columns of the row being written
   // count the same way, word by word.
   row_t   rows_r;
+  row_t   rows_inc_r;
   logic   [DIM_BITS-1:0] cols_r;
   lane_t  rd_lane_r;
   code_t  rd_code_r;
@@ -156,13 +198,17 @@ module fdb_zring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rows_r <= '0;
-      cols_r <= '0;
-    end else if (wen_r && wlast_r) begin
-      rows_r <= rows_r + 1'b1;
-      cols_r <= '0;
-    end else if (wen_r) begin
-      cols_r <= cols_r + DIM_BITS'(WORD_PIX);
+      rows_r     <= '0;
+      rows_inc_r <= row_t'(1);
+      cols_r     <= '0;
+    end else begin
+      rows_inc_r <= rows_r + 1'b1;
+      if (wen_r && wlast_r) begin
+        rows_r <= rows_inc_r;
+        cols_r <= '0;
+      end else if (wen_r) begin
+        cols_r <= cols_r + DIM_BITS'(WORD_PIX);
+      end
     end
   end
 
@@ -178,10 +224,22 @@ module fdb_zring
   // ==========================================================================
   // Status
   // ==========================================================================
-  row_t held;
-  logic busy_r;
+  // The held count is formed like the distance of the writer.
+  half_t rows_next;
+  diff_t held_low_r;
+  row_t  held;
+  logic  busy_r;
 
-  assign held = rows_r - release_r;
+  assign rows_next = half_t'((wen_r && wlast_r) ? rows_inc_r : rows_r);
+  assign held      = join_halves(high_half(rows_r), high_half(release_r), held_low_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_low_r <= '0;
+    end else begin
+      held_low_r <= low_half(rows_next, half_t'(i_release));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,6 +316,17 @@ module fdb_zring
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_wr_ready)
   else $error("zring %0d: ready during reset", INDEX);
+  a_rows_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wen_r && wlast_r) |=> !(wen_r && wlast_r))
+  else $error("zring %0d: rows counted in consecutive cycles", INDEX);
+  a_rows_written_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_done |=> !row_done)
+  else $error("zring %0d: rows ended in consecutive cycles", INDEX);
+  a_distance_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (held == row_t'(rows_r - release_r)) && (ahead == row_t'(wr_row_r - release_r)))
+  else $error("zring %0d: split row distance differs", INDEX);
   a_rows_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_row_r - rows_r) <= row_t'(1))
   else $error("zring %0d: more than one row waiting for its last word", INDEX);
