@@ -128,7 +128,9 @@ module fdb_rd
   logic [  DEP_FIFOS-1:0][DEP_USED_BITS-1:0] dep_used_r;
   logic [            1:0]                    dep_space;
   logic [    STREAMS-1:0]                    eligible;
-  logic [STREAM_BITS-1:0]                    last_grant_r;
+  logic [    STREAMS-1:0]                    after_last_r;
+  logic [    STREAMS-1:0]                    eligible_after;
+  logic [    STREAMS-1:0]                    grant_pick;
   logic [STREAM_BITS-1:0]                    grant_index;
   logic                                      grant_any;
   logic                                      issue_open;
@@ -153,22 +155,33 @@ module fdb_rd
 
   assign issue_open = (int'(count_r) < RD_OUTSTANDING) && (!arvalid_r || i_rd_arready);
 
-  // Round robin, starting after the last stream granted
+  // Round robin, starting after the last stream granted. The streams after
+  // it are kept as a mask, so the lowest eligible stream above the mask, or
+  // else the lowest eligible one, is found without a rotation.
+  function automatic logic [STREAMS-1:0] lowest_one(input logic [STREAMS-1:0] value);
+    return value & ~(value - 1'b1);
+  endfunction
+
+  function automatic logic [STREAMS-1:0] streams_after(input logic [STREAMS-1:0] pick);
+    logic [STREAMS-1:0] after;
+    after = '0;
+    for (int k = 1; k < STREAMS; k++) begin
+      after[k] = after[k-1] || pick[k-1];
+    end
+    return after;
+  endfunction
+
+  assign eligible_after = eligible & after_last_r;
+  assign grant_pick     = (eligible_after != '0) ? lowest_one(eligible_after) : lowest_one(eligible);
+  assign grant_any      = (eligible != '0) && issue_open;
+
   always_comb begin
-    int candidate;
-    grant_any   = 1'b0;
     grant_index = '0;
-    for (int offset = 1; offset <= STREAMS; offset++) begin
-      candidate = int'(last_grant_r) + offset;
-      if (candidate >= STREAMS) begin
-        candidate = candidate - STREAMS;
-      end
-      if (!grant_any && eligible[candidate]) begin
-        grant_any   = 1'b1;
-        grant_index = STREAM_BITS'(candidate);
+    for (int k = 0; k < STREAMS; k++) begin
+      if (grant_pick[k]) begin
+        grant_index = grant_index | STREAM_BITS'(k);
       end
     end
-    grant_any = grant_any && issue_open;
   end
 
   always_comb begin
@@ -187,11 +200,11 @@ module fdb_rd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arvalid_r    <= 1'b0;
-      last_grant_r <= STREAM_BITS'(STREAMS - 1);
+      after_last_r <= '0;
     end else begin
       if (grant_any) begin
         arvalid_r    <= 1'b1;
-        last_grant_r <= grant_index;
+        after_last_r <= streams_after(grant_pick);
       end else if (i_rd_arready) begin
         arvalid_r <= 1'b0;
       end
@@ -272,6 +285,10 @@ module fdb_rd
   // ==========================================================================
   logic [SLOT_BITS-1:0] retire_ptr_r;
   logic [BEAT_BITS-1:0] retire_beat_r;
+
+  // A kept copy of the retire pointer selects the retire test alone, so the
+  // slot count is not held up by the pointer's output selects.
+  (* keep *)logic [SLOT_BITS-1:0] retire_test_r;
   logic                 retire_fire;
   logic                 retire_last;
   logic [ROB_WIDTH-1:0] rob_rdata;
@@ -292,13 +309,14 @@ module fdb_rd
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  assign retire_fire = done_r[retire_ptr_r];
-  assign retire_last = (retire_beat_r == meta_last_r[retire_ptr_r]);
+  assign retire_fire = done_r[retire_test_r];
+  assign retire_last = (retire_beat_r == meta_last_r[retire_test_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ptr_r   <= '0;
       retire_ptr_r  <= '0;
+      retire_test_r <= '0;
       retire_beat_r <= '0;
       count_r       <= '0;
       done_r        <= '0;
@@ -326,6 +344,7 @@ module fdb_rd
         retire_beat_r <= retire_last ? '0 : retire_beat_r + 1'b1;
         if (retire_last) begin
           retire_ptr_r         <= retire_ptr_r + 1'b1;
+          retire_test_r        <= retire_ptr_r + 1'b1;
           done_r[retire_ptr_r] <= 1'b0;
         end
       end
@@ -592,6 +611,42 @@ module fdb_rd
     (int'(dep_used_r[0]) <= DEP_FIFO_BEATS) && (int'(dep_used_r[1]) <= DEP_FIFO_BEATS) &&
     (int'(dep_used_r[2]) <= DEP_FIFO_BEATS) && (int'(dep_used_r[3]) <= DEP_FIFO_BEATS))
   else $error("depth reservation beyond the FIFO");
+  // The masked pick against a rotating search from the last grant
+  logic [STREAM_BITS-1:0] last_grant_r;
+  logic [STREAM_BITS-1:0] rotated_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_grant_r <= STREAM_BITS'(STREAMS - 1);
+    end else if (grant_any) begin
+      last_grant_r <= grant_index;
+    end
+  end
+
+  always_comb begin
+    int  candidate;
+    logic found;
+    found         = 1'b0;
+    rotated_index = '0;
+    for (int offset = 1; offset <= STREAMS; offset++) begin
+      candidate = int'(last_grant_r) + offset;
+      if (candidate >= STREAMS) begin
+        candidate = candidate - STREAMS;
+      end
+      if (!found && eligible[candidate]) begin
+        found         = 1'b1;
+        rotated_index = STREAM_BITS'(candidate);
+      end
+    end
+  end
+
+  a_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (eligible != '0) |-> (grant_index == rotated_index) && $onehot(grant_pick))
+  else $error("round robin picked stream %0d, not %0d", grant_index, rotated_index);
+  a_retire_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_test_r == retire_ptr_r)
+  else $error("retire pointer copy differs");
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stream_grant))
   else $error("more than one stream granted");
