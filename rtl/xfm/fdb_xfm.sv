@@ -398,6 +398,14 @@ module fdb_xfm
     count_nxt = kept + 2'(fetched_r);
   end
 
+  // The head word is formed for both outcomes of the issue, which then
+  // selects one, so the late issue does not run through the queue select.
+  (* keep *)uinstr_t word_hold;
+  (* keep *)uinstr_t word_advance;
+
+  assign word_hold    = (fetched_r && (count_r == 2'd0)) ? arrival : word_r;
+  assign word_advance = (fetched_r && (count_r == 2'd1)) ? arrival : queue_r[0];
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -425,7 +433,7 @@ module fdb_xfm
         end
         ST_RUN: begin
           count_r <= count_nxt;
-          word_r  <= entry_nxt[0];
+          word_r  <= issue ? word_advance : word_hold;
           if (issue && (word_r.op == XOP_END)) begin
             state_r <= ST_DRAIN;
           end
@@ -618,6 +626,10 @@ module fdb_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (int'(pc_r) <= UCODE_LEN + 2))
   else $error("program counter ran past the microcode");
 
+  a_head_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RUN) |-> ((issue ? word_advance : word_hold) == entry_nxt[0]))
+  else $error("generator head word differs from the queue");
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((state_r == ST_RUN) && fetched_r) |-> (kept < 2'(QUEUE)))
