@@ -65,7 +65,9 @@ module fdb_rev_pix
   // Stage 1: position along the cell
   // ==========================================================================
   // p of pixel k of a cell is seed + k * step, formed by adding the step
-  // once a pixel. Every add is exact.
+  // once a pixel. Every add is exact. The next position is added for both
+  // a seed and the walk and then selected, because the cell's first pixel
+  // is known late.
   logic  [REV_PIX_LAT:1] valid_r;
   meta_t                 meta_r    [REV_PIX_LAT];
   mpos_t                 px_r;
@@ -78,6 +80,10 @@ module fdb_rev_pix
   mpos_t                 py_cur;
   mpos_t                 dx_cur;
   mpos_t                 dy_cur;
+  mpos_t                 px_seed_next;
+  mpos_t                 py_seed_next;
+  mpos_t                 px_walk_next;
+  mpos_t                 py_walk_next;
 
   typedef struct packed {
     logic                  lit;
@@ -95,6 +101,11 @@ module fdb_rev_pix
   assign dx_cur = i_cell_first ? i_seed.dx : dx_r;
   assign dy_cur = i_cell_first ? i_seed.dy : dy_r;
 
+  assign px_seed_next = i_seed.x + i_seed.dx;
+  assign py_seed_next = i_seed.y + i_seed.dy;
+  assign px_walk_next = px_next_r + dx_r;
+  assign py_walk_next = py_next_r + dy_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -107,8 +118,8 @@ module fdb_rev_pix
     if (i_take) begin
       px_r      <= px_cur;
       py_r      <= py_cur;
-      px_next_r <= px_cur + dx_cur;
-      py_next_r <= py_cur + dy_cur;
+      px_next_r <= i_cell_first ? px_seed_next : px_walk_next;
+      py_next_r <= i_cell_first ? py_seed_next : py_walk_next;
       dx_r      <= dx_cur;
       dy_r      <= dy_cur;
     end

@@ -69,6 +69,8 @@ module fdb_rev_row
   logic   [   DIM_BITS-1:0] out_rows_r;
   logic   [     Y_BITS-1:0] y_r;
   logic   [     X_BITS-1:0] x_r;
+  logic                     cell_first_r;
+  logic                     row_first_r;
   logic   [ SETUP_BITS-1:0] setup_r;
   logic   [CREDIT_BITS-1:0] credit_r;
 
@@ -354,7 +356,7 @@ module fdb_rev_row
     end else begin
       if (seed_take) begin
         pend_valid_r <= 1'b1;
-      end else if (take && (x_r[CELL_LOG2-1:0] == '0)) begin
+      end else if (take && cell_first_r) begin
         pend_valid_r <= 1'b0;
       end
 
@@ -398,6 +400,28 @@ module fdb_rev_row
     return pixel_t'((value + half) >>> MESH_FRAC);
   endfunction
 
+  // The span is subtracted in two halves over two cycles, the upper half
+  // with the borrow of the lower one, which the cell setup leaves time for.
+  localparam int SPAN_LOW_BITS = REACH_BITS / 2;
+  localparam int SPAN_HIGH_BITS = REACH_BITS - SPAN_LOW_BITS;
+
+  typedef logic [SPAN_LOW_BITS:0] span_low_t;
+  typedef logic [SPAN_HIGH_BITS-1:0] span_high_t;
+
+  function automatic span_low_t span_low(input reach_t step);
+    return {1'b0, SPAN_LOW_BITS'(step <<< CELL_LOG2)} - {1'b0, SPAN_LOW_BITS'(step)};
+  endfunction
+
+  function automatic reach_t span_join(input reach_t step, input span_low_t low);
+    return {
+      span_high_t'((step <<< CELL_LOG2) >>> SPAN_LOW_BITS) - span_high_t'(step >>> SPAN_LOW_BITS)
+          - span_high_t'(low[SPAN_LOW_BITS]),
+      low[SPAN_LOW_BITS-1:0]
+    };
+  endfunction
+
+  span_low_t span_x_low_r;
+  span_low_t span_y_low_r;
   reach_t span_x_r;
   reach_t span_y_r;
   reach_t far_x_r;
@@ -413,8 +437,10 @@ module fdb_rev_row
   logic   [Y_BITS-1:0] top_now;
 
   always_ff @(posedge i_clk) begin
-    span_x_r    <= (reach_t'(pend_r.dx) <<< CELL_LOG2) - reach_t'(pend_r.dx);
-    span_y_r    <= (reach_t'(pend_r.dy) <<< CELL_LOG2) - reach_t'(pend_r.dy);
+    span_x_low_r <= span_low(reach_t'(pend_r.dx));
+    span_y_low_r <= span_low(reach_t'(pend_r.dy));
+    span_x_r     <= span_join(reach_t'(pend_r.dx), span_x_low_r);
+    span_y_r     <= span_join(reach_t'(pend_r.dy), span_y_low_r);
     far_x_r     <= reach_t'(pend_r.x) + span_x_r;
     far_y_r     <= reach_t'(pend_r.y) + span_y_r;
     near_col_r  <= round_pixel(reach_t'(pend_r.x));
@@ -434,11 +460,13 @@ module fdb_rev_row
   logic row_last;
   logic frame_last;
 
-  assign row_first = (x_r == '0);
+  // The first pixels of a row and of a cell are kept in registers beside
+  // x_r, because they select the whole pixel stage.
+  assign row_first = row_first_r;
   assign row_go = hdr_valid_r && hdr_ok_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
   assign cell_go = pend_valid_r && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
   assign take = (state_r == ST_RUN) && (credit_r != '0) && (!row_first || row_go)
-                && ((x_r[CELL_LOG2-1:0] != '0) || (cell_go && ring_ok));
+                && (!cell_first_r || (cell_go && ring_ok));
   assign row_last = (DIM_BITS'(x_r) == last_x_r);
   assign frame_last = row_last && (DIM_BITS'(y_r) == last_y_r);
   assign ptr_end = take && row_first && (DIM_BITS'(y_r) == last_y_r);
@@ -453,9 +481,11 @@ module fdb_rev_row
       last_x_r   <= '0;
       last_y_r   <= '0;
       out_rows_r <= '0;
-      y_r        <= '0;
-      x_r        <= '0;
-      setup_r    <= '0;
+      y_r          <= '0;
+      x_r          <= '0;
+      cell_first_r <= 1'b1;
+      row_first_r  <= 1'b1;
+      setup_r      <= '0;
     end else begin
       if (hdr_take) begin
         setup_r <= '0;
@@ -470,15 +500,21 @@ module fdb_rev_row
         last_x_r   <= start_out_width - 1'b1;
         last_y_r   <= start_out_height - 1'b1;
         out_rows_r <= start_out_height;
-        y_r        <= '0;
-        x_r        <= '0;
+        y_r          <= '0;
+        x_r          <= '0;
+        cell_first_r <= 1'b1;
+        row_first_r  <= 1'b1;
       end
 
       if (take) begin
-        x_r <= x_r + 1'b1;
+        x_r          <= x_r + 1'b1;
+        cell_first_r <= (x_r[CELL_LOG2-1:0] == '1);
+        row_first_r  <= 1'b0;
         if (row_last) begin
-          x_r <= '0;
-          y_r <= y_r + 1'b1;
+          x_r          <= '0;
+          cell_first_r <= 1'b1;
+          row_first_r  <= 1'b1;
+          y_r          <= y_r + 1'b1;
         end
         if (frame_last) begin
           state_r <= ST_DRAIN;
@@ -505,12 +541,40 @@ module fdb_rev_row
   // ==========================================================================
   // The row's range and ring slot are taken from the header at its first
   // pixel. The texture window goes into the table entry of the row's parity,
-  // which the address stage reads well within one row time.
+  // which the address stage reads well within one row time. The entry is
+  // written a cycle after the take from a copy made every cycle, so the late
+  // take drives one register and not the whole table.
   logic                      cur_lit_r;
   logic     [    Y_BITS-1:0] cur_lo_r;
   logic     [    Y_BITS-1:0] cur_top_r;
   logic     [ZSLOT_BITS-1:0] cur_zslot_r;
+  rev_win_t                  win_next_r;
+  logic                      win_write_r;
+  logic                      win_side_r;
   rev_win_t [           1:0] win_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_write_r <= 1'b0;
+    end else begin
+      win_write_r <= take && row_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_side_r <= y_r[0];
+    win_next_r <= '{
+        lo: hdr_lo_r,
+        lslot: ptr_lslot,
+        cslot: ptr_cslot,
+        lhi: hdr_lhi_r,
+        clo: hdr_clo_r,
+        chi: hdr_chi_r
+    };
+    if (win_write_r) begin
+      win_r[win_side_r] <= win_next_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (take && row_first) begin
@@ -518,20 +582,12 @@ module fdb_rev_row
       cur_lo_r <= hdr_lo_r;
       cur_top_r <= hdr_top_r;
       cur_zslot_r <= ptr_zslot;
-      win_r[y_r[0]] <= '{
-          lo: hdr_lo_r,
-          lslot: ptr_lslot,
-          cslot: ptr_cslot,
-          lhi: hdr_lhi_r,
-          clo: hdr_clo_r,
-          chi: hdr_chi_r
-      };
     end
   end
 
   assign o_take       = take;
   assign o_x          = x_r;
-  assign o_cell_first = (x_r[CELL_LOG2-1:0] == '0);
+  assign o_cell_first = cell_first_r;
   assign o_seed       = pend_r;
   assign o_seed_send  = seed_take;
   assign o_lit        = row_first ? hdr_range_r.lit : cur_lit_r;
@@ -547,11 +603,21 @@ module fdb_rev_row
   // count belongs to that row only while the ring has reached the frame,
   // because it may still be writing rows of the frame before, which the warper
   // released without reading.
+  //
+  // The test is formed for the header row and for the current row, and the
+  // first-pixel flag selects one late.
+  (* keep *)logic ring_ok_first;
+  (* keep *)logic ring_ok_cur;
+  logic cols_ok;
+
   assign lit_now = row_first ? hdr_range_r.lit : cur_lit_r;
   assign top_now = row_first ? hdr_top_r : cur_top_r;
-  assign ring_ok = !lit_now || (zavail_r > DIM_BITS'(top_now))
-                   || (reach_row_r < pixel_t'({1'b0, top_now}))
-                   || (!zbehind_r && (reach_col_r < pixel_t'({1'b0, zcols_r})));
+  assign cols_ok = !zbehind_r && (reach_col_r < pixel_t'({1'b0, zcols_r}));
+  assign ring_ok_first = !hdr_range_r.lit || (zavail_r > DIM_BITS'(hdr_top_r))
+                         || (reach_row_r < pixel_t'({1'b0, hdr_top_r})) || cols_ok;
+  assign ring_ok_cur = !cur_lit_r || (zavail_r > DIM_BITS'(cur_top_r))
+                       || (reach_row_r < pixel_t'({1'b0, cur_top_r})) || cols_ok;
+  assign ring_ok = row_first ? ring_ok_first : ring_ok_cur;
 
   always_comb begin
     o_tag            = '0;
@@ -688,6 +754,15 @@ module fdb_rev_row
      && (reach_row_r >= pixel_t'({1'b0, top_now}))) |-> !zbehind_r
                                                      && (reach_col_r < pixel_t'({1'b0, zcols_r})))
   else $error("rev %0d: cell entered before the columns it reads were written", INDEX);
+  a_cell_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && cell_first_r) |-> (span_x_r == (reach_t'(pend_r.dx) <<< CELL_LOG2) - reach_t'(pend_r.dx))
+                               && (span_y_r == (reach_t'(pend_r.dy) <<< CELL_LOG2) - reach_t'(pend_r.dy)))
+  else $error("rev %0d: cell span not settled at the cell's first pixel", INDEX);
+  a_first_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cell_first_r == (x_r[CELL_LOG2-1:0] == '0)) && (row_first_r == (x_r == '0)))
+  else $error("rev %0d: first-pixel flags differ from the pixel count", INDEX);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= REV_FIFO_DEPTH)
   else $error("credit count out of range");
