@@ -34,9 +34,9 @@ The open items that miss a stated target are listed below.
    * - Item
      - Reason
    * - Eye-row latency on 64-pixel frames (``test-top-narrow-latency``, ``test-top-narrow-latency8``, known failures)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (93.0 row times worst at BAND 32 and 65.1 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). At BAND 32 eye row 0 needs reference row 37, so the wait of the blenders for the whole table bank (2655 cycles after the take, about 38 row times at this width) is not what limits it. The eye rows fall further behind along the frame, because each 64-pixel row carries about 21 cycles of turnaround (next item). Frames of 128 pixels and wider meet the limit.
+     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (93.0 row times worst at BAND 32 and 65.1 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). A trace of every stage handoff on these frames showed that each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), so the row turnaround is not the limit. The read engine is. An ID is held until its burst leaves the reorder buffer in order, so the 32 IDs cover only 128 beats of the four-beat bursts of a 64-pixel row, and behind reads of 200 to 600 cycles the reference rows arrive about 80 cycles apart, in clumps with gaps of 100 to 430 cycles. Rows of 128 pixels and wider have longer bursts and meet the limit. A read engine that returns each ID with the last beat of its burst and retires bursts from an order table over the same reorder RAM gave 60.65 and 51.79 row times in these tests. It is not in the RTL, because its read engine proof did not close and its proof bench fired the depth reservation assertion ``a_dep_used``, which was not yet traced to the bench or the RTL. With it, BAND 32 would still miss on the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and BAND 8 on the wait of the blenders for the whole table bank (about 38 row times at this width).
    * - Frame time on 64-pixel frames (``test-top-narrow-throughput``, known failure)
-     - Three 64 × 128 frames back to back take about 1.32 × W × H cycles against 1.1, because each row carries about 21 cycles of turnaround in the pipeline, which is 33% of a 64-pixel row. At 128 pixels and wider the frame time is met.
+     - Three 64 × 128 frames back to back take about 1.32 × W × H cycles against 1.1, because the read engine delivers a 64-pixel reference row about every 80 cycles (previous item), which is above the 70.4 cycles of 1.1 × W. With the same build and reads of 100 to 140 cycles the frame time is 1.02 × W × H, and the read engine that returns IDs at the last beat gave 1.019 × W × H with reads of 200 to 600 cycles. At 128 pixels and wider the frame time is met.
    * - Eye-row latency on random seed 201 (``test-top-random201``, known failure)
      - At the layout build with 64 × 84 frames the eye rows miss 48 row times, as on every 64-pixel frame. The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
@@ -62,8 +62,8 @@ verification.
      - Reason
    * - Mesh RTL not through layout or equivalence checks
      - ``make pnr`` (with its equivalence checks and gate-level tests) was not run on the RTL with the mesh output grid, so its layouts and hold buffer counts are unknown. Every unit meets 2222 ps in synthesis at both builds (``make synth-unit``), with slack down to +32.9 ps, which is less than release 1.0 had, and so does the whole layout build (+13.9 ps, ``make synth SYN_BUILD=layout``). The layout figures of the README are those of release 1.0.
-   * - Filtered depth ring and mesh unit without proofs or mutants
-     - The rules that a ring slot is never written while its row is held and that every row of a frame is released once are checked by assertions in simulation (``a_slot_free``, ``a_release_forward``, ``a_read_held`` in the ring and the release assertions of the reverse warper), not proved. The mutation table has no rows over ``fdb_mesh``, ``fdb_zring`` or the changed read engine and control unit; its two newest rows are over the reverse warper.
+   * - Gaps in the proofs and mutants of the mesh
+     - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
      - The pace rule of the interface document (section 6.2.3) tests y_lo alone, so it must allow for the widest held range and flags meshes whose row ranges exceed S (7 rows at BAND 8, 24 at BAND 32), such as every radial mesh at the ring's limit. Such meshes can fall behind by about their range, and the flag is then correct, but a mesh with wide ranges that still keeps pace is flagged too.
    * - Latency target for lit rows only
@@ -87,14 +87,14 @@ verification.
    * - Coverage of a function arm that ends in ``return``
      - Verilator 5.052 places the counter after the jump, so a reachable ``if`` arm that ends in ``return`` inside a function (the reverse warper's ``clamp`` and ``wrap``) is reported as missed. These arms are not excluded.
    * - Proofs cover parts of the block only
-     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's retire order and the data of a watched beat, the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
+     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's retire order and the data of a watched beat, the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, and the reverse warper's row releases. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
    * - Gate-level top-level test checks no positions
      - The position monitor binds into the evaluators, which the flat netlist no longer has, so the gate-level scenes (``pnr-gate-general``, ``pnr-gate-band8``, ``pnr-gate-mesh``) run with positions unchecked.
    * - Gate-level general scene dominated by band drops
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
-   * - Many hold buffers in three layouts
-     - Hold repair inserts 56,512 buffers in ``fdb_xfm`` (of 205,330 layout cells, ``make pnr``), 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev``, and in ``fdb_xfm``, ``fdb_fwd`` and ``fdb_tband`` the repair after clock tree synthesis stops at its buffer limit, with the repair after global routing closing the rest. The cause was not analysed.
+   * - Hold buffers on paths from the block ports
+     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, and the 20 ps apply as hold uncertainty at the register file clock pins only (``pnr/README.rst``, section 8), which took ``fdb_rev`` to 1,100 buffers and ``fdb_fwd`` from 16,354 to 264. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,627 buffers on reset paths and ``fdb_rd`` 8,884 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
    * - Three units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev`` and ``fdb_fwd`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
