@@ -574,29 +574,62 @@ module fdb_fwd
   slot_t                  ev_slot_r;
   word_t                  ev_word_r;
   logic  [DWORD_BITS-1:0] ev_data_r;
+  (* keep *)logic  [HIT_COPIES-1:0] ev_hit_copy_r;
   logic  [DWORD_BITS-1:0] base;
   logic  [DWORD_BITS-1:0] merged;
-  code_t                  old_code;
-  logic                   ev_hit;
+  logic  [  WORD_PIX-1:0] wb_nearer;
+  logic  [  WORD_PIX-1:0] ev_nearer;
+  logic  [  WORD_PIX-1:0] rd_nearer;
+  logic  [  WORD_PIX-1:0] lane_write;
+  logic                   ev_hit_nxt;
   logic                   evict;
   logic  [  ROW_BITS-1:0] done_rows_r;
 
-  assign ev_hit = ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word;
+  // Eviction hit
+  // The evicted word's address is known a cycle ahead, so its hit is
+  // registered and copied like the write-back hit to keep the address
+  // compare off the merge.
+  assign ev_hit_nxt = evict && wb_slot_r == op_r.slot && wb_word_r == op_r.word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_hit_copy_r <= '0;
+    end else begin
+      ev_hit_copy_r <= {HIT_COPIES{ev_hit_nxt}};
+    end
+  end
+
+  // Lane merge
+  // The op's code is compared with every lane of all three candidate words
+  // at once, and the hit selects only the result. This keeps the lane
+  // select and the forwarding select off the compare.
+  always_comb begin
+    for (int l = 0; l < WORD_PIX; l++) begin
+      wb_nearer[l] = m_r.code > wb_data_r[l*DEPTH_BITS+:DEPTH_BITS];
+      ev_nearer[l] = m_r.code > ev_data_r[l*DEPTH_BITS+:DEPTH_BITS];
+      rd_nearer[l] = m_r.code > i_band_rdata[l*DEPTH_BITS+:DEPTH_BITS];
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < HIT_COPIES; s++) begin
       if (m_hit_copy_r[s]) begin
         base[s*HIT_SLICE+:HIT_SLICE] = wb_data_r[s*HIT_SLICE+:HIT_SLICE];
-      end else if (ev_hit) begin
+        lane_write[s*HIT_LANES+:HIT_LANES] = wb_nearer[s*HIT_LANES+:HIT_LANES];
+      end else if (ev_hit_copy_r[s]) begin
         base[s*HIT_SLICE+:HIT_SLICE] = ev_data_r[s*HIT_SLICE+:HIT_SLICE];
+        lane_write[s*HIT_LANES+:HIT_LANES] = ev_nearer[s*HIT_LANES+:HIT_LANES];
       end else begin
         base[s*HIT_SLICE+:HIT_SLICE] = i_band_rdata[s*HIT_SLICE+:HIT_SLICE];
+        lane_write[s*HIT_LANES+:HIT_LANES] = rd_nearer[s*HIT_LANES+:HIT_LANES];
       end
     end
-    old_code = base[m_r.lane*DEPTH_BITS+:DEPTH_BITS];
-    merged   = base;
-    if (m_r.code > old_code) begin
-      merged[m_r.lane*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+    for (int l = 0; l < WORD_PIX; l++) begin
+      if (lane_write[l] && m_r.lane == LANE_BITS'(l)) begin
+        merged[l*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+      end else begin
+        merged[l*DEPTH_BITS+:DEPTH_BITS] = base[l*DEPTH_BITS+:DEPTH_BITS];
+      end
     end
   end
 
@@ -640,6 +673,26 @@ module fdb_fwd
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Merge reference
+  // The merge as one compare of the selected lane, after the band word, the
+  // write-back and the evicted word are chosen by address.
+  logic [DWORD_BITS-1:0] base_ref;
+  logic [DWORD_BITS-1:0] merge_ref;
+
+  always_comb begin
+    if (m_hit_r) begin
+      base_ref = wb_data_r;
+    end else if (ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word) begin
+      base_ref = ev_data_r;
+    end else begin
+      base_ref = i_band_rdata;
+    end
+    merge_ref = base_ref;
+    if (m_r.code > base_ref[m_r.lane*DEPTH_BITS+:DEPTH_BITS]) begin
+      merge_ref[m_r.lane*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+    end
+  end
+
   a_zq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pr_valid |-> zq_ready)
   else $error("fwd %0d: z-test queue overflow", INDEX);
@@ -694,6 +747,13 @@ module fdb_fwd
   a_map_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_bank_r == {MAP_SELECTS{frame_bank_r}})
   else $error("forward warper %0d: map bank copies differ", INDEX);
+  a_ev_hit_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ev_hit_copy_r == {HIT_COPIES{ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word}})
+  else $error("fwd %0d: eviction hit copies differ from the eviction address compare", INDEX);
+  a_merge_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_r.kind == OP_PIX |-> merged == merge_ref)
+  else $error("fwd %0d: lane merge differs from the single-lane compare", INDEX);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
