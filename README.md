@@ -107,9 +107,8 @@ specification is in the interface, architecture and accuracy documents, and
 (section 2.3) compare every output plane, counter and flag exactly with the
 model. Two mesh tests are known failures, because a radial pre-distortion at
 the ring's limit falls behind the forward path. In synthesis the RTL with the
-mesh meets 2222 ps in every unit at both builds and in the whole layout build,
-and the whole default build misses by 52.6 ps on one path of a forward warper
-(rows below, `syn/README.rst` and `doc/known_issues.rst`). Layout, the equivalence checks and the gate-level tests
+mesh meets 2222 ps in every unit at both builds and in the whole block at both
+builds (rows below and `syn/README.rst`). Layout, the equivalence checks and the gate-level tests
 have not been run on it, and the mutation table has no rows over the new
 units yet. Two rows
 of the table whose lines the reverse warper's changes removed were replaced
@@ -135,7 +134,7 @@ target it names.
 | Guard-band mesh magnifying eye 0, frame time reported | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
 | Unit synthesis at 2222 ps, both builds, with `fdb_mesh` and `fdb_zring` | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), after five units were re-pipelined (`syn/README.rst`, section 5) | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 875,060 cells, 1,167,233 um2, worst slack −52.6 ps (known issue) | `synth` |
+| Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
 | Synthesis of the layout build at 2222 ps | no negative slack | 1,027,115 cells, 342,348 um2, worst slack +13.9 ps | `synth SYN_BUILD=layout` |
 
 ## Measured results
