@@ -350,6 +350,16 @@ module fdb_zring_fv
     expect2_r <= expect1_r;
   end
 
+  l_last_lane :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dut.wlast_r || lane_r == '0);
+  l_row_next :
+  assert property (@(posedge i_clk)
+    !i_rst_n || u_dut.wr_row_inc_r == u_dut.wr_row_r + 1'b1
+    || (u_dut.wlast_r && u_dut.wr_row_inc_r == u_dut.wr_row_r));
+  l_rows_next :
+  assert property (@(posedge i_clk)
+    !i_rst_n || u_dut.rows_inc_r == u_dut.rows_r + 1'b1
+    || (!u_dut.wlast_r && u_dut.rows_inc_r == u_dut.rows_r));
   l_count :
   assert property (@(posedge i_clk)
     !i_rst_n || (wpend_r ? (rows == wrow_r && cols == DIM_BITS'({wword_r, lane_t'(0)})
