@@ -1044,8 +1044,67 @@ about 137 minutes remain for lint, the harness builds and the top-level tests.
 Of these, the verilation of each of the five harness builds took 98 to 104 s
 of CPU in ``make -j6 test``.
 
-The 2-core time is estimated, not measured. Two cores need at least half the
-CPU, about 118 minutes, and the changes above lower this by about one
-minute. The longest single chain measured is the rev-small mutant group
-(13 minutes of CPU), which starts among the first groups, so it adds no tail
-of its own. The tail of the top-level tests was not measured.
+11.2 Measured on 2 and 8 cores
+------------------------------
+
+``.ci/run`` was run on a clean clone with an empty home folder pinned to two
+cores of the 8-core machine (``taskset -c 0,1``, so ``nproc`` gives 2), while
+the other six cores ran other work. The tree was the one on which the mesh
+tests first passed, before the ring and release proofs, the twelve mutation
+rows m036 to m047 and the timing fixes of ``syn/README.rst`` were added. Every
+part passed, in 123.4 minutes, which is over both the hour aimed at and the
+two-hour limit of a CI run. The run used 221 minutes of user and 10 of system
+CPU. From the times of the files that each top-level test wrote, its 82
+top-level tests ran for about 98 minutes in all. The longest were
+``test-top-default-latency`` (6.9 minutes), ``test-top-mesh-radial-default``
+(6.1), ``test-top-default-throughput`` (5.9), ``test-top-mesh-minify-default``
+(4.8 or more) and ``test-top-default-fullpose`` (4.3).
+
+The final tree was then run by ``.ci/run`` on a clean clone with an empty home
+folder on all eight cores, while up to three layouts ran at lower priority
+beside it. Lint, tests and structural checks passed, and the run stopped at
+the ring proof, whose lemmas did not yet cover the row counts that the ring's
+timing fix forms a cycle ahead. With the lemmas added, the proofs, the
+coverage report and the mutation campaign were run in the same clone by their
+make targets with ``-j8``, and passed. The parts took 44.8 minutes in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Make target
+     - 2 cores, first mesh tree (min)
+     - 8 cores, final tree (min)
+   * - Lint
+     - ``lint``
+     - 4.1
+     - 1.9
+   * - Tests
+     - ``test``
+     - 96.5
+     - 25.6
+   * - Structural checks
+     - ``elab``
+     - 0.1
+     - 0.0
+   * - Proofs
+     - ``formal``
+     - 3.3
+     - 1.9
+   * - Coverage report
+     - ``coverage``
+     - 0.1
+     - 0.1
+   * - Mutation campaign
+     - ``mutants-parallel``
+     - 19.3
+     - 15.3
+   * - All parts
+     - ``.ci/run``
+     - 123.4
+     - 44.8
+
+The final tree adds about 28 minutes of CPU to the mutation campaign (the
+twelve new rows and their baselines) and about 1 minute to the proofs, so on
+two cores it would take about 15 minutes more than the first mesh tree. It
+was not timed on two cores.

@@ -102,19 +102,32 @@ against the hour aimed at. Both are listed in `doc/known_issues.rst`.
 
 The lens-distortion mesh output grid was added after release 1.0. Its
 specification is in the interface, architecture and accuracy documents, and
-`make lint test elab` and `make formal` pass with it: every test of release
-1.0 gives the same eye planes, and the mesh tests of the verification plan
-(section 2.3) compare every output plane, counter and flag exactly with the
-model. Two mesh tests are known failures, because a radial pre-distortion at
-the ring's limit falls behind the forward path. In synthesis the RTL with the
-mesh meets 2222 ps in every unit at both builds and in the whole block at both
-builds (rows below and `syn/README.rst`). Layout, the equivalence checks and the gate-level tests
-have not been run on it, and the mutation table has no rows over the new
-units yet. Two rows
-of the table whose lines the reverse warper's changes removed were replaced
-by a new draw, of which m034 survives and is waived because its fault, the
-reset value of a register that every frame start loads, cannot be observed
-(`doc/known_issues.rst`).
+`make lint test elab`, `make formal`, `make coverage` and
+`make mutants-parallel` pass with it: every test of release 1.0 gives the
+same eye planes, and the mesh tests of the verification plan (section 2.3)
+compare every output plane, counter and flag exactly with the model. Three mesh
+tests are known failures: in two a radial pre-distortion at the ring's limit
+falls behind the forward path, and in one a row range of ZROWS rows leaves too
+many output rows to walk after the last reference row.
+
+The closure of the mesh RTL is not complete, so this is not a release. In
+synthesis it meets 2222 ps in every unit at both builds and in the whole
+default build, and the whole layout build met it before the last change to
+the forward warper. Every unit, the mesh unit and the filtered depth ring among them, was laid
+out alone at the layout build with every net routed, no router DRC violation
+and its routed netlist proved equal to its RTL, and every unit but
+`fdb_ctrl`, which misses hold at BC by 1.4 ps, has no negative setup or hold
+slack at WC and BC (`pnr/README.rst`, section 7). The full `make pnr` was not
+run on the final RTL. Proofs of the filtered depth ring's held
+rows and reads and of the reverse warper's row releases were added, and a
+draw of twelve mutation rows over the mesh units, of which ten are killed,
+m036 is proved equivalent and m042 is waived, so the table now holds its two
+waivers (m034 and m042, each a reset value that every frame start
+overwrites). The gate-level tests gained a scene posed for BAND 8 and a mesh
+scene, both equal to the model on the netlist of the mesh RTL before its
+timing fixes. CI passes in 44.8 minutes on 8 cores, and on 2 cores
+it took 123.4 minutes on the tree where the mesh tests first passed, which is
+over its two-hour limit. Each open item is listed in `doc/known_issues.rst`.
 
 The figures below were measured on the RTL with the mesh, each by the make
 target it names.
@@ -135,7 +148,13 @@ target it names.
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
 | Unit synthesis at 2222 ps, both builds, with `fdb_mesh` and `fdb_zring` | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), after five units were re-pipelined (`syn/README.rst`, section 5) | `synth-unit` |
 | Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,027,115 cells, 342,348 um2, worst slack +13.9 ps | `synth SYN_BUILD=layout` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,027,115 cells, 342,348 um2, worst slack +13.9 ps, before the last forward warper change | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build with `fdb_mesh` and `fdb_zring`, routed, DRC clean, WC and BC | 14 of 14 | 14 routed with no router DRC violation, each proved equal to its RTL, 13 with no negative slack and `fdb_ctrl` at −1.4 ps of hold at BC (known issue) | `pnr-layout-<unit>` |
+| Gate-level scenes posed for BAND 8 and with the mesh, netlist of the layout build before the timing fixes | pass | both equal to the model (81,325 and 159,527 cycles) | `pnr-gate-band8`, `pnr-gate-mesh` |
+| Proofs at small sizes, with the filtered depth ring's held rows and reads and the reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
+| Mutation campaign with twelve rows drawn over the mesh units | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived | `mutants-parallel`, `mutants-equiv` |
+| RTL line and branch coverage with the mesh | 90% | 98.8% and 97.4%, 40 of 40 cover points hit | `coverage` |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 123.4 minutes on 2 cores (tree where the mesh tests first passed, known issue), 44.8 minutes on 8 cores (final tree) | `.ci/run` |
 
 ## Measured results
 
