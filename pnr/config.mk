@@ -49,6 +49,14 @@ export PLACE_DENSITY        ?= 0.35
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired to 5 ps above met, because routing can lengthen the clock
+# of a register file more than the data path repaired on estimates (1.4 ps at
+# a write data pin of fdb_ctrl at BC). Sign-off still times hold against zero.
+export HOLD_SLACK_MARGIN    = 5
+
+# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
