@@ -33,7 +33,7 @@ void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
 
   // a beat on R stays until taken
   if (!read_out.rvalid && !random.chance(config.rvalid_gap)) {
-    std::vector<int> eligible;
+    eligible.clear();
     for (int i = 0; i < int(bursts.size()); i++)
       if (bursts[i].ready_cycle <= cycle) eligible.push_back(i);
     int pick = -1;

@@ -113,6 +113,7 @@ private:
   PlaneTracker& tracker;
   Random& random;
   std::vector<ReadBurst> bursts;
+  std::vector<int> eligible;  // bursts past their latency, kept to avoid an allocation per cycle
   int current = -1;  // burst whose beat is on the R channel
   std::deque<WriteBurst> aw_queue;
   std::deque<std::vector<uint8_t>> w_queue;  // beats that arrived ahead of their address

@@ -248,7 +248,14 @@ bool read_raw(const std::string& path, std::vector<uint8_t>& bytes, size_t expec
     TB_ERROR("cannot open %s", path.c_str());
     return false;
   }
-  bytes.assign(std::istreambuf_iterator<char>(in), std::istreambuf_iterator<char>());
+  in.seekg(0, std::ios::end);
+  bytes.resize(size_t(in.tellg()));
+  in.seekg(0, std::ios::beg);
+  in.read(reinterpret_cast<char*>(bytes.data()), std::streamsize(bytes.size()));
+  if (!in) {
+    TB_ERROR("cannot read %s", path.c_str());
+    return false;
+  }
   if (expected_size && bytes.size() != expected_size) {
     TB_ERROR("%s holds %zu bytes, expected %zu", path.c_str(), bytes.size(), expected_size);
     return false;
