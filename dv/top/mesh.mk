@@ -37,15 +37,17 @@ mesh_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2
              && echo "test-top: $(1) passes but is listed as a known failure" \
              || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)))
 
-# $(call mesh_scene,NAME,CONFIG,KINDS,SCENE_OPTIONS) renders the case and runs the model on it
+# $(call mesh_key,CONFIG,KINDS,SCENE_OPTIONS) names the shared case of the mesh scene
+mesh_key = $(call top_case_key,$(1),mesh,--mesh $(2) $(3))
+
+# $(call mesh_case,CONFIG,KINDS,SCENE_OPTIONS) defines the shared case
+mesh_case = $(call top_case_rule,$(call mesh_key,$(1),$(2),$(3)),$(1),mesh,--mesh $(2) $(3))
+
+# $(call mesh_scene,NAME,CONFIG,KINDS,SCENE_OPTIONS) links the shared case into the test folder
 define mesh_scene
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) mesh, build $(2))"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene mesh --mesh $(3) $(4) \
-	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
-	  > $(TOP_OUT)/$(1)/scene.log 2>&1 || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
-	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/mesh > $(TOP_OUT)/$(1)/model.log 2>&1 \
-	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(call top_case_link,$(1),$(call mesh_key,$(2),$(3),$(4)),mesh)
 endef
 
 # $(call mesh_plain,NAME,CONFIG,SED) copies the case with its job files edited by SED and without
@@ -62,10 +64,11 @@ endef
 # $(call mesh_test,NAME,CONFIG,KINDS,SCENE_OPTIONS,OPTIONS[,MODEL CHECK[,SECOND OPTIONS[,REPORT KEY]]])
 # The second run, in FOLDER/second, serves a frame-time check that needs the ISP to deliver in bursts.
 define mesh_test
+$(call mesh_case,$(2),$(3),$(4))
 .PHONY: test-top-$(1)
 test-top: test-top-$(1)
 TOP_TESTS_$(2) += $(1)
-test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+test-top-$(1): top-build-$(2) top-case-$(call mesh_key,$(2),$(3),$(4))
 $(call mesh_scene,$(1),$(2),$(3),$(4))
 	@$(if $(6),$(call mesh_model_check,$(1),$(6),'$(6)'),true)
 	@$(call mesh_run,$(1),$(2),$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/mesh $(5))
@@ -88,16 +91,18 @@ MESH_STRIP   := -e '/^MESH_EN/d' -e '/^OUT_/d' -e '/^PLANE1[01]_/d'
 MESH_DISABLE := -e 's/^MESH_EN 1/MESH_EN 0/'
 
 define mesh_plain_tests
+$(call mesh_case,b32d12,off,$(MESH_SMALL))
+$(call mesh_case,b32d12,identity,$(MESH_SMALL))
 .PHONY: test-top-mesh-off test-top-mesh-identity
 test-top: test-top-mesh-off test-top-mesh-identity
 TOP_TESTS_b32d12 += mesh-off mesh-identity
 
-test-top-mesh-off: top-build-b32d12 $(TOP_OUT)/fdb_ref
+test-top-mesh-off: top-build-b32d12 top-case-$(call mesh_key,b32d12,off,$(MESH_SMALL)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,mesh-off,b32d12,off,$(MESH_SMALL))
 $(call mesh_plain,mesh-off,b32d12,$(MESH_STRIP))
 	@$(call mesh_run,mesh-off,b32d12,$(TOP_OUT)/mesh-off,--case $(TOP_OUT)/mesh-off/mesh $(TOP_PACED) --garbage-out-size)
 
-test-top-mesh-identity: top-build-b32d12 $(TOP_OUT)/fdb_ref
+test-top-mesh-identity: top-build-b32d12 top-case-$(call mesh_key,b32d12,identity,$(MESH_SMALL)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,mesh-identity,b32d12,identity,$(MESH_SMALL))
 $(call mesh_plain,mesh-identity,b32d12,$(MESH_DISABLE))
 	@$(call mesh_run,mesh-identity,b32d12,$(TOP_OUT)/mesh-identity,--case $(TOP_OUT)/mesh-identity/mesh \
@@ -182,10 +187,11 @@ $(eval $(call mesh_test,mesh-guard,b8d8,guard$(comma)guard,$(MESH_SMALL),--isp b
 MESH_RD_ERRORS := --rd-err 0:10:1:0 --rd-err 0:11:2:0 --rd-err 0:2:40:0
 
 define mesh_error_test
+$(call mesh_case,b32d12,radial,$(MESH_SMALL))
 .PHONY: test-top-mesh-readerror
 test-top: test-top-mesh-readerror
 TOP_TESTS_b32d12 += mesh-readerror
-test-top-mesh-readerror: top-build-b32d12 $(TOP_OUT)/fdb_ref
+test-top-mesh-readerror: top-build-b32d12 top-scene-$(call mesh_key,b32d12,radial,$(MESH_SMALL)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,mesh-readerror,b32d12,radial,$(MESH_SMALL))
 	@mkdir -p $(TOP_OUT)/mesh-readerror/zeroed
 	@cp $(TOP_OUT)/mesh-readerror/mesh/job*.txt $(TOP_OUT)/mesh-readerror/mesh/t*.raw $(TOP_OUT)/mesh-readerror/zeroed/

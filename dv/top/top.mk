@@ -206,23 +206,54 @@ test-top-selftest:
 	  echo "test-top: self-test fault $$n caught ($$text)"; done
 
 # ----------------------------------------------------------------------------
+# Shared cases
+# ----------------------------------------------------------------------------
+# Tests of one build that render the same scene with the same options share
+# one case folder, rendered and run through the model once per make call, and
+# each sees it as a link in its own folder.
+TOP_CASES    := $(TOP_OUT)/cases
+empty        :=
+space        := $(empty) $(empty)
+
+# $(call top_case_key,CONFIG,SCENE,SCENE_OPTIONS) names the case folder
+top_case_key = $(subst $(space),_,$(strip $(1) $(2) $(3)))
+
+# $(call top_case_rule,KEY,CONFIG,SCENE,SCENE_OPTIONS) renders the case (top-scene-KEY)
+# and runs the model on it (top-case-KEY), once for all the tests that name it
+define top_case_rule
+ifndef TOP_CASE_$(1)
+TOP_CASE_$(1) := 1
+.PHONY: top-scene-$(1) top-case-$(1)
+top-scene-$(1):
+	@rm -rf $(TOP_CASES)/$(1) && mkdir -p $(TOP_CASES)/$(1)
+	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_CASES)/$(1) --scene $(3) $(4) \
+	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
+	  > $(TOP_CASES)/$(1)/scene.log 2>&1 \
+	  || { cat $(TOP_CASES)/$(1)/scene.log; exit 1; }
+
+top-case-$(1): top-scene-$(1) $(TOP_OUT)/fdb_ref
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_CASES)/$(1)/$(3) > $(TOP_CASES)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_CASES)/$(1)/model.log; exit 1; }
+endif
+endef
+
+# $(call top_case_link,NAME,KEY,SCENE) links the shared case into the test folder
+top_case_link = ln -s ../cases/$(2)/$(3) $(TOP_OUT)/$(1)/$(3)
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# $(call top_test,NAME,CONFIG,SCENE,OPTIONS[,SCENE_OPTIONS]) renders SCENE, runs the model on it
-# and the harness. Tests named in TOP_OUTSIDE_CI are left out of test-top.
+# $(call top_test,NAME,CONFIG,SCENE,OPTIONS[,SCENE_OPTIONS]) runs the harness on the
+# shared case of SCENE. Tests named in TOP_OUTSIDE_CI are left out of test-top.
 define top_test
+$(call top_case_rule,$(call top_case_key,$(2),$(3),$(5)),$(2),$(3),$(5))
 .PHONY: test-top-$(1)
 $(if $(filter $(1),$(TOP_OUTSIDE_CI)),,test-top: test-top-$(1)
 TOP_TESTS_$(2) += $(1))
-test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+test-top-$(1): top-build-$(2) top-case-$(call top_case_key,$(2),$(3),$(5))
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) $(5) \
-	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
-	  > $(TOP_OUT)/$(1)/scene.log 2>&1 \
-	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
-	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/$(3) > $(TOP_OUT)/$(1)/model.log 2>&1 \
-	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(call top_case_link,$(1),$(call top_case_key,$(2),$(3),$(5)),$(3))
 	@$(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)) ) \
 	  && echo "test-top: $(1) passes but is listed as a known failure" \
 	  || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)))
@@ -233,16 +264,14 @@ endef
 TOP_RD_ERRORS := --rd-err 0:2:40:0 --rd-err 0:3:7:0 --rd-err 0:4:20:0 --wr-err 0:6:11:0 --wr-err 0:9:30:0
 
 define top_error_test
+$(call top_case_rule,$(call top_case_key,$(2),$(3),$(5)),$(2),$(3),$(5))
 .PHONY: test-top-$(1)
 test-top: test-top-$(1)
 TOP_TESTS_$(2) += $(1)
-test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
+test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(5)) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
-	@$(PYTHON) $(ROOT)/dv/scenes/raycast.py --out $(TOP_OUT)/$(1) --scene $(3) $(5) \
-	  --depth-bits $(call top_field,$(2),4) --band $(call top_field,$(2),3) --mesh-rows $(call top_field,$(2),5) \
-	  > $(TOP_OUT)/$(1)/scene.log 2>&1 \
-	  || { cat $(TOP_OUT)/$(1)/scene.log; exit 1; }
+	@$(call top_case_link,$(1),$(call top_case_key,$(2),$(3),$(5)),$(3))
 	@cp $(TOP_OUT)/$(1)/$(3)/job*.txt $(TOP_OUT)/$(1)/$(3)/t*.raw $(TOP_OUT)/$(1)/zeroed/
 	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/$(3) --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(4)
 	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed > $(TOP_OUT)/$(1)/model.log 2>&1 \
