@@ -10,8 +10,10 @@ MUTANTS_DRAW_FLAGS ?=
 
 # Warnings stay non-fatal in a mutant's build, because a fault that only draws
 # a lint warning still has to be caught by the test. Mutant builds carry no
-# coverage counters, which change no check.
-MUTANTS_MAKE    = --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal' --make-var COVERAGE=0
+# coverage counters, which change no check. They split the step arrays of the
+# prefix adder as the harness builds do, which saves a fifth to a third of the
+# verilation of the reverse, band and projection testbenches.
+MUTANTS_MAKE    = --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal $$(ROOT)/rtl/lint/split.vlt' --make-var COVERAGE=0
 MUTANTS_RUN     = python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT) \
                   $(MUTANTS_MAKE) $(MUTANTS_FLAGS)
 
@@ -28,22 +30,26 @@ mutants-draw:
 	cd $(ROOT) && python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) --count $(MUTANTS_COUNT) $(MUTANTS_DRAW_FLAGS)
 
 # Rows that name one test target form groups of at most MUTANTS_GROUP rows, and
-# the groups run side by side under make -j. Each group runs its target once
+# the groups run side by side under make -j. Each group runs its targets once
 # without a mutant first, and then its rows one after another in one folder,
-# where the compiler cache rebuilds only what a mutant changes. Groups of eight
-# hold the seven rows of fwd-band-small in one folder, which saves a second
-# baseline build, and that group still takes less CPU than rev-small.
-MUTANTS_GROUP  ?= 8
+# where the compiler cache rebuilds only what a mutant changes. The cache
+# cannot serve one group from another, because the generated code holds the
+# source paths of its copy, so every target stays in one group. A target that
+# is a prerequisite of another joins that target's group (MUTANTS_JOIN), whose
+# baseline then runs it as part of the larger target.
+MUTANTS_GROUP  ?= 12
+MUTANTS_JOIN   ?= fwd-band-small:test-fwd-band test-xfm-sim:test-xfm
 comma          := ,
-MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) '!/^\#/ && $$1 ~ /^m[0-9]+$$/ { \
-                    count = seen[$$7]++; key = $$7 "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
+MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) -v joins='$(MUTANTS_JOIN)' \
+                    'BEGIN { joined = split(joins, pairs, " "); for (i = 1; i <= joined; i++) { split(pairs[i], pair, ":"); into[pair[1]] = pair[2] } } \
+                    !/^\#/ && $$1 ~ /^m[0-9]+$$/ { target = ($$7 in into) ? into[$$7] : $$7; \
+                    count = seen[target]++; key = target "." int(count / size); ids[key] = ids[key] (ids[key] ? "," : "") $$1 } \
                     END { for (key in ids) print key ":" ids[key] }' $(MUTANTS_TABLE) 2>/dev/null)
 MUTANTS_GROUPS := $(sort $(foreach set,$(MUTANTS_SETS),$(firstword $(subst :, ,$(set)))))
 mutants_ids     = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(MUTANTS_SETS)))))
 
-# The groups of the costliest targets start first. test-fwd-band builds the
-# band testbench four times for its baseline and again for its row.
-MUTANTS_FIRST  := test-fwd-band fwd-band-small rev-small
+# The groups of the costliest targets start first
+MUTANTS_FIRST  := rev-small test-fwd-band fwd-proj-small
 MUTANTS_ORDER  := $(foreach target,$(MUTANTS_FIRST),$(filter $(target).%,$(MUTANTS_GROUPS))) \
                   $(filter-out $(addsuffix .%,$(MUTANTS_FIRST)),$(MUTANTS_GROUPS))
 

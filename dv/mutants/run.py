@@ -7,6 +7,7 @@ import argparse
 import glob
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -17,7 +18,7 @@ import table
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 MAX_WAIVED = 2
-SUMMARY_COLUMNS = ["id", "unit", "kind", "operator", "target", "result", "verdict", "seconds", "detail"]
+SUMMARY_COLUMNS = ["id", "unit", "kind", "operator", "target", "result", "verdict", "seconds", "cpu", "detail"]
 
 # Make variables that must not leak from an outer make into the copy's make
 MAKE_ENVIRONMENT = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKE_TERMOUT", "MAKE_TERMERR")
@@ -46,11 +47,22 @@ def make_copy(files, folder):
         shutil.copy2(source, destination)
 
 
-def clean_environment():
+def clean_environment(folder):
     environment = dict(os.environ)
     for name in MAKE_ENVIRONMENT:
         environment.pop(name, None)
+    # Paths under the copy reach the compiler cache relative to it
+    environment["CCACHE_BASEDIR"] = folder
     return environment
+
+
+def cpu_seconds():
+    """User and system time of the runner and of every child it has waited for."""
+    total = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        total += usage.ru_utime + usage.ru_stime
+    return total
 
 
 def run_limited(command, folder, log_path, limit):
@@ -62,7 +74,7 @@ def run_limited(command, folder, log_path, limit):
             cwd=folder,
             stdout=log,
             stderr=subprocess.STDOUT,
-            env=clean_environment(),
+            env=clean_environment(folder),
             start_new_session=True,
         )
         try:
@@ -119,16 +131,22 @@ def work_folder(args):
 
 
 def make_command(args, target):
-    return ["make", "--no-print-directory", target] + args.make_var
+    # The copy builds in its own folder, whatever BUILD the outer make was given
+    return ["make", "--no-print-directory", target, f"BUILD={os.path.join(work_folder(args), 'build')}"] + args.make_var
 
 
-def run_baseline(args, files, target):
+def run_baseline(args, files, targets):
+    """Run the targets without a mutant in one make call, so that a build
+    that two targets share is made and run once."""
     folder = work_folder(args)
-    log_path = os.path.join(args.out, "logs", f"baseline-{target}.log")
+    log_path = os.path.join(args.out, "logs", f"baseline-{'+'.join(targets)}.log")
+    cpu = cpu_seconds()
     make_copy(files, folder)
-    status, seconds, timed_out = run_limited(make_command(args, target), folder, log_path, args.baseline_limit)
+    command = make_command(args, targets[0]) + targets[1:]
+    status, seconds, timed_out = run_limited(command, folder, log_path, args.baseline_limit)
     passed = status == 0 and not timed_out
-    print(f"baseline {target}: {'passed' if passed else 'FAILED'} in {seconds:.0f} s", flush=True)
+    print(f"baseline {' '.join(targets)}: {'passed' if passed else 'FAILED'} in {seconds:.0f} s, "
+          f"{cpu_seconds() - cpu:.0f} s CPU", flush=True)
     return passed, seconds
 
 
@@ -189,6 +207,7 @@ def run_row(args, files, row, limit):
     folder = work_folder(args)
     logs = os.path.join(args.out, "logs")
     test_log = os.path.join(logs, f"{row['id']}.test.log")
+    cpu = cpu_seconds()
     make_copy(files, folder)
     path = os.path.join(folder, row["file"])
 
@@ -247,6 +266,7 @@ def run_row(args, files, row, limit):
         "result": result,
         "verdict": verdict,
         "seconds": f"{seconds:.0f}",
+        "cpu": f"{cpu_seconds() - cpu:.0f}",
         "detail": detail,
     }
 
@@ -307,10 +327,15 @@ def main():
     if len(waived) > MAX_WAIVED:
         failures.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
 
+    # One baseline for all targets, and one per target only to name a failure
+    targets = sorted({row["target"] for row in selected})
+    passed, seconds = run_baseline(args, files, targets)
+    baseline = {target: (passed, seconds) for target in targets}
+    if not passed and len(targets) > 1:
+        baseline = {target: run_baseline(args, files, [target]) for target in targets}
     limits = {}
     baseline_ok = {}
-    for target in sorted({row["target"] for row in selected}):
-        passed, seconds = run_baseline(args, files, target)
+    for target, (passed, seconds) in baseline.items():
         baseline_ok[target] = passed
         limits[target] = args.limit or max(120.0, 3 * seconds + 60)
         if not passed:
@@ -327,7 +352,7 @@ def main():
             outcome = run_row(args, files, row, limits[row["target"]])
         results.append(outcome)
         print(f"{outcome['id']} {outcome['target']:12} {outcome['result']:9} {outcome['verdict']:10} "
-              f"{outcome['seconds']:>4} s  {outcome['detail']}", flush=True)
+              f"{outcome['seconds']:>4} s {outcome['cpu']:>4} s CPU  {outcome['detail']}", flush=True)
         if outcome["verdict"] == "FAIL" and outcome["result"] != "not-run":
             failures.append(f"{outcome['id']} {outcome['result']}: {outcome['detail'] or 'not caught'}")
 
