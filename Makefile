@@ -17,11 +17,17 @@ SLANG        ?= slang
 VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_CC ?= -MAKEFLAGS "$(VERILATOR_OPT)"
 
-# A compiler cache, where installed, serves the rebuilds of the mutation
-# campaign. Verilator's precompiled headers need the sloppiness below.
+# A compiler cache, where installed, shares the Verilator runtime objects
+# between builds and serves the rebuilds of the mutation campaign. Paths are
+# hashed relative to the tree, so that equal compiles in other build folders
+# and in copies of the tree hit. Verilator's precompiled headers need the
+# first two sloppiness keys, and the header times are ignored because every
+# verilation writes its headers just ahead of their compile.
 OBJCACHE     ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
-export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 include tools/tools.mk
 include syn/syn.mk

@@ -2,6 +2,13 @@
 # rules.mk : shared rules of the SystemVerilog unit testbenches
 # ============================================================================
 
+# Unit builds compile their generated code as one file. Built file by file,
+# a small testbench spent twice the CPU on its two precompiled headers and on
+# reading them into each file. The control, projection and reverse warper
+# testbenches keep the split build (VERILATOR_CC), because one file would
+# compile their large set-up code at -O1 instead of -O0.
+UNIT_VERILATOR_CC = -MAKEFLAGS "$(VERILATOR_OPT) VM_PARALLEL_BUILDS=0"
+
 # $(call unit_sv_test,UNIT,TOP,BUILDS) runs dv/unit/UNIT (files.f, tb.vlt)
 # in Verilator at each build name:MAX_WIDTH:BAND:DEPTH_BITS as
 # test-UNIT-NAME, and at the default build in the team simulator as
@@ -29,7 +36,7 @@ test-$(1): test-$(1)-$(word 1,$(3))
 test-$(1)-$(word 1,$(3)):
 	@mkdir -p $(BUILD)/$(1)
 	@set -e -o pipefail; cd $(ROOT); \
-	$(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $$(COV_VFLAGS) \
+	$(VERILATOR) --binary --timing --assert -Wall $(UNIT_VERILATOR_CC) $$(COV_VFLAGS) \
 	  -DFDB_MAX_WIDTH=$(word 2,$(3)) -DFDB_BAND=$(word 3,$(3)) -DFDB_DEPTH_BITS=$(word 4,$(3)) \
 	  dv/unit/$(1)/tb.vlt -f dv/unit/$(1)/files.f --top-module $(2) \
 	  -Mdir $(BUILD)/$(1)/$(word 1,$(3)) -o $(2) > $(BUILD)/$(1)/$(word 1,$(3)).build.log 2>&1 \

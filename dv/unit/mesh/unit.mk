@@ -14,7 +14,7 @@ test-mesh-$(1):
 	@mkdir -p $(BUILD)/mesh
 	@set -e -o pipefail; cd $(ROOT); \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	  $(VERILATOR_CC) $$(COV_VFLAGS) \
+	  $(UNIT_VERILATOR_CC) $$(COV_VFLAGS) \
 	  -DFDB_MAX_WIDTH=$(2) -DFDB_BAND=$(3) -DFDB_DEPTH_BITS=$(4) -DFDB_MESH_ROWS=$(5) \
 	  dv/unit/mesh/tb.vlt -f dv/unit/mesh/files.f --top-module tb_mesh \
 	  -Mdir $(BUILD)/mesh/$(1) -o tb_mesh > $(BUILD)/mesh/$(1).build.log 2>&1 \

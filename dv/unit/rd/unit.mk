@@ -19,7 +19,7 @@ define rd_rule
 test-rd-verilator: test-rd-$(1)
 test-rd-$(1):
 	@mkdir -p $(RD_OUT)/$(1)
-	@cd $(ROOT) && $(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $$(COV_VFLAGS) \
+	@cd $(ROOT) && $(VERILATOR) --binary --timing --assert -Wall $(UNIT_VERILATOR_CC) $$(COV_VFLAGS) \
 	  -DFDB_MAX_WIDTH=$(2) -DFDB_BAND=$(3) -DFDB_DEPTH_BITS=$(4) \
 	  dv/unit/rd/tb_rd.vlt $(RD_RTL) $(RD_TB) --top-module tb_fdb_rd \
 	  -Mdir $(RD_OUT)/$(1)/obj -o tb_fdb_rd > $(RD_OUT)/$(1)/build.log 2>&1 \

@@ -5,7 +5,7 @@
 XFM_DIR     := $(ROOT)/dv/unit/xfm
 XFM_OUT     := $(BUILD)/xfm
 XFM_FILES   := -f $(ROOT)/rtl/common.f -f $(ROOT)/rtl/xfm/xfm.f
-XFM_VFLAGS  := --binary --assert --timing -Wall -O1 $(VERILATOR_CC) \
+XFM_VFLAGS  := --binary --assert --timing -Wall -O1 $(UNIT_VERILATOR_CC) \
                -CFLAGS "-ffp-contract=off -I$(XFM_DIR)" $(XFM_DIR)/xfm_waivers.vlt $(COV_VFLAGS)
 
 # Builds: folder, defines

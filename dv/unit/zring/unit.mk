@@ -18,7 +18,7 @@ define zring_rule
 test-zring: test-zring-$(1)
 test-zring-$(1):
 	@mkdir -p $(ZRING_OUT)/$(1)
-	@cd $(ROOT) && $(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $$(COV_VFLAGS) \
+	@cd $(ROOT) && $(VERILATOR) --binary --timing --assert -Wall $(UNIT_VERILATOR_CC) $$(COV_VFLAGS) \
 	  -DFDB_MAX_WIDTH=$(2) -DFDB_BAND=$(3) -DFDB_DEPTH_BITS=$(4) -DFDB_MESH_ROWS=$(5) \
 	  dv/unit/zring/tb.vlt -f dv/unit/zring/files.f --top-module tb_fdb_zring \
 	  -Mdir $(ZRING_OUT)/$(1)/obj -o tb_fdb_zring > $(ZRING_OUT)/$(1)/build.log 2>&1 \
