@@ -4,9 +4,10 @@
 
 # Unit builds compile their generated code as one file. Built file by file,
 # a small testbench spent twice the CPU on its two precompiled headers and on
-# reading them into each file. The control, projection and reverse warper
-# testbenches keep the split build (VERILATOR_CC), because one file would
-# compile their large set-up code at -O1 instead of -O0.
+# reading them into each file. The control, forward path and reverse warper
+# testbenches keep the split build (VERILATOR_CC), because as one file their
+# large set-up code compiled at -O1 instead of -O0 and cost up to three times
+# the CPU.
 UNIT_VERILATOR_CC = -MAKEFLAGS "$(VERILATOR_OPT) VM_PARALLEL_BUILDS=0"
 
 # $(call unit_sv_test,UNIT,TOP,BUILDS) runs dv/unit/UNIT (files.f, tb.vlt)

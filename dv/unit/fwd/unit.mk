@@ -6,16 +6,12 @@ FWD_DV       := $(ROOT)/dv/unit/fwd
 FWD_OUT      := $(BUILD)/fwd
 FWD_COMMON   := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f))
 FWD_RTL      := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/fwd/fwd.f))
-FWD_VFLAGS   := --cc --exe --build --assert -Wall -O2 \
+FWD_VFLAGS   := --cc --exe --build --assert -Wall -O2 $(VERILATOR_CC) \
                 -CFLAGS "-std=c++17" --x-assign unique --x-initial unique \
                 $(FWD_DV)/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-fwd test-fwd-recip test-fwd-proj test-fwd-band
 TEST_TARGETS += test-fwd
-
-# The band testbench compiles as one file, the projection file by file
-FWD_CC_proj  := $(VERILATOR_CC)
-FWD_CC_band  := $(UNIT_VERILATOR_CC)
 
 test-fwd: test-fwd-recip test-fwd-proj test-fwd-band
 	@echo "fwd: all unit tests passed"
@@ -27,7 +23,7 @@ define fwd_rule
 fwd-$(1)-$(3):
 	@mkdir -p $(FWD_OUT)/$(1)_$(3)
 	@echo "fwd: build $(1) $(3)"
-	@$(VERILATOR) $(FWD_VFLAGS) $(FWD_CC_$(1)) -Mdir $(FWD_OUT)/$(1)_$(3) --top-module $(2) -o $(1) \
+	@$(VERILATOR) $(FWD_VFLAGS) -Mdir $(FWD_OUT)/$(1)_$(3) --top-module $(2) -o $(1) \
 	  +define+FDB_MAX_WIDTH=$(4) +define+FDB_BAND=$(5) +define+FDB_DEPTH_BITS=$(6) $(8) \
 	  -CFLAGS "-I$(FWD_DV) -DMAX_WIDTH=$(4) -DBAND=$(5) -DDEPTH_BITS=$(6)" \
 	  $(7) $(call cov_dump,$(2)) > $(FWD_OUT)/$(1)_$(3)/build.log 2>&1 || { cat $(FWD_OUT)/$(1)_$(3)/build.log; exit 1; }
