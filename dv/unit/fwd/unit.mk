@@ -50,7 +50,7 @@ FWD_RECIP_SRC := $(ROOT)/rtl/common/fdb_pkg.sv $(ROOT)/rtl/common/fdb_add.sv \
 test-fwd-recip:
 	@mkdir -p $(FWD_OUT)/recip
 	@echo "fwd: build recip"
-	@$(VERILATOR) --binary --timing --assert -Wall $(VERILATOR_CC) $(FWD_DV)/waivers.vlt $(COV_VFLAGS) \
+	@$(VERILATOR) --binary --timing --assert -Wall $(UNIT_VERILATOR_CC) $(FWD_DV)/waivers.vlt $(COV_VFLAGS) \
 	  -Mdir $(FWD_OUT)/recip --top-module tb_fwd_recip -o recip $(FWD_RECIP_SRC) \
 	  > $(FWD_OUT)/recip/build.log 2>&1 || { cat $(FWD_OUT)/recip/build.log; exit 1; }
 	@echo "fwd: run recip"
