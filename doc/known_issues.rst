@@ -16,12 +16,10 @@ No known data corruption or hang remains. Every top-level test and random
 seed gives eye planes, counters, flags and completion entries equal to the
 fixed-point model, including the listed failures, which miss a latency or
 frame time figure on 64-pixel frames or with a radial mesh at the ring's
-limit. The timing and layout sign-off that the README lists for release 1.0
-is met by the RTL of that release. The mesh output grid was added after it.
-Its RTL meets 2222 ps in synthesis in every unit and in the whole default
-build, the whole layout build met it before the last change to the forward
-warper, and every unit layout but one passes its sign-off with its routed
-netlist proved equal to its RTL (sections 2 and 3).
+limit. The RTL with the mesh output grid meets 2222 ps in synthesis in every
+unit and in the whole default and layout builds, and every unit layout of the
+layout build passes its sign-off with its routed netlist proved equal to its
+RTL (``make synth``, ``make synth-unit``, ``make pnr``).
 
 2 Missed targets and failing tests
 ==================================
@@ -44,8 +42,6 @@ The open items that miss a stated target are listed below.
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
-   * - Layout of ``fdb_ctrl``, hold at BC (``make pnr-layout-fdb_ctrl``)
-     - The layout of the control unit ends with 1.4 ps of negative hold slack at BC, on a path from a register into the write data pin of a 32x46 register file of the job queue. Hold repair leaves such paths at zero slack against the 30 ps hold uncertainty of the macro clock pins, and routing then moved this one below it. Release 1.0 repaired every path with a 20 ps margin, which covered this case, and the constraints that replaced the margin (``pnr/README.rst``, section 8) give the macro pins no headroom for routing. A repair margin of a few ps on top of the macro uncertainty is the expected fix, and it was not tried, because it changes every layout. Every other unit passes its sign-off.
    * - CI time on 2 cores above the two-hour limit
      - ``.ci/run`` on a clean clone pinned to 2 cores passed in 123.4 minutes on the tree where the mesh tests first passed (lint 4.1, test 96.5, elab 0.1, formal 3.3, coverage 0.1 and mutants-parallel 19.3 min, verification plan, section 11.2), against the two-hour limit of a CI run and the hour aimed at, and the proofs and mutation rows added since add about 15 minutes more on 2 cores. Release 1.0 took 78.5 minutes there. The run used 231 minutes of CPU, so no ordering of the parts brings 2 cores under about 116 minutes. The top-level runs take about 98 minutes of CPU, the unit testbenches about 50 (nearly all Verilator and C++ compile) and the mutation campaign about 40 before the new rows. Every test was kept, no frame was cut because no shorter frame was shown to check the same, and only two small savings were made (one shared build of the model and mutation groups of eight rows). On 8 cores CI passes in under an hour (section 11.2).
 
@@ -61,8 +57,8 @@ verification.
 
    * - Item
      - Reason
-   * - Sign-off runs of the mesh RTL incomplete
-     - Every unit of the mesh RTL was laid out alone (``make pnr-layout-<unit>``, ``pnr/README.rst``, sections 7.1 and 7.2) and every routed netlist proved equal to its RTL, but the full ``make pnr`` was not run on the final RTL. Its gate-level scenes, the BAND 8 and mesh scenes included, passed on the netlist of the mesh RTL before its timing fixes, and the whole layout build met 2222 ps (+13.9 ps, ``make synth SYN_BUILD=layout``) before the forward warper's z-test merge was re-timed, which the whole default build now meets with +26.2 ps (``make synth``). Unit slack is down to +32.9 ps in synthesis (``fdb_xfm``, layout build), less than release 1.0 had.
+   * - Timing margin below release 1.0
+     - The whole layout build meets 2222 ps with +14.1 ps and the whole default build with +26.2 ps (``make synth SYN_BUILD=layout`` as run by ``make pnr``, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build). The worst paths of both builds lie in the reverse warper's pixel walk.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
@@ -96,6 +92,6 @@ verification.
    * - Gate-level general scene dominated by band drops
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Hold buffers on paths from the block ports
-     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, and the 20 ps apply as hold uncertainty at the register file clock pins only (``pnr/README.rst``, section 8), which took ``fdb_rev`` to 1,100 buffers and ``fdb_fwd`` from 16,354 to 264. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,627 buffers on reset paths and ``fdb_rd`` 8,884 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
-   * - Three units laid out whole above 40,000 cells
-     - ``fdb_xfm``, ``fdb_rev`` and ``fdb_fwd`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
+     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
+   * - Four units laid out whole above 40,000 cells
+     - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
