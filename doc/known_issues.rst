@@ -42,8 +42,6 @@ The open items that miss a stated target are listed below.
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
-   * - CI time on 2 cores above the two-hour limit
-     - ``.ci/run`` on a clean clone pinned to 2 cores passed in 123.4 minutes on the tree where the mesh tests first passed (lint 4.1, test 96.5, elab 0.1, formal 3.3, coverage 0.1 and mutants-parallel 19.3 min, verification plan, section 11.2), against the two-hour limit of a CI run and the hour aimed at, and the proofs and mutation rows added since add about 15 minutes more on 2 cores. Release 1.0 took 78.5 minutes there. The run used 231 minutes of CPU, so no ordering of the parts brings 2 cores under about 116 minutes. The top-level runs take about 98 minutes of CPU, the unit testbenches about 50 (nearly all Verilator and C++ compile) and the mutation campaign about 40 before the new rows. Every test was kept, no frame was cut because no shorter frame was shown to check the same, and only two small savings were made (one shared build of the model and mutation groups of eight rows). On 8 cores CI passes in under an hour (section 11.2).
 
 3 Weaknesses and limits
 =======================

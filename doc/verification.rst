@@ -636,13 +636,10 @@ machine.
      - Killed (ring read of a row not held)
      - 109
 
-The new rows add one group of ``test-mesh-sim`` and two groups of
-``rev-small`` to ``mutants-parallel``, and join the existing group of
-``test-ctrl-sim``. On one core this is about 1,650 s of test runs, of which
-the two unchanged runs of ``rev-small`` that start the new groups take about
-690 s and the six rows of ``rev-small`` about 930 s. The proof of m036 adds
-about 40 s. These runs shared the machine with other work, so the times are
-upper bounds.
+The new rows add one group of ``test-mesh-sim`` to ``mutants-parallel`` and
+join the existing groups of ``rev-small`` and ``test-ctrl-sim``, so that the
+ten ``rev-small`` rows run in one group after one unchanged run. The proof of
+m036 takes about 40 s.
 
 9 Coverage and proofs
 =====================
@@ -900,211 +897,124 @@ top-level harness build of equal parameters (default, b8d8 and layout) with
 -Wall, and ``make test`` compiles the C++ that this verilation wrote, so the
 whole design is verilated once per build and per CI run. The tests of the
 builds that coverage counts run instrumented in ``make test``, so
-``make coverage`` only merges and checks their data. Each mutation row runs the
-one build of its unit test, or the team simulator run, that is seen to kill
-it, and rows of one target share a folder in which the compiler cache
-rebuilds only what the mutant changes.
+``make coverage`` only merges and checks their data.
 
-The step arrays of the prefix adder (``fdb_add``) are split into one variable
-per step by ``rtl/lint/split.vlt``. Held as one array, every adder tree looks
-like a combinational loop to Verilator, which untangled it again in each
-instance. This took 56 of the 133 s of CPU that a lint of the whole design
-took, and with the arrays split the lint takes 59 s with the same warnings.
+The choices below keep the CPU of a run down. None of them changes what is
+built, run or checked.
 
-``make test`` lists the top-level tests ahead of the unit tests, with their
-longest runs first, and the mutation campaign starts the groups of its
-costliest targets first, so that few long runs are left to finish alone. Note
-that make starts the second step of a chain only after it has started every
-job that was ready before, so the harness compiles still began after the unit
-tests in the run below.
+.. list-table::
+   :header-rows: 1
 
-The times below were measured by ``.ci/run`` on a clean clone with an empty
-home folder, so that the compiler cache started empty, pinned to two cores of
-an 8-core machine (``nproc`` gives 2) whose other cores ran other work. All
-parts passed in 78.5 minutes, which is over the hour aimed at for two cores.
-The run used 151 minutes of CPU. Its test part spent about 21 minutes on the
-unit testbenches before the first harness compile, and its top-level runs took
-36 minutes in all, 17 of them in the six tests of the default build. The same
-commit was not timed on more cores.
+   * - Choice
+     - Reason
+   * - The step arrays of the prefix adder (``fdb_add``) are split into one variable per step by ``rtl/lint/split.vlt``, in the harness and mutant builds
+     - Held as one array, every adder tree looks like a combinational loop to Verilator, which untangled it again in each instance. This took 56 of the 133 s of CPU of a lint of the whole design, and a fifth to a third of the verilation of the reverse warper, band and projection testbenches
+   * - The small unit testbenches (blend, hole filler, write and read engines, mesh unit, depth ring, transform generator, reciprocal) compile their generated code as one file, without precompiled headers
+     - Built file by file, such a testbench spent about as much CPU on its two precompiled headers as on its model (blend 18.1 s against 6.2 s of C++ compile). The control, projection, band and reverse warper testbenches keep the split build, where one file compiles their large set-up code at -O1 and cost up to three times as much
+   * - The compiler cache hashes paths relative to the tree (``CCACHE_BASEDIR``) and ignores the working folder and the times of freshly written headers
+     - Equal compiles in other build folders hit, those of the Verilator runtime objects among them. Generated code that holds absolute source paths (in assertion messages) still misses in copies of the tree
+   * - Top-level tests of one build that render the same scene with the same options share one rendered case and one model run
+     - 51 ray-cast tests use 45 cases, and the tests that compare against a zeroed copy do not run the model on the original
+   * - The top-level tests take ``fdb_ref`` from the model's own build
+     - A second compile of the model cost 20 s, and both binaries gave byte-identical eye planes and counters
+   * - Mutation rows that name one target run in one group, with one baseline, and a target that is a prerequisite of another joins that target's group
+     - The group's rows share a folder in which the compiler cache rebuilds only what a mutant changes, and the joined baseline builds the shared builds once
+   * - ``make test`` lists the top-level tests ahead of the unit tests, longest first, and the mutation campaign starts its costliest groups first
+     - Few long runs are left to finish alone
+   * - The generated code stays at -O1
+     - At -O2 the C++ compile of the default harness took 407 s of CPU instead of 192 s, for a test-top-default-latency run 3% shorter
 
-The RTL and tests of release 1.0 were then run by ``.ci/run`` on a clean clone pinned to 4
-cores, while other work ran on the other four, and passed in 33.8 minutes:
-lint 1.2, test 23.1, elab 0.1, formal 2.4, coverage 0.1 and mutants-parallel
-7.0 minutes.
+A profile of the top-level runs (``perf``) put 95 to 97% of their CPU in the
+Verilated model itself and under 3% in the harness and its checks, so the
+harness offers no further saving. The largest item outside the model's own
+blocks is wide-word insertion (``_vl_insert_WW``, 8 to 10%), much of it in
+copies of the job queue's 10,560-bit entries.
+
+11.1 Measured
+-------------
+
+``.ci/run`` was run on a clean clone with an empty home folder, so that the
+compiler cache started empty, pinned with ``taskset``. The table below gives
+the wall time of each part. The first column is the final tree, pinned to two
+cores (``nproc`` gives 2) while the other cores ran the end of the four-core
+run, one unit synthesis and the two full-frame runs of ``make measure-full``.
+The second is the same RTL and tests before the changes above, pinned to four
+cores while other builds and runs kept the other four busy. It used 136
+minutes of CPU (129 user and 7 system).
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Make target
-     - 2 cores (min)
+     - 2 cores, final tree (min)
+     - 4 cores, before the changes above (min)
    * - Lint
      - ``lint``
-     - 3.2
+     - 2.1
+     - 0.9
    * - Tests
      - ``test``
-     - 53.4
+     - 37.3
+     - 25.8
    * - Structural checks
      - ``elab``
-     - 0.1
-   * - Proofs
-     - ``formal``
-     - 3.6
-   * - Coverage report
-     - ``coverage``
-     - 0.1
-   * - Mutation campaign
-     - ``mutants-parallel``
-     - 18.1
-   * - All parts
-     - ``.ci/run``
-     - 78.5
-
-11.1 CPU by part
-----------------
-
-The CPU time of a part was measured with a timing shell given to make as
-``SHELL``, which logs the target and the wall, user and system time of every
-recipe line. Nested makes log their own lines, so the C++ compile of a
-Verilator build can be told from the verilation and the run. The timing shell
-is a measuring aid and is not part of the flow. Every run started from an
-empty build folder and an empty compiler cache of its own, on six or two cores
-of an 8-core machine whose cores also ran other work, at a load of about 30.
-Its wall times therefore say nothing of the flow, and only CPU times
-(user and system) are given.
-
-``make -j6 test`` finished the unit testbenches, the harness self-test and the
-reference model in 50 minutes of CPU. The run was stopped during the C++
-compile of the harness builds, before any top-level test had run, because make
-started the verilation of the harness builds only after it had started every
-unit test, 70 minutes into the run. Note that in ``.ci/run`` the lint part has
-already verilated the default, b8d8 and layout harness builds, so the test
-part starts with their C++ compile.
-
-The unit builds are listed below by CPU, which is nearly all verilation and
-C++ compile. The runs that could be told apart from their builds took under
-15 s each, except the projection testbench at the default build (32 s). The
-simulator reruns are included, and each took under 11 s.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Builds
-     - CPU (s)
-   * - ``test-rev``
-     - 3
-     - 634
-   * - ``test-fwd`` (projection)
-     - 3
-     - 553
-   * - ``test-fwd`` (band, with macros)
-     - 4
-     - 412
-   * - ``test-xfm``
-     - 3
-     - 277
-   * - ``test-ctrl``
-     - 1
-     - 215
-   * - ``test-blend``, ``test-hfill``, ``test-mesh``, ``test-rd``, ``test-wr``
-     - 2 each
-     - 101 to 159 each
-   * - ``test-top-selftest``
-     - 1
-     - 74
-   * - ``test-zring``
-     - 4
-     - 40
-
-No two unit builds share their parameters and top module, so none could be
-shared. The projection testbench was also built with the generated code at
--O0 instead of -O1. Its build took 121 s instead of 156 s, and its run had
-used 78 s instead of 13 s when it was stopped, so the unit builds stay at
--O1. The top-level tests take ``fdb_ref`` from the model's own build, which
-saves a second compile of the model (20 s), and the two binaries gave
-byte-identical eye planes and counters on a default-build multiframe case and
-a mesh case.
-
-``make -j2 mutants-parallel`` took 42.3 minutes of CPU over 13 groups of at
-most four rows. The rev-small group took 13 minutes, the test-fwd-band group
-9, the two fwd-band-small groups 8 and the fwd-proj-small group 6, and each
-other group under 4. With groups of at most eight rows the seven
-fwd-band-small rows ran as one group in 428 s instead of 471 s, with the same
-seven kills.
-
-``make -j2 formal`` took 6.7 minutes of CPU, of which the simulations in the
-simulator took 1.4. Each proof is one task of its own script, so none was run
-twice.
-
-The lint part, the harness builds and the top-level tests were not measured
-in this way. The ``.ci/run`` of the mesh tests on 8 cores used 236 minutes of
-CPU. Less the measured unit tests (50), mutation campaign (42) and proofs (7),
-about 137 minutes remain for lint, the harness builds and the top-level tests.
-Of these, the verilation of each of the five harness builds took 98 to 104 s
-of CPU in ``make -j6 test``.
-
-11.2 Measured on 2 and 8 cores
-------------------------------
-
-``.ci/run`` was run on a clean clone with an empty home folder pinned to two
-cores of the 8-core machine (``taskset -c 0,1``, so ``nproc`` gives 2), while
-the other six cores ran other work. The tree was the one on which the mesh
-tests first passed, before the ring and release proofs, the twelve mutation
-rows m036 to m047 and the timing fixes of ``syn/README.rst`` were added. Every
-part passed, in 123.4 minutes, which is over both the hour aimed at and the
-two-hour limit of a CI run. The run used 221 minutes of user and 10 of system
-CPU. From the times of the files that each top-level test wrote, its 82
-top-level tests ran for about 98 minutes in all. The longest were
-``test-top-default-latency`` (6.9 minutes), ``test-top-mesh-radial-default``
-(6.1), ``test-top-default-throughput`` (5.9), ``test-top-mesh-minify-default``
-(4.8 or more) and ``test-top-default-fullpose`` (4.3).
-
-The final tree was then run by ``.ci/run`` on a clean clone with an empty home
-folder on all eight cores, while up to three layouts ran at lower priority
-beside it. Lint, tests and structural checks passed, and the run stopped at
-the ring proof, whose lemmas did not yet cover the row counts that the ring's
-timing fix forms a cycle ahead. With the lemmas added, the proofs, the
-coverage report and the mutation campaign were run in the same clone by their
-make targets with ``-j8``, and passed. The parts took 44.8 minutes in all.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Make target
-     - 2 cores, first mesh tree (min)
-     - 8 cores, final tree (min)
-   * - Lint
-     - ``lint``
-     - 4.1
-     - 1.9
-   * - Tests
-     - ``test``
-     - 96.5
-     - 25.6
-   * - Structural checks
-     - ``elab``
-     - 0.1
+     - 0.0
      - 0.0
    * - Proofs
      - ``formal``
-     - 3.3
-     - 1.9
+     - 1.6
+     - 1.8
    * - Coverage report
      - ``coverage``
-     - 0.1
+     - 0.0
      - 0.1
    * - Mutation campaign
      - ``mutants-parallel``
-     - 19.3
-     - 15.3
-   * - All parts
+     - 10.6
+     - 11.9
+   * - All parts, with the package installation
      - ``.ci/run``
-     - 123.4
-     - 44.8
+     - 51.7
+     - 40.5
 
-The final tree adds about 28 minutes of CPU to the mutation campaign (the
-twelve new rows and their baselines) and about 1 minute to the proofs, so on
-two cores it would take about 15 minutes more than the first mesh tree. It
-was not timed on two cores.
+Every part passed on two cores in 51.7 minutes, inside the hour aimed at and
+the two-hour limit of a CI run, with 100 minutes of CPU (96 user and 4
+system). The CPU of the two runs differs mostly through the load
+beside them. Measured side by side, the changes above saved a few minutes of
+CPU (section 11.2).
+
+Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
+on the tree where the mesh tests first passed. The latter used 231 minutes of
+CPU while the other six cores of the machine ran other work. The four-core
+run above, on a later tree with more proofs and mutation rows, used 136, so
+the load on the other cores is the likely cause of the difference.
+
+11.2 CPU of the parts
+---------------------
+
+The CPU figures below were measured with a timing shell given to make as
+``SHELL``, which logs the user and system time of every recipe line, or with
+the runner's own count. The timing shell is a measuring aid and is not part of
+the flow. Each run started from an empty build folder and compiler cache on
+four cores of a machine at a load of 18 to 30, which inflates CPU times by up
+to about 30%, so only figures taken side by side are compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU (s)
+     - Content
+   * - Unit testbenches
+     - 1,261
+     - Verilation and link 228, Verilator runtime files 63, precompiled headers 200, generated model files 604, testbench C++ 23, runs and simulator reruns 141. The one-file compile took the seven changed targets from 432 to 323 s
+   * - Top-level harness runs
+     - about 2,300 over 57 tests, under 45 each for the other 25
+     - test-top-default-latency 211, test-top-default-throughput 188, test-top-mesh-radial-default 171, test-top-mesh-minify-default 133, test-top-default-fullpose 133, test-top-layout-tall 112, every other test under 100
+   * - Scene renders and model runs
+     - about 105
+     - 76 for the 45 shared ray-cast cases, the rest random scenes
+   * - Mutation campaign
+     - about 1,600
+     - Verilation of a mutant (20 to 29 s for rev-small) cannot come from the cache, whole rebuilds took 30 to 86 s a row, and a simulator row 2 to 8 s

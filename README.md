@@ -76,120 +76,76 @@ equivalence of each routed netlist and the gate-level tests, described in
 `pnr/README.rst`). The programs behind each step and their versions are listed
 in `tools/README.rst`.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block. It has every feature listed above and no
-known data corruption or hang, and its RTL was signed off on these runs:
+This is release 1.1 of the block: release 1.0 with the lens-distortion mesh
+output grid. It has every feature listed above and no known data corruption
+or hang, and its RTL was signed off on these runs:
 
-- `make lint test elab` (and CI's `.ci/run`, which passed in 34 minutes on 4
-  cores): every unit and top-level test passes, and every top-level test and
-  random seed gives eye planes, counters, flags and completion entries equal
-  to the bit-exact model.
+- `make lint test elab` (and CI's `.ci/run`, which passed in 51.7 minutes on
+  2 cores): every unit and top-level test passes, and every top-level test,
+  mesh test and random seed gives eye planes, counters, flags and completion
+  entries equal to the bit-exact model. Every test of release 1.0 gives the
+  same eye planes with the mesh disabled, and the identity mesh gives the
+  planes of the mesh disabled.
 - `make coverage`, `make formal` and `make mutants-parallel`: coverage,
   proofs and mutants as in the table below.
 - `make synth` and `make synth SYN_BUILD=layout`: the whole block meets
   2222 ps at both builds, and `make synth-unit` every unit.
-- `make pnr`: twelve unit layouts of the layout build with every net routed,
-  no router DRC violation and no negative setup or hold slack at WC and BC,
-  each routed netlist proved equal to its RTL, and the gate-level checks.
+- `make pnr`: fourteen unit layouts of the layout build, the mesh unit and the
+  filtered depth ring among them, with every net routed, no router DRC
+  violation and no negative setup or hold slack at WC and BC, each routed
+  netlist proved equal to its RTL, and the gate-level checks, a scene posed
+  for BAND 8 and a mesh scene among them.
 
-Four top-level tests are known failures, because frames 64 pixels wide miss
-the eye-row latency and frame time targets, and CI took 78.5 minutes on 2
-cores, on the make structure of this release but before its last RTL changes,
-against the hour aimed at. Both are listed in `doc/known_issues.rst`.
-
-## Mesh output grid
-
-The lens-distortion mesh output grid was added after release 1.0. Its
-specification is in the interface, architecture and accuracy documents, and
-`make lint test elab`, `make formal`, `make coverage` and
-`make mutants-parallel` pass with it: every test of release 1.0 gives the
-same eye planes, and the mesh tests of the verification plan (section 2.3)
-compare every output plane, counter and flag exactly with the model. Three mesh
-tests are known failures: in two a radial pre-distortion at the ring's limit
-falls behind the forward path, and in one a row range of ZROWS rows leaves too
-many output rows to walk after the last reference row.
-
-The closure of the mesh RTL is not complete, so this is not a release. In
-synthesis it meets 2222 ps in every unit at both builds and in the whole
-default build, and the whole layout build met it before the last change to
-the forward warper. Every unit, the mesh unit and the filtered depth ring among them, was laid
-out alone at the layout build with every net routed, no router DRC violation
-and its routed netlist proved equal to its RTL, and every unit but
-`fdb_ctrl`, which misses hold at BC by 1.4 ps, has no negative setup or hold
-slack at WC and BC (`pnr/README.rst`, section 7). The full `make pnr` was not
-run on the final RTL. Proofs of the filtered depth ring's held
-rows and reads and of the reverse warper's row releases were added, and a
-draw of twelve mutation rows over the mesh units, of which ten are killed,
-m036 is proved equivalent and m042 is waived, so the table now holds its two
-waivers (m034 and m042, each a reset value that every frame start
-overwrites). The gate-level tests gained a scene posed for BAND 8 and a mesh
-scene, both equal to the model on the netlist of the mesh RTL before its
-timing fixes. CI passes in 44.8 minutes on 8 cores, and on 2 cores
-it took 123.4 minutes on the tree where the mesh tests first passed, which is
-over its two-hour limit. Each open item is listed in `doc/known_issues.rst`.
-
-The figures below were measured on the RTL with the mesh, each by the make
-target it names.
-
-| Quantity | Target | Measured | Make target |
-|---|---|---|---|
-| Eye planes, counters and flags against the bit-exact model, mesh tests and mesh seeds | equal | equal in all 26 mesh tests and seeds 301 to 306, the known failures included | `test-top-mesh-*`, `test-top-random301` to `306` |
-| Identity mesh, and mesh disabled with OUT_SIZE set | equal to the mesh disabled | equal | `test-top-mesh-identity`, `test-top-mesh-off` |
-| Mapped position error at p(X, Y) against double precision | 1/32 px | 0.00261 px worst | `test-top-mesh-radial-default` |
-| Y-PSNR below the double-precision path, through the mesh | at most 0.1 dB | 0.014 dB worst | `test-top-random306` |
-| Frame time, separable minifying mesh, 2048 x 128, default build | 1.1 x W x H | 1.0039 x W x H | `test-top-mesh-minify-default` |
-| Frame time, separable minifying mesh, 512 x 128, layout build | 1.1 x W x H | 1.0046 x W x H | `test-top-mesh-minify-layout` |
-| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
-| Radial mesh at the ring's limit, default build | 48 row times | 87.0 row times (known issue) | `test-top-mesh-radial-default` |
-| Radial mesh at the ring's limit, layout build | 1.1 x W x H, 48 row times | 1.119 x W x H (known issue), 29.5 row times | `test-top-mesh-radial-layout` |
-| Range of exactly ZROWS rows, default build | 48 row times | 70.2 row times (known issue) | `test-top-mesh-zrows` |
-| Guard-band mesh magnifying eye 0, frame time reported | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
-| Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
-| Unit synthesis at 2222 ps, both builds, with `fdb_mesh` and `fdb_zring` | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), after five units were re-pipelined (`syn/README.rst`, section 5) | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,027,115 cells, 342,348 um2, worst slack +13.9 ps, before the last forward warper change | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build with `fdb_mesh` and `fdb_zring`, routed, DRC clean, WC and BC | 14 of 14 | 14 routed with no router DRC violation, each proved equal to its RTL, 13 with no negative slack and `fdb_ctrl` at −1.4 ps of hold at BC (known issue) | `pnr-layout-<unit>` |
-| Gate-level scenes posed for BAND 8 and with the mesh, netlist of the layout build before the timing fixes | pass | both equal to the model (81,325 and 159,527 cycles) | `pnr-gate-band8`, `pnr-gate-mesh` |
-| Proofs at small sizes, with the filtered depth ring's held rows and reads and the reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Mutation campaign with twelve rows drawn over the mesh units | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived | `mutants-parallel`, `mutants-equiv` |
-| RTL line and branch coverage with the mesh | 90% | 98.8% and 97.4%, 40 of 40 cover points hit | `coverage` |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 123.4 minutes on 2 cores (tree where the mesh tests first passed, known issue), 44.8 minutes on 8 cores (final tree) | `.ci/run` |
+Seven top-level tests are known failures, each a missed latency or frame time
+target with eye planes equal to the model: four on frames 64 pixels wide, two
+with a radial mesh at the ring's limit and one with a mesh row range of
+exactly ZROWS rows. They and the other open items are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of release 1.0, on the scenes of
-the test suite. Each names the make target that produced it. Open items,
-including every listed known failure, are in `doc/known_issues.rst`.
+The figures below were measured on the RTL of release 1.1, on the scenes of
+the test suite, each by the make target it names.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Eye planes against the bit-exact model | equal | equal in every top-level test and random seed | `test-top` |
-| Mapped position error against double precision | 1/32 px | 0.00268 px worst, full pose range at the default build included | `test-top` |
-| Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), every test and random seed inside the margin | `test-top` |
-| Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0068 x W x H | `test-top-default-throughput` |
-| Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0026 x W x H | `test-top-layout-throughput` |
-| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0029 x W x H | `test-top-backtoback` |
-| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.32 x W x H (known issue) | `test-top-narrow-throughput` |
-| Eye-row latency, 2048 x 128, default build | 48 row times | 40.84 row times | `test-top-default-latency` |
-| Eye-row latency, 2048 x 48, full pose range, default build | 48 row times | 40.83 row times | `test-top-default-fullpose` |
-| Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.19 row times | `test-top-middle-general` |
-| Eye-row latency, 512 x 256, layout build | 48 row times | 17.62 row times | `test-top-layout-latency` |
-| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.18 row times | `test-top-general` |
-| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 91.3 (BAND 32) and 67.5 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
-| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0090 x W x H (two frames back to back) and 40.88 row times (paced ISP) | `measure-full` |
+| Eye planes, counters and flags against the bit-exact model | equal | equal in every top-level test, mesh test and random seed, the known failures included | `test-top` |
+| Identity mesh, and mesh disabled with OUT_SIZE set | equal to the mesh disabled | equal | `test-top-mesh-identity`, `test-top-mesh-off` |
+| Mapped position error against double precision | 1/32 px | 0.00268 px worst (full pose range at the default build), 0.00261 px through the radial mesh | `test-top` |
+| Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), 0.014 dB worst through a mesh (seed 306) | `test-top` |
+| Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0064 x W x H | `test-top-default-throughput` |
+| Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
+| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0067 x W x H | `test-top-backtoback` |
+| Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0039 and 1.0046 x W x H | `test-top-mesh-minify-default`, `-layout` |
+| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.3356 x W x H (known issue) | `test-top-narrow-throughput` |
+| Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
+| Frame time, guard-band mesh magnifying eye 0 | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
+| Eye-row latency, 2048 x 128, default build | 48 row times | 40.85 row times | `test-top-default-latency` |
+| Eye-row latency, 2048 x 48, full pose range, default build | 48 row times | 40.85 row times | `test-top-default-fullpose` |
+| Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.21 row times | `test-top-middle-general` |
+| Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
+| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
+| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 92.78 (BAND 32) and 64.82 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
+| Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
+| Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
+| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
 | Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
-| Reverse warper rate, 256 x 64 | 1 px/clk | 0.9983 px/clk end to end | `test-rev` |
+| Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
-| RTL line and branch coverage, unit and top-level tests | 90% | 99.0% and 97.5%, 34 of 34 cover points hit | `coverage` |
-| Mutation campaign, 30 deliberate one-line faults | all caught | 29 killed; m027 survives and is proved equivalent by the equivalence checker on the post-filter RTL of this release (`mutants-equiv`) | `mutants-parallel` |
-| Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer | proved | 13 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +111.1 ps worst (`fdb_rev`, default build), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 809,568 cells, 904,413 um2, worst slack +41.0 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 915,193 cells, 286,198 um2, worst slack +63.5 ps (the synthesis that `make pnr` runs with this rule) | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 12 of 12 | 12 of 12: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
-| Routed unit netlists equal to their RTL | 12 of 12 | 12 of 12 proved by the equivalence checker | `pnr` |
-| Gate-level netlist of the layout build | pass | general scene (77,234 cycles) and error scene (20,919 cycles) equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
+| RTL line and branch coverage, unit and top-level tests | 90% | 98.8% and 97.4%, 40 of 40 cover points hit | `coverage` |
+| Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units) | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
+| Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), table below | `synth-unit` |
+| Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,025,693 cells, 341,997 um2, worst slack +14.1 ps (the synthesis that `make pnr` runs) | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
+| Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
+| Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 51.7 minutes on 2 cores, 100 minutes of CPU (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
@@ -199,38 +155,40 @@ register file macros (64x64 and 32x46) at the layout build.
 
 | Unit | Default build | Layout build |
 |---|---|---|
-| `fdb_ctrl` | +242.6, 18,745, 2,904 | +376.1, 39,863, 11,085 |
-| `fdb_xfm` | +192.7, 99,552, 15,457 | +179.5, 100,722, 16,346 |
-| `fdb_rd` | +247.0, 20,810, 6,326 | +207.3, 26,193, 9,329 |
-| `fdb_proj` | +307.8, 40,859, 5,959 | +308.5, 39,895, 5,877 |
-| `fdb_recip` | +173.1, 4,844, 647 | +173.1, 4,844, 647 |
-| `fdb_fwd` (with its evaluator) | +259.6, 48,502, 7,172 | +234.5, 46,595, 7,098 |
+| `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
+| `fdb_xfm` | +226.0, 100,981, 15,657 | +32.9, 101,925, 16,528 |
+| `fdb_rd` | +195.3, 24,148, 7,332 | +207.1, 31,121, 10,820 |
+| `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
+| `fdb_fwd` (with its evaluator) | +240.3, 47,443, 7,108 | +217.5, 46,270, 7,054 |
 | `fdb_dband` | +594.8, 1,866, 79,479 | +248.2, 7,422, 9,313 |
-| `fdb_median` | +394.2, 11,854, 3,477 | +164.3, 14,573, 3,601 |
-| `fdb_tband` | +202.1, 11,779, 199,856 | +130.5, 30,410, 37,326 |
-| `fdb_rev` | +111.1, 80,383, 12,002 | +132.6, 80,147, 11,888 |
-| `fdb_blend` | +247.2, 9,479, 1,376 | +272.4, 9,466, 1,373 |
-| `fdb_hfill` | +462.4, 17,589, 31,971 | +568.1, 22,489, 18,940 |
-| `fdb_wr` | +371.3, 24,361, 4,627 | +355.0, 26,866, 5,781 |
+| `fdb_median` | +286.4, 11,908, 3,484 | +192.5, 14,567, 3,606 |
+| `fdb_tband` | +221.4, 11,741, 265,915 | +95.5, 30,785, 48,479 |
+| `fdb_rev` | +75.8, 87,883, 12,993 | +74.1, 87,481, 12,948 |
+| `fdb_zring` | +442.8, 1,739, 29,978 | +319.0, 3,645, 4,660 |
+| `fdb_mesh` | +439.3, 14,494, 2,582 | +172.4, 29,512, 4,341 |
+| `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
+| `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
+| `fdb_wr` | +316.1, 24,345, 4,624 | +344.4, 26,943, 5,779 |
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
-because the whole build has 915,193 cells). Cells include tap cells and
-timing repair buffers, area includes the register file macros, and slacks are
-the worst setup and hold slack in ps at each corner. Every layout has every
-net routed and no router DRC violation. The flow and its settings are
-described in `pnr/README.rst`.
+because the whole build has 1,025,693 cells). Hold buffers are those that
+timing repair inserted, and slacks are the worst setup and hold slack in ps at
+each corner. Every layout has every net routed and no router DRC violation.
+The flow and its settings are described in `pnr/README.rst`.
 
-| Unit | Cells | Area (um2) | DRC | WC setup / hold | BC setup / hold |
+| Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold |
 |---|---|---|---|---|---|
-| `fdb_ctrl` | 77,081 | 14,461 | 0 | 149.5 / 68.5 | 823.4 / 16.2 |
-| `fdb_xfm` | 205,330 | 25,111 | 0 | 260.0 / 46.1 | 563.6 / 18.1 |
-| `fdb_rd` | 54,539 | 11,064 | 0 | 330.5 / 55.4 | 1036.5 / 15.1 |
-| `fdb_proj` | 52,887 | 6,915 | 0 | 874.9 / 41.1 | 1224.9 / 17.6 |
-| `fdb_fwd` | 75,809 | 9,172 | 0 | 292.0 / 45.5 | 623.2 / 17.2 |
-| `fdb_dband` | 23,050 | 10,393 | 0 | 124.9 / 80.3 | 499.6 / 30.5 |
-| `fdb_median` | 29,613 | 4,341 | 0 | 593.6 / 55.5 | 1102.8 / 14.4 |
-| `fdb_tband` | 109,413 | 42,794 | 0 | 29.7 / 17.6 | 829.0 / 28.4 |
-| `fdb_rev` | 117,006 | 14,613 | 0 | 95.1 / 35.5 | 871.6 / 15.6 |
-| `fdb_blend` | 20,266 | 1,782 | 0 | 747.0 / 55.8 | 794.4 / 18.8 |
-| `fdb_hfill` | 56,113 | 20,803 | 0 | 476.5 / 51.3 | 1032.4 / 11.6 |
-| `fdb_wr` | 45,120 | 6,820 | 0 | 713.2 / 64.7 | 1050.4 / 13.8 |
+| `fdb_ctrl` | 62,453 | 5,012 | 0 | 426.7 / 67.9 | 860.1 / 3.1 |
+| `fdb_xfm` | 145,339 | 2,868 | 0 | 476.8 / 30.6 | 657.0 / 6.4 |
+| `fdb_rd` | 48,861 | 7,041 | 0 | 455.6 / 28.6 | 1051.7 / 5.9 |
+| `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
+| `fdb_fwd` | 56,408 | 1,312 | 0 | 576.0 / 31.3 | 738.6 / 11.8 |
+| `fdb_dband` | 14,646 | 632 | 0 | 467.1 / 37.6 | 660.9 / 35.3 |
+| `fdb_median` | 17,305 | 347 | 0 | 657.1 / 36.4 | 1150.6 / 10.7 |
+| `fdb_zring` | 7,076 | 384 | 0 | 788.1 / 24.3 | 1176.7 / 23.2 |
+| `fdb_tband` | 86,117 | 15,663 | 0 | 511.9 / 37.7 | 1017.4 / 20.3 |
+| `fdb_mesh` | 32,861 | 181 | 0 | 591.0 / 40.3 | 916.4 / 16.8 |
+| `fdb_rev` | 106,452 | 1,864 | 0 | 299.9 / 29.4 | 754.9 / 11.0 |
+| `fdb_blend` | 11,126 | 12 | 0 | 748.4 / 40.0 | 794.7 / 11.6 |
+| `fdb_hfill` | 35,946 | 1,097 | 0 | 713.2 / 35.8 | 1095.9 / 9.6 |
+| `fdb_wr` | 32,291 | 603 | 0 | 755.0 / 42.3 | 987.3 / 7.3 |
