@@ -1010,8 +1010,8 @@ to about 30%, so only figures taken side by side are compared.
      - 1,261
      - Verilation and link 228, Verilator runtime files 63, precompiled headers 200, generated model files 604, testbench C++ 23, runs and simulator reruns 141. The one-file compile took the seven changed targets from 432 to 323 s
    * - Top-level harness runs
-     - about 2,300 over 57 tests, under 45 each for the other 25
-     - test-top-default-latency 211, test-top-default-throughput 188, test-top-mesh-radial-default 171, test-top-mesh-minify-default 133, test-top-default-fullpose 133, test-top-layout-tall 112, every other test under 100
+     - about 2,300 over 57 of the 82 tests, the other 25 not measured
+     - test-top-default-latency 211, test-top-default-throughput 188, test-top-mesh-radial-default 171, test-top-mesh-minify-default 133, test-top-default-fullpose 133, test-top-layout-tall 112, every other measured test under 100
    * - Scene renders and model runs
      - about 105
      - 76 for the 45 shared ray-cast cases, the rest random scenes
