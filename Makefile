@@ -20,9 +20,10 @@ VERILATOR_CC ?= -MAKEFLAGS "$(VERILATOR_OPT)"
 # A compiler cache, where installed, shares the Verilator runtime objects
 # between builds and serves the rebuilds of the mutation campaign. Paths are
 # hashed relative to the tree, so that equal compiles in other build folders
-# and in copies of the tree hit. Verilator's precompiled headers need the
-# first two sloppiness keys, and the header times are ignored because every
-# verilation writes its headers just ahead of their compile.
+# hit. Generated code that holds absolute source paths (in assertion
+# messages) still misses in a copy of the tree. Verilator's precompiled
+# headers need the first two sloppiness keys, and the header times are ignored
+# because every verilation writes its headers just ahead of their compile.
 OBJCACHE     ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
 export CCACHE_BASEDIR ?= $(ROOT)
