@@ -14,10 +14,15 @@ the reference rows as the ISP reports them complete, and writes both eye frames.
 Each eye frame is written either on the eye camera's own pixel grid or, with
 the mesh enabled, on an output grid that a mesh in DRAM maps into the eye view,
 so that the frame leaves the block pre-distorted for the display lens.
+With per-strip poses enabled, each reference camera has a camera-to-rig pose
+per strip of rows, read from a table in DRAM, and every reference row is
+warped with the pose of its strip. This corrects the rolling-shutter readout
+of a moving head.
 
 Every figure below that depends on the build uses the parameters of
 ``fdb_pkg`` (MAX_WIDTH, BAND, DEPTH_BITS, MESH_ROWS). The filtered depth ring
-of each reverse warper holds ZROWS = MESH_ROWS + 4 rows.
+of each reverse warper holds ZROWS = MESH_ROWS + 4 rows, and a strip has at
+least STRIP_MIN rows (section 6.6.1).
 
 2 Ports
 =======
@@ -122,10 +127,10 @@ write channels are independent of each other.
      - Read data and response
 
 Every access is to a whole word, and address bits [1:0] are ignored. The mapped
-words are 0x000 to 0x03C, 0x040, 0x048 to 0x058, 0x100 to 0x1FC, 0x200 to
+words are 0x000 to 0x03C, 0x040, 0x048 to 0x05C, 0x100 to 0x1FC, 0x200 to
 0x218, the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p from 0
-to 11, and 0x2E0 and 0x2E4. An access to any other word (0x044, 0x05C to 0x0FC,
-0x21C, 0x22C + 0x10·p, and 0x2E8 up) returns SLVERR. A read of it returns zero
+to 11, and 0x2E0 to 0x2F8. An access to any other word (0x044, 0x060 to 0x0FC,
+0x21C, 0x22C + 0x10·p, and 0x2FC up) returns SLVERR. A read of it returns zero
 and a write to it is ignored. Writes to read-only registers are ignored and
 return OKAY.
 
@@ -165,8 +170,9 @@ every three cycles, and the two can overlap.
 2.3 Read master
 ---------------
 
-The read master fetches the three planes of both references and, with the
-mesh enabled, the mesh of each eye. ARID is the slot of the block's reorder
+The read master fetches the three planes of both references, with the mesh
+enabled the mesh of each eye, and with strips enabled the pose table of each
+reference. ARID is the slot of the block's reorder
 buffer, so any burst may complete in any order relative
 to bursts of other IDs. Beats of one ID must return in order.
 
@@ -219,6 +225,15 @@ rounded up to whole beats, so the last burst of a knot row has 1 to 8 beats
 and may read up to 24 bytes past the last knot, which always lie inside the
 stride. A frame with the mesh disabled reads no mesh.
 
+A pose table is read entry by entry, each of its NS entries (section 6.6.1)
+exactly once per frame, in bursts of up to four entries that never cross a
+256-byte boundary. A burst of n entries has 2n beats (ARLEN 2n − 1), so every
+burst has eight beats except the last of a table when NS is not a multiple of
+four. The bursts of the two tables alternate, burst k of reference 0 before
+burst k of reference 1 and burst k + 1 of reference 0, and both tables of a
+frame are read before any entry of the next frame. A frame with strips
+disabled reads no pose table.
+
 ARID takes the reorder slots in increasing order modulo 32, so at most 32
 bursts are outstanding. ARVALID stays high with stable fields until ARREADY.
 
@@ -243,6 +258,8 @@ the next cycle.
      - Both depth FIFOs of the reference (one per eye, 64 beats each) have room for the whole burst, counting the bursts still in flight
    * - Mesh
      - The running knot row of the burst lies below the free limit of the eye's mesh unit, which holds three knot rows. The ISP row counts do not apply
+   * - Pose
+     - The pose buffer of the burst's reference in the transform generator, which holds eight entries, has room for every entry of the burst, counting the bursts still in flight. The ISP row counts do not apply
 
 TEX_ROWS is max(3 · BAND, 2 · BAND + 16) + MESH_ROWS and TEX_CROWS is half of
 it. A slow forward warper therefore holds back only the depth plane of its own
@@ -254,7 +271,9 @@ OKAY marks its burst: the block replaces the whole burst's data with zeros,
 counts one read error and flags the frame. A zero depth code is an invalid
 pixel, so a failed depth burst leaves holes and a failed texture burst reads as
 black. The knots of a failed mesh burst read as zero, that is p = (0, 0), and
-the frame completes.
+the frame completes. A failed pose burst is not used as data: each strip
+whose entry it carried is formed with the job's own pose of its reference
+(section 6.6.2), and the frame completes.
 
 2.4 Write master
 ----------------
@@ -440,6 +459,40 @@ The pixel position that the mesh gives between its knots is defined in
 section 6.2.1. An identity mesh, whose knot (i, j) holds (32i, 32j), gives the
 same eye planes as the mesh disabled.
 
+3.3 Pose table
+--------------
+
+With strips enabled each reference has a pose table of NS entries of 64
+bytes, one per strip of the frame (section 6.6.1). Entry k, for strip k,
+starts at ``base + 64 * k``, with the base from POSEr_LO and POSEr_HI. The
+fields of one entry are listed below. Every word is little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 44 30
+
+   * - Word
+     - Bytes
+     - Field
+     - Format
+   * - 0 to 8
+     - 0 to 35
+     - Camera-to-rig rotation R00 to R22, row-major
+     - Signed Q2.30, as CAMc_R00 to CAMc_R22
+   * - 9 to 11
+     - 36 to 47
+     - Camera centre in the rig, TX, TY, TZ
+     - Signed Q12.20 mm, as CAMc_TX to CAMc_TZ
+   * - 12 to 15
+     - 48 to 63
+     - Unused
+     - Ignored
+
+An entry fills two beats. Words 0 to 7 are in the first beat and words 8 to 15
+in the second, word i of a beat in bits [32 (i mod 8) +: 32]. The entry values
+are not checked, and the accuracy figures hold for strip poses inside the
+operating range of the arithmetic and accuracy document (section 2).
+
 4 Registers
 ===========
 
@@ -574,6 +627,11 @@ and reset value of a register apply to each of its fields.
      - RO
      - build
      - [7:0] MESH_ROWS
+   * - 0x05C
+     - BUILD_STRIP
+     - RO
+     - build
+     - [15:0] STRIP_MIN, [31:16] STRIP_PIX_MIN
    * - 0x100 + 0x40·c
      - CAMc_FX, _FY, _CX, _CY
      - RW
@@ -649,6 +707,21 @@ and reset value of a register apply to each of its fields.
      - RW
      - 0
      - [0] ENABLE
+   * - 0x2E8
+     - STRIP
+     - RW
+     - 0
+     - [0] ENABLE, [31:16] STRIP_ROWS
+   * - 0x2EC + 0x8·r
+     - POSEr_LO
+     - RW
+     - 0
+     - Pose table base address [31:0] of reference r
+   * - 0x2F0 + 0x8·r
+     - POSEr_HI
+     - RW
+     - 0
+     - [7:0] pose table base address [39:32] of reference r
 
 The camera index c of the CAMc registers is given below.
 
@@ -716,6 +789,10 @@ been cleared after reset. Software can reset the block without loss when it
 reads idle. The bits of one CTRL write act together when the write takes
 effect.
 
+BUILD_STRIP gives the smallest strip height STRIP_MIN of the build and the
+smallest strip STRIP_PIX_MIN in pixels (section 6.6.1). The reference index r
+of POSEr_LO and POSEr_HI is the camera index c of that reference, 0 or 1.
+
 Bit e of MESH_STATUS is set by a pace event of eye e (section 6.2.3) and stays
 set until software writes one to it. It reports a mesh that runs slower than
 the forward path, and it is neither an error nor an interrupt cause. BUILD_MESH
@@ -774,11 +851,22 @@ finds the queue full sets both flags.
    * - CAMc_FX, CAMc_FY
      - Outside 64 to 8192 pixels for any of the four cameras
      - PUSH_BAD
+   * - STRIP_ROWS, while STRIP.ENABLE is set
+     - Not a power of two, below STRIP_MIN or above 2048
+     - PUSH_BAD
+   * - STRIP_ROWS · SIZE width, while STRIP.ENABLE is set
+     - Below STRIP_PIX_MIN
+     - PUSH_BAD
+   * - POSEr address, while STRIP.ENABLE is set
+     - Not a multiple of 256 for reference 0 or reference 1
+     - PUSH_BAD
 
 With MESH.ENABLE clear, OUT_SIZE and planes 10 and 11 are not checked, and the
-job's output size is its frame size whatever OUT_SIZE holds. The principal
-points, rotations, translations, thresholds, expansion width, ISP frame numbers
-and knot values are not checked, and neither is an overlap between planes.
+job's output size is its frame size whatever OUT_SIZE holds. With STRIP.ENABLE
+clear, STRIP_ROWS and the POSEr registers are not checked and no pose table is
+read. The principal
+points, rotations, translations, thresholds, expansion width, ISP frame numbers,
+knot values and pose table entries are not checked, and neither is an overlap between planes.
 The accuracy figures hold only inside the operating range of the arithmetic and
 accuracy document (section 2), which the checks do not enforce. A near plane of
 1 mm is accepted, for example. The thresholds and the HOLE fields act as that
@@ -844,7 +932,7 @@ one of them stays set until software writes one to it.
      - DONE_INFO[18]
      - Treat the flagged frame as damaged (section 5)
    * - POSE
-     - A bank that becomes valid with its pose flag set
+     - A strip whose displacement bound exceeds BAND in either reference, once the generator has formed its maps (section 6.6.5)
      - DONE_INFO[19]
      - None needed, the frame runs. Pixels that land beyond the band are dropped as for BAND_DROP
    * - BAND_DROP
@@ -889,7 +977,7 @@ set.
      - Read ERR_FLAGS, act on each bit set and write the value read back to ERR_FLAGS
      - Writing one once ERR_FLAGS is zero
    * - POSE
-     - A bank that becomes valid with its pose flag set
+     - A strip whose displacement bound exceeds BAND in either reference, once the generator has formed its maps
      - As for ERR_FLAGS.POSE
      - Writing one
 
@@ -909,7 +997,7 @@ outcome is fixed as below.
    * - Event
      - Outcome
    * - Two source pixels land on one target pixel
-     - The larger code is kept, in any arrival order
+     - The larger key {code, inverted tag} is kept, in any arrival order, so of two equal codes from two strips the even strip's is kept (section 6.6.3)
    * - PUSH in the cycle the generator takes a job
      - Both happen. The full test uses the queue level before the take, so a push to a full queue is refused
    * - A register is read in the cycle a write to it takes effect
@@ -938,8 +1026,16 @@ outcome is fixed as below.
      - The row counts toward the ending frame, then the count restarts at zero
    * - Two eyes with a write burst ready
      - The address channel alternates between them
-   * - Several planes ready to issue a read burst, the two meshes included
-     - One is chosen round robin, the order is free
+   * - Several planes ready to issue a read burst, the two meshes and the pose tables included
+     - One is chosen round robin, the order is free. The pose bursts keep their own order (section 2.3)
+   * - The read engine delivering pose entries, and the generator taking entries from its pose buffer
+     - Cannot meet on one entry. A pose burst is requested only once its reference's buffer has room for all its entries, and an entry is freed only when the generator has read it
+   * - The generator writing the maps of a strip into a slot, and a warper reading the maps of the strip that the slot held
+     - Cannot meet. The slot of strip s + 4 is written only once both forward warpers of the reference have finished strip s and the texture need of both reverse warpers of the reference lies past the last row of strip s (architecture document, section 7.4). A reverse warper's need moves only once every texture read of its previous output row has issued, and a pixel has left the evaluator before its texture read
+   * - A warper waiting for the maps of a strip, and the generator completing them
+     - The maps become visible as a whole. The warper reads a slot only once the slot's valid bit shows the maps of the strip it waits for, and it may start its row from the cycle after that
+   * - POSE events of two strips, or a POSE event and a W1C clear of ERR_FLAGS.POSE, in one cycle
+     - The generator forms one strip at a time, so two POSE events never meet. A clear in the cycle of an event leaves the flag set
    * - Mesh events of both eyes, or a mesh event and a pace event, in one cycle
      - Each sets its flag, and ERR_FLAGS.MESH and the frame flag are set once
    * - The post-filter writing a filtered row into a ring slot, and the reverse warper reading that slot
@@ -1048,7 +1144,10 @@ n. The forward warpers start frame n once its forward maps are final, 667
 cycles after the take. Each reverse warper starts once its own reverse map is
 final, 877 to 1242 cycles after the take, and the blenders, hole fillers and
 write engine once bank n mod 2 is valid and holds job n. The read engine
-fetches a mesh from the take as well. A frame is complete when both eyes have
+fetches a mesh and the pose tables from the take as well. With strips enabled
+a forward warper starts each strip once the forward maps of the strip are
+final, and a reverse warper starts each output row once the reverse maps of
+the row's strips are final (section 6.6). A frame is complete when both eyes have
 written every output row and every write response has returned.
 ``o_frame_done`` pulses for one cycle two cycles after the later of the two
 responses that complete the last row of each eye. The frame's table bank is
@@ -1065,8 +1164,9 @@ planes are bit for bit those of release 1.0. The arithmetic is bit exact and
 is specified in the accuracy document, so a reference model can match the
 planes exactly. The invariants below hold for every frame.
 
-* Each target pixel of the warped depth holds the largest code (the nearest
-  surface) of all source pixels that land there, whatever their arrival order.
+* Each target pixel of the warped depth holds the largest key of all source
+  pixels that land there, whatever their arrival order. With strips disabled
+  the key orders as the code, and this is the nearest surface (section 6.6.3).
 * Every reference byte and every knot row is fetched once, and every eye byte
   written once.
 * Nothing outside the eye planes is written.
@@ -1250,16 +1350,21 @@ A driver brings the block up and runs frames as follows.
 
 1. Reset the block together with its AXI interconnect (section 8). Read ID,
    which must be 0x46444230, and read MAX_WIDTH, BAND and DEPTH_BITS from
-   BUILD and MESH_ROWS from BUILD_MESH. A job can be pushed before
+   BUILD, MESH_ROWS from BUILD_MESH, and STRIP_MIN and STRIP_PIX_MIN from
+   BUILD_STRIP. A job can be pushed before
    STATUS.idle is first set, because the first frame waits until the depth
    bands are cleared.
 2. Write IRQ_ENABLE with the interrupt causes to be signaled on ``o_irq``.
 3. Write the staging set: CAMc for the four cameras, NEAR, FAR, SIZE,
-   BLEND_THR, BG_THR, HOLE, PLANEp for the ten image planes and MESH. With
-   MESH.ENABLE set, also write OUT_SIZE and PLANEp for the two meshes, and
-   place both meshes in memory before the push. A mesh is read between the
-   take of its job and the job's completion entry, so it must not change in
-   that time. For later jobs only the words that change need to be written.
+   BLEND_THR, BG_THR, HOLE, PLANEp for the ten image planes, MESH and
+   STRIP. With MESH.ENABLE set, also write OUT_SIZE and PLANEp for the two
+   meshes, and place both meshes in memory before the push. A mesh is read
+   between the take of its job and the job's completion entry, so it must not
+   change in that time. With STRIP.ENABLE set, STRIP also holds STRIP_ROWS.
+   Then write POSEr for both references and place both pose tables in memory
+   before the push. They must not change until the job's completion entry
+   either (section 6.6.5). For later jobs only the words that change need to
+   be written.
 4. Write ISP_FRAME with the number of the ISP frame that holds the job's
    images for each reference. ISP0 and ISP1 show the frame the ISP is writing,
    and the first frame start after reset is frame 0.
@@ -1293,6 +1398,199 @@ The read and write channels of the register slave are independent (section
 value from before that write. The sequence therefore waits for the write
 response wherever a read depends on a write.
 
+6.6 Per-strip poses
+-------------------
+
+A rolling-shutter camera exposes its rows one after another, so while the
+head moves each row sees the scene from a slightly different pose. With
+STRIP.ENABLE set, a job gives each reference a camera-to-rig pose per strip of
+STRIP_ROWS rows in its pose table (section 3.3), and every source row is
+warped with the pose of its strip. The eyes stay global-shutter views with the
+single pose of the job.
+
+6.6.1 Strips
+~~~~~~~~~~~~
+
+A frame of H rows has NS = max(1, ⌊H / STRIP_ROWS⌋) strips. Strip k holds
+rows k · STRIP_ROWS to (k + 1) · STRIP_ROWS − 1 for k < NS − 1, and the last
+strip holds the remaining rows, (NS − 1) · STRIP_ROWS to H − 1. The last strip
+therefore has STRIP_ROWS to 2 · STRIP_ROWS − 1 rows, or all H rows when H is
+below STRIP_ROWS. Row y lies in strip min(⌊y / STRIP_ROWS⌋, NS − 1). With
+STRIP.ENABLE clear the frame has one strip, formed from the job's poses, and
+no pose table is read.
+
+STRIP_ROWS is a power of two from STRIP_MIN to 2048. STRIP_MIN is the
+smallest power of two no less than ZROWS + 2 · BAND + 2, the largest number of
+source rows that the codes of one output row can come from (section 6.6.4), so
+that these rows meet at most two strips. STRIP_PIX_MIN is 4096 pixels at every
+build. A push whose STRIP_ROWS · W lies below it is refused, because the
+transform generator would then need longer to form a strip than the forward
+path spends in one (architecture document, section 7.7). Both values are read
+from BUILD_STRIP. Their values at the builds under test are listed below,
+with the smallest STRIP_ROWS that a push of the narrowest frame, 64 pixels
+wide, may use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - MAX_WIDTH
+     - BAND
+     - MESH_ROWS
+     - ZROWS + 2 · BAND + 2
+     - STRIP_MIN
+     - Strips of 2048 rows at STRIP_MIN
+     - Smallest STRIP_ROWS at W = 64
+   * - default
+     - 2048
+     - 32
+     - 32
+     - 102
+     - 128
+     - 16
+     - 128
+   * - small (b8d8)
+     - 256
+     - 8
+     - 16
+     - 38
+     - 64
+     - 32
+     - 64
+   * - layout
+     - 512
+     - 8
+     - 8
+     - 30
+     - 32
+     - 64
+     - 64
+   * - b32d12
+     - 256
+     - 32
+     - 64
+     - 134
+     - 256
+     - 8
+     - 256
+   * - middle
+     - 1024
+     - 16
+     - 24
+     - 62
+     - 64
+     - 32
+     - 64
+
+Unit testbenches that leave MESH_ROWS at 32 have a STRIP_MIN of 64 at BAND 8
+and 128 at BAND 32.
+
+6.6.2 Strip maps
+~~~~~~~~~~~~~~~~
+
+For strip k of reference r the transform generator forms the forward maps
+from the reference into both eyes, the reverse maps from both eyes back to
+the reference, their displacement bounds and the constants of the eye
+inverse-depth formula. It uses the operations of the frame maps of release
+1.1 with entry k of the pose table in place of the job's pose of reference r
+(accuracy document, section 9). The eye poses and every intrinsic come from
+the job. The depth constants, the blend weights and the hole expansion
+directions stay per frame and are formed from the job's own poses.
+
+Source row y is warped forward with the maps of its strip. A strip whose
+entry came in a pose burst with an error response is formed from the job's
+pose of its reference (CAMr_R00 to CAMr_TZ). With STRIP.ENABLE clear the eye
+planes are bit for bit those of release 1.1. A table whose entries all equal
+the job's reference poses gives the same eye planes, counters and frame flags
+as strips disabled, at any STRIP_ROWS.
+
+6.6.3 Tags and the depth key
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every code written into the warped depth carries a one-bit tag, the parity of
+the index within its frame of the strip of its source row. Strip 0 is even in
+every frame, so the result of a frame depends neither on the jobs before it
+nor on a reset. A code and its tag form the key {code, inverted tag}, whose
+least significant bit is the inverted tag. An empty entry and every hole have
+code 0 and tag 0.
+
+The z-test keeps the larger key, so equal codes from two strips resolve to the
+even strip whatever their arrival order. The post-filter takes the median of
+the nine keys of its window, which is one of the nine keys. Its code is the
+median of the nine codes, as before, and a crack that the median fills takes
+the tag of the key it copies. Every valid key is larger than the key of a hole,
+so a pixel stays a hole exactly where it would with codes alone. With strips
+disabled every tag is 0 and keys order as codes do.
+
+The nearest-wins invariant of section 6.2 is stated on the key: each target
+pixel of the warped depth holds the largest key of all source pixels that land
+there, whatever their arrival order. Within a strip the larger code is the
+nearer surface. Codes of two strips are compared as they are, although each
+is an inverse depth in the camera frame of its own strip. Across a strip
+boundary during fast motion, two surfaces a few codes apart can therefore be
+ordered as their codes say rather than by their distance to the eye. With 5°
+of yaw across the readout, for example, a point 45° off axis at 0.5 m changes
+its code by about 4 between neighbouring strips.
+
+The forward band of target row t takes codes from source rows t − BAND to
+t + BAND, and the post-filter window of row t from rows t − BAND − 1 to
+t + BAND + 1. Both spans are shorter than STRIP_MIN, so each meets at most two
+strips, which are consecutive and so differ in parity. No window spans two
+frames.
+
+6.6.4 Reverse warp
+~~~~~~~~~~~~~~~~~~
+
+The strips of a lit output row that holds rows (y_top ≥ lo_eff, section
+6.2.2) are those that contain a row of lo_eff − BAND − 1 to y_top + BAND + 1,
+clamped to rows 0 to H − 1. Every code that the row can read comes from these
+source rows. The span has at most ZROWS + 2 · BAND + 2 rows, also for a range
+wider than the ring or one that goes back, so the row has one strip or two
+consecutive ones. An unlit row and a lit row that holds no rows
+(y_top < lo_eff) have no strip.
+
+A pixel that reads a code is mapped back with the reverse map and the
+inverse-depth constants of the strip of its row whose parity equals the
+code's tag, which is the strip of the source pixel that the key came from. The
+window checks and the rest of section 6.2 are unchanged. With the mesh
+disabled lo_eff = y_top = t for eye row t, and the strips are those of rows
+t − BAND − 1 to t + BAND + 1.
+
+6.6.5 Generator, flags and tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the take the transform generator forms the job's frame part (intrinsics,
+depth constants, blend weights and expansion directions), and then the strips
+of both references one after another, each into a ring of four slots per
+reference (architecture document, section 7.4). It takes the entries from a
+pose buffer that the read engine fills ahead of it from the take on. A
+frame's first strip follows its frame part with its forward maps issued
+first, so a frame that starts on an idle block waits about as long for its
+first rows as release 1.1 waits for its forward maps. Every later strip is
+formed while the forward path works on the strip before it. The bank becomes
+valid once the frame part is final. The cycle figures of sections 4.2 and 6.1
+are those of release 1.1's program, and they are restated when the generator
+with strips is built and measured (``make test-xfm``).
+
+When the generator has formed the maps of a strip for both references, it
+raises one pose event if any of the four forward bounds of that strip
+exceeds BAND. The event sets ERR_FLAGS.POSE, IRQ_STATUS.POSE and the frame
+flag DONE_INFO[19] of the frame, and the frame runs, with the pixels that land
+beyond the band dropped and counted in CNT_BAND. A strip's bound covers rows
+0 to H − 1 of the frame, as the bound of release 1.1 does, and not only the
+rows of the strip. With STRIP.ENABLE clear the frame's one strip raises the
+event.
+
+A pose burst with an error response counts one in CNT_RD_ERR and sets
+ERR_FLAGS.RD_ERR and the frame flag DONE_INFO[16], and the strips whose
+entries it carried use the job's poses (section 6.6.2). No counter or flag
+is added for strips.
+
+A pose table is read between the take of its job and the job's completion
+entry. Software must therefore write a frame's tables before it pushes the job
+and must not change them until that frame's completion entry has been read
+from DONE_INFO. A table that does not change may serve several jobs.
+
 7 Errors and limits
 ===================
 
@@ -1306,8 +1604,8 @@ saturates and every flag is sticky until software clears it.
      - Response
    * - Target row more than BAND rows from its source row
      - Pixel dropped, CNT_BAND, BAND_DROP flag
-   * - Vertical displacement bound beyond BAND
-     - POSE flag and interrupt cause when the bank becomes valid, the frame runs
+   * - Vertical displacement bound of a strip beyond BAND (of the frame's one strip with strips disabled)
+     - POSE flag and interrupt cause once the strip's maps are formed, the frame runs, pixels beyond BAND dropped and counted in CNT_BAND
    * - A frame corner behind the eye (W ≤ 0) at the nearest or farthest code
      - Bound saturates at 65535, POSE flag and interrupt cause, the frame runs
    * - Reverse footprint outside the row window
@@ -1318,6 +1616,8 @@ saturates and every flag is sticky until software clears it.
      - Burst data replaced by zeros, CNT_RD_ERR, RD_ERR flag
    * - Read error response on a mesh burst
      - Its knots read as zero, CNT_RD_ERR, RD_ERR flag, the frame completes
+   * - Read error response on a pose table burst
+     - Each strip whose entry it carried is formed from the job's pose of its reference, CNT_RD_ERR, RD_ERR flag, the frame completes
    * - Knot coordinate beyond ±4096 pixels
      - Saturated on load to −4096 or 4096 − 1/256 pixels
    * - Output row range wider than the filtered depth ring, or going back above released rows
@@ -1330,6 +1630,8 @@ saturates and every flag is sticky until software clears it.
      - CNT_WR_ERR, WR_ERR flag, the frame completes
    * - Push to a full queue or of an invalid job, including an output size out of range or a misaligned or short mesh plane while the mesh is enabled
      - Push refused, CNT_REFUSED, PUSH_FULL or PUSH_BAD flag
+   * - Push with strips enabled and STRIP_ROWS not a power of two, below STRIP_MIN or above 2048, a strip of fewer than STRIP_PIX_MIN pixels, or a pose table base that is not a multiple of 256
+     - Push refused, CNT_REFUSED, PUSH_BAD flag
    * - ISP frame shorter than its job's height
      - ISP_SHORT flag, rows read as they are
    * - Row-done pulse before the first frame start after reset
@@ -1341,10 +1643,10 @@ saturates and every flag is sticky until software clears it.
 The block has one clock domain and one synchronous reset. Reset returns every
 register to the value in section 4, empties the job queue, the completion
 queue and every pipeline, the mesh units and the filtered depth rings, and
-invalidates both table banks. A job that the transform generator is computing
-is abandoned. The ISP counters return to the unstarted state, the eye row
+invalidates both table banks and every strip slot. A job that the transform
+generator is computing is abandoned, and the pose buffers are emptied. The ISP counters return to the unstarted state, the eye row
 counters to sequence 0xFFFF and count 0, and every running row number,
-running knot row number and release to zero. A reset in mid-frame with the mesh
+running knot row number, running strip number and release to zero. A reset in mid-frame with the mesh
 enabled needs nothing more, because the next job's mesh is read again from its
 first knot row.
 

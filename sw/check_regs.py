@@ -16,6 +16,8 @@ FIELDS = {
     ("BUILD", "band"): "FDB_BUILD_BAND",
     ("BUILD", "depth_bits"): "FDB_BUILD_DEPTH",
     ("BUILD_MESH", "mesh_rows"): "FDB_BUILD_MESH_ROWS",
+    ("BUILD_STRIP", "strip_min"): "FDB_BUILD_STRIP_MIN",
+    ("BUILD_STRIP", "strip_pix_min"): "FDB_BUILD_STRIP_PIX_MIN",
     ("CTRL", "push"): "FDB_CTRL_PUSH",
     ("CTRL", "clr_cnt"): "FDB_CTRL_CLR_CNT",
     ("CTRL", "done_pop"): "FDB_CTRL_DONE_POP",
@@ -75,6 +77,9 @@ FIELDS = {
     ("OUT_SIZE", "output width"): "FDB_OUT_SIZE_WIDTH",
     ("OUT_SIZE", "output height"): "FDB_OUT_SIZE_HEIGHT",
     ("MESH", "enable"): "FDB_MESH_ENABLE",
+    ("STRIP", "enable"): "FDB_STRIP_ENABLE",
+    ("STRIP", "strip_rows"): "FDB_STRIP_ROWS",
+    ("POSEr_HI", "pose table base address"): "FDB_POSE_HI",
 }
 
 RESETS = {
@@ -96,6 +101,7 @@ FORMATS = {
 ALIGNMENTS = {
     "FDB_WIDTH_ALIGN": "SIZE width",
     "FDB_PLANE_ALIGN": "PLANEp address and stride",
+    "FDB_POSE_ALIGN": "POSEr address, while STRIP.ENABLE is set",
 }
 
 PLANE_KINDS = {"luma": "Y", "cbcr": "C", "depth": "D", "mesh": "M"}
@@ -273,7 +279,8 @@ def main():
     used.update({"FDB_NUM_CAMS", "FDB_NUM_PLANES"})
     checker.expect(macros.get("FDB_NUM_CAMS") == len(cameras), "FDB_NUM_CAMS")
     checker.expect(macros.get("FDB_NUM_PLANES") == len(planes), "FDB_NUM_PLANES")
-    ranges = {"c": range(len(cameras)), "p": range(len(planes))}
+    references = [index for index, label in cameras if label.startswith("Reference")]
+    ranges = {"c": range(len(cameras)), "p": range(len(planes)), "r": range(len(references))}
 
     # Register map
     regmap = find_table(tables, ["Offset", "Name", "Access", "Reset", "Fields"])
@@ -353,6 +360,12 @@ def main():
     checker.expect(cell and macros.get("FDB_MESH_CELL") == int(cell.group(1)), "FDB_MESH_CELL against the mesh sizes")
     checker.expect(macros.get("FDB_KNOT_BYTES") == last_byte + 1, "FDB_KNOT_BYTES against the knot fields")
     checker.expect(len(fractions) == 1 and macros.get("FDB_KNOT_FRAC") in fractions, "FDB_KNOT_FRAC against the knot fields")
+
+    # Pose table entries, from the entry field table
+    entry = find_table(tables, ["Word", "Bytes", "Field", "Format"])
+    entry_last = max((int(m.group(1)) for row in entry for m in [re.search(r"to (\d+)", row[1])] if m), default=-1)
+    used.add("FDB_POSE_ENTRY_BYTES")
+    checker.expect(macros.get("FDB_POSE_ENTRY_BYTES") == entry_last + 1, "FDB_POSE_ENTRY_BYTES against the pose entry fields")
 
     # Every header macro checked
     for macro in macros:

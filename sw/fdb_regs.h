@@ -30,6 +30,7 @@
 #define FDB_EYE_ROWS(e)           (0x048u + 0x4u * (e))
 #define FDB_ISP(r)                (0x050u + 0x4u * (r))
 #define FDB_BUILD_MESH            0x058u
+#define FDB_BUILD_STRIP           0x05Cu
 
 #define FDB_ID_VALUE              0x46444230u
 
@@ -44,6 +45,12 @@
 /* BUILD_MESH */
 #define FDB_BUILD_MESH_ROWS_SHIFT 0
 #define FDB_BUILD_MESH_ROWS_MASK  0x000000FFu
+
+/* BUILD_STRIP */
+#define FDB_BUILD_STRIP_MIN_SHIFT     0
+#define FDB_BUILD_STRIP_MIN_MASK      0x0000FFFFu
+#define FDB_BUILD_STRIP_PIX_MIN_SHIFT 16
+#define FDB_BUILD_STRIP_PIX_MIN_MASK  0xFFFF0000u
 
 /* CTRL, write only */
 #define FDB_CTRL_PUSH             (1u << 0)
@@ -177,6 +184,17 @@
 #define FDB_OUT_SIZE_HEIGHT_MASK  0xFFFF0000u
 #define FDB_MESH                  0x2E4u
 #define FDB_MESH_ENABLE           (1u << 0)
+
+/* STRIP and pose tables */
+#define FDB_STRIP                 0x2E8u
+#define FDB_STRIP_ENABLE          (1u << 0)
+#define FDB_STRIP_ROWS_SHIFT      16
+#define FDB_STRIP_ROWS_MASK       0xFFFF0000u
+#define FDB_POSE_LO(r)            (0x2ECu + 0x8u * (r))
+#define FDB_POSE_HI(r)            (0x2F0u + 0x8u * (r))
+#define FDB_POSE_HI_MASK          0x000000FFu
+#define FDB_POSE_ALIGN            256u
+#define FDB_POSE_ENTRY_BYTES      64u
 
 /* Mesh knots */
 #define FDB_MESH_CELL             32u
