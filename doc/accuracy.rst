@@ -15,7 +15,9 @@ the reciprocal, and the final rounding of the position. Each is bounded below,
 and their sum stays under 1/32 pixel with a margin of more than two. An output
 mesh adds no error of its own, because its bilinear interpolation is exact in
 fixed point, and the reverse evaluator takes the fractional position exactly
-before it truncates its sums to the formats used without the mesh.
+before it truncates its sums to the formats used without the mesh. Per-strip
+poses add no error either, because every strip's maps are formed and applied
+exactly as the frame's maps are (section 9).
 
 The arithmetic is bit exact: the reference model reproduces every step below
 and the eye planes are compared exactly.
@@ -38,7 +40,7 @@ the same way, with no guarantee on the error.
      - 64 to 8192 pixels
    * - Principal point
      - 0 to W, 0 to H
-   * - Pose of each camera relative to the rig
+   * - Pose of each camera relative to the rig, and every strip pose of a pose table
      - Rotation within ±10° about each axis, translation within ±40 mm per axis
    * - Near and far planes
      - 64 mm ≤ near < far ≤ 65535 mm
@@ -213,8 +215,10 @@ A source pixel is checked in the following order:
 1. Code 0, or a pixel not mapped by the evaluator, is skipped and not counted.
 2. A target outside 0 ≤ tx < W and 0 ≤ ty < H is skipped and not counted.
 3. A target with \|ty − s\| > BAND, for source row s, is dropped and counted once.
-4. Otherwise the band entry at (tx, ty) becomes the larger of its code and d.
-   Entries start at 0.
+4. Otherwise the band entry at (tx, ty) becomes the larger of its key and the
+   key {d, inverted tag} of the source pixel (section 9.2). Entries start at
+   code 0 and tag 0. With strips disabled every tag is 0, and the entry keeps
+   the larger code.
 
 5.4 Reverse warp and sampling
 -----------------------------
@@ -648,9 +652,11 @@ direct projection through the camera parameters.
 8.1 Post-filter
 ---------------
 
-The filtered code at (x, t) is the median of the nine codes at (x + i, t + j)
+The filtered key at (x, t) is the median of the nine keys at (x + i, t + j)
 for i and j from −1 to 1, with coordinates clamped to the frame so that edge
-rows and columns repeat. Holes enter as code 0.
+rows and columns repeat. Holes enter as code 0 with tag 0. The code of the
+result is the median of the nine codes, and its tag is that of the key it
+copies (section 9.2).
 
 8.2 Blender
 -----------
@@ -784,3 +790,116 @@ because the two paths then take their borders at different pixels. On the cases
 that the top-level tests render, apart from the full-size frames, the model's
 fixed-point Y-PSNR is at most 0.073 dB below the double-precision path, and at
 most 0.024 dB outside the window-drop scene.
+
+9 Per-strip poses
+=================
+
+9.1 Strip maps
+--------------
+
+With strips enabled the generator forms a frame part once per job and the
+maps of every strip k of each reference r, all by the operations of section 7.
+The inputs of a strip are the words of its pose table entry (interface
+document, section 3.3), converted exactly like the registers of the same
+format, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Input
+     - Value
+   * - ``Rr[i][j]`` of strip k
+     - Signed entry word 3i + j / 2^30
+   * - ``tr[i]`` of strip k
+     - Signed entry word 9 + i / 2^20
+
+A strip whose entry came in a pose burst with an error response takes
+``Rr`` and ``tr`` from the job's CAMr_R and CAMr_T instead. The steps of
+section 7 are split between the frame and its strips as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Steps
+     - Formed
+     - Pose of reference r
+   * - 1 to 5 and 31 (intrinsics, depth scale, g)
+     - Per frame
+     - None
+   * - 6, 8 and 19 to 21 (blend weights and expansion directions)
+     - Per frame
+     - The job's, CAMr_R and CAMr_T
+   * - 6 to 18 (relative poses, forward and reverse maps, c0 and c1)
+     - Per strip
+     - The strip's
+   * - 22 to 27 (displacement bound of each forward map)
+     - Per strip
+     - The strip's
+   * - 28 (pose flag)
+     - Per strip
+     - Set when any of the four bounds of the strip exceeds BAND
+   * - 29 and 30 (table entries)
+     - Per strip
+     - The strip's
+
+Every grouping and every binary64 result within a step is that of section 7,
+so a strip whose pose equals the job's gets exactly the maps, constants and
+bounds of the frame in release 1.1. With strips disabled the frame has one
+strip, whose pose is the job's. The bound of a strip uses the frame's
+``sH = Hd - 1.0`` and so covers every row of the frame, as in release 1.1.
+
+9.2 Depth key
+-------------
+
+The tag of a source pixel of row y is k mod 2, where k = min(⌊y / STRIP_ROWS⌋,
+NS − 1) is its strip within the frame, and 0 with strips disabled. Its key is
+the unsigned integer 2 · d + 1 − tag of DEPTH_BITS + 1 bits. An empty band
+entry and a hole have key 1 (code 0, tag 0), and every valid code has a key of
+2 or more.
+
+The z-test of section 5.3 keeps the larger key. For keys a and b with codes
+da and db, a > b whenever da > db, so the code it keeps is the largest code of
+the source pixels, and of equal codes it keeps tag 0 when both tags occur. The
+median of section 8.1 is the fifth largest of the nine keys. Its code ⌊key /
+2⌋ is the fifth largest code, and its tag is 1 − (key mod 2).
+
+9.3 Reverse evaluation
+----------------------
+
+An output row has one strip or two consecutive ones (interface document,
+section 6.6.4). The reverse evaluator keeps the sums A′ and B′ of section 5.1
+for the reverse map of each of them, reloaded from its own seed at the first
+pixel of every cell and advanced by its own exact increments. For a pixel
+whose code has tag τ it takes the sums of the strip of parity τ and follows
+steps 2 to 6 of section 5.1 with them. The eye inverse depth of section 5.5
+uses c0 and c1 of the same strip and the frame's g. The sums of the other
+strip are exact as well, so the result equals, bit for bit, that of an
+evaluator that holds the chosen strip's map alone. With one strip both sets
+of sums are that strip's.
+
+9.4 Error bound
+---------------
+
+The bound of section 6 holds for strip maps as it stands, because nothing in
+it depends on where the pose comes from. Each strip's table entries have the
+formats of section 3.1 and are rounded from binary64 values formed by the
+operations of section 7 from a pose in the operating range. The running sums
+of each strip are exact, and the per-pixel products, the reciprocal and the
+final rounding apply to one strip's map per pixel. The generator figures of
+section 7.9 were measured on release 1.1's program. The strip program uses the
+same operations and has not been built or measured yet.
+
+9.5 Double-precision path
+-------------------------
+
+The double-precision path of the model applies the pose of each strip. A
+source pixel of row y is mapped with the pose of its strip, and an eye pixel
+at its stored key with the pose of the strip that the key's tag selects among
+the strips of its output row, which is the strip of the source pixel that the
+key came from. A strip whose entry failed uses the job's pose in both paths.
+Every mapped position is then held to 1/32 pixel of this path, at every pixel
+and for every STRIP_ROWS. The Y-PSNR target is judged against a true eye view
+that the ray caster renders from references whose rows are each rendered from
+the pose of their strip.
