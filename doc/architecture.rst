@@ -32,6 +32,10 @@ an OUT_W × OUT_H output frame shows the eye view at the position p(X, Y),
 interpolated exactly from knots 32 output pixels apart. With the mesh disabled
 p(X, Y) = (X, Y) and the eye planes are bit for bit those of release 1.0.
 
+Each reference camera can also carry a camera-to-rig pose per strip of rows,
+read from a table in DRAM, so that the rolling-shutter readout of a moving
+head is corrected (section 7). This feature is specified and not yet built.
+
 The build parameters and their tested ranges are listed below. The frame size
 is set per job and may be smaller than the build maximum.
 
@@ -69,7 +73,9 @@ is set per job and may be smaller than the build maximum.
 
 Three builds are shipped and linted: the default, MAX_WIDTH 256 with BAND 8,
 DEPTH_BITS 8 and MESH_ROWS 16, and MAX_WIDTH 512 with BAND 8, DEPTH_BITS 12 and
-MESH_ROWS 8, which is the build placed and routed with SRAM macros.
+MESH_ROWS 8, which is the build placed and routed with SRAM macros. The
+smallest strip height STRIP_MIN follows from BAND and MESH_ROWS (interface
+document, section 6.6.1).
 
 2 Block diagram
 ===============
@@ -1163,6 +1169,8 @@ section 7. Errors are collected per frame and reported with the frame's
 completion entry as well as in the sticky flags and counters. The mesh flag
 reports output rows whose range the ring cannot hold, and the pace flag, which
 is a status, reports a mesh that falls behind the forward path (section 3.8).
+With per-strip poses the pose flag is raised per strip, and a failed pose
+read leaves its strips with the job's pose (section 7.6).
 
 6 Budgets
 =========
@@ -1230,3 +1238,417 @@ and with a separable minifying mesh whose output is smaller than the frame
 (``test-top-mesh-minify-default`` and ``test-top-mesh-minify-layout``). A
 guard-band mesh that magnifies one eye must complete equal to the model with
 its frame time reported (``test-top-mesh-guard``).
+
+7 Per-strip poses
+=================
+
+Per-strip poses let each reference camera carry a camera-to-rig pose per strip
+of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
+corrected. What software and the ports see is specified in the interface
+document (section 6.6) and the arithmetic in the accuracy document (section
+9). This section gives the design. It is specified and reviewed but not yet
+built (known issues). The feature changes the transform generator, the read
+engine and the path of the depth codes, and leaves texture, blending, hole
+filling and writing as they are.
+
+7.1 Units that change
+---------------------
+
+The units that change are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Change
+   * - Control
+     - fdb_ctrl
+     - STRIP, POSEr and BUILD_STRIP registers, job fields for the strip enable, STRIP_ROWS and both table bases, and their push checks
+   * - Transform generator
+     - fdb_xfm
+     - Microcode split into a frame part and a strip part, pose buffer, ring of four strip slots per reference with its releases, a bound and pose event per strip
+   * - Read engine
+     - fdb_rd
+     - A ninth stream for the pose tables, gated by the pose buffer
+   * - Evaluator, forward use
+     - fdb_proj
+     - Loads the maps of a new strip with the row setup of the strip's first row
+   * - Forward warper
+     - fdb_fwd
+     - Strip tag of each source row beside its code in the z-test key, the write-back register and forwarding, wait for the strip's forward maps
+   * - Depth band, post-filter, filtered depth ring
+     - fdb_dband, fdb_median, fdb_zring
+     - One more bit per code, median on the key
+   * - Evaluator, reverse use
+     - fdb_proj, fdb_proj_seed
+     - Sums of two strips, seeds of both on a second seed multiplier, selection by tag
+   * - Reverse warper
+     - fdb_rev
+     - Strips of each output row's window, wait for their reverse maps, texture need reported for the slot releases
+
+7.2 Strip windows and tags
+--------------------------
+
+Three windows decide which source rows the codes of one result can come from.
+The forward band of target row t spans source rows t − BAND to t + BAND, the
+post-filter window of row t rows t − BAND − 1 to t + BAND + 1, and an output
+row that holds rows lo_eff to y_top rows lo_eff − BAND − 1 to
+y_top + BAND + 1. The last is the widest, ZROWS + 2 · BAND + 2 rows, because
+y_top never exceeds lo_eff + ZROWS − 1, and that holds for a range wider than
+the ring or one that goes back too. STRIP_MIN is the smallest power of two
+that covers it, so every such window meets at most two strips, and two strips
+that one window meets are consecutive and differ in parity. A one-bit tag,
+the parity of the strip within its frame, therefore tells the strips of a
+window apart. Windows never span two frames, and the tag restarts at strip 0
+in every frame, so no result depends on the jobs before it or on a reset.
+
+The forward warper takes the maps of a new strip with the row setup of the
+strip's first row, which the evaluator performs for every row. The strip switch
+therefore costs no cycle. The tag travels with its code through the z-test,
+whose compare, write-back register and forwarding work on the key {code,
+inverted tag}, then through the depth band, the post-filter and the filtered
+depth ring, which each store one more bit per code. The post-filter sorts keys
+instead of codes. Because the inverted tag is the least significant bit of the
+key, a hole (code 0, tag 0) is still smaller than every valid key, and the
+median's code is the median of the codes.
+
+7.3 Strip ring and release
+--------------------------
+
+The generator keeps the strip maps of each reference in a ring of four slots,
+addressed by a running strip number that continues across frames like the
+running rows. Both references have the same number of strips in a frame, so
+strip s has the same running number in both. A slot holds the two forward
+maps of its strip, the two reverse maps with their c0 and c1, the two
+displacement bounds, the running strip number, the strip's first and last
+running rows and its tag, and a valid bit for the forward and for the reverse
+maps. The slot of a running strip number is kept by an increment-and-wrap
+counter. The frame-level results stay in the two ping-pong banks, which no
+longer hold maps.
+
+The slot of strip s + 4 of reference r may be written once both of the
+conditions below hold.
+
+* Both forward warpers of r have finished strip s, that is, reported its last
+  source row warped.
+* The texture need of both reverse warpers of r lies past the last row of
+  strip s. The need is the oldest luma row a warper still needs (section 3.6),
+  in running rows.
+
+The need moves to lo_eff − BAND − 1 when a warper takes a lit row's range, and
+to the frame's last row plus one when the warper finishes its frame. Every
+strip of a frame is therefore released once both eyes have finished the
+frame, whatever their meshes, and a crop or offset mesh that never reaches the
+last rows cannot hold a slot. The need takes effect only once every texture
+read of the previous output row has issued, and a pixel has left the
+evaluator before its texture read, so no map is overwritten while a pixel
+that uses it is in flight.
+
+The forward warper announces the first row of a strip only once the slot
+shows the forward maps of that strip. The reverse warper takes a lit row's
+range and moves its releases first, as before, and only then finds the
+strips of the row's window (interface document, section 6.6.4) and waits
+until the slots show their reverse maps. Releases therefore never wait on a
+strip.
+
+7.4 Strips in use
+-----------------
+
+A strip is in use from the write of its slot until its release. The bound on
+strips in use follows from the ring sizes and holds across frame boundaries,
+as derived below in running rows.
+
+1. The forward warper starts source row R only when R + BAND lies below the
+   post-filter's count of cleared band rows plus DBAND_ROWS = 3 · BAND, so
+   R ≤ C + 2 · BAND − 1 for C cleared rows.
+2. The post-filter writes filtered row t only while t < z + ZROWS, for ring
+   release z. When it waits at row t = z + ZROWS, its word, triple and
+   output queues hold at most seven words and eight codes, less than two rows
+   at W = 64, so it has cleared band rows through t + 1 at most and
+   C ≤ z + ZROWS + 2.
+3. A forward warper of reference r and eye e therefore starts no row beyond
+   z_e + ZROWS + 2 · BAND + 1, where z_e is the ring release of reverse warper
+   (e, r). The texture need of that warper is at least z_e − BAND − 1.
+4. The two forward warpers of a reference share the depth stream. A depth
+   burst is granted only when both depth FIFOs of 64 beats have room, so one
+   warper can have taken at most 64 beats of 16 codes more than the other,
+   and it announces a row while it feeds the one before. The leading warper
+   is at most L = 2 + 1024 / W rows ahead of the other, 18 rows at W = 64.
+5. The eye with the lower ring release has the lowest texture need of the
+   reference. By items 3 and 4 no forward warper of the reference starts a
+   row more than D = ZROWS + 3 · BAND + 4 + 1024 / W rows beyond that need,
+   so the rows in use span at most D + 1 running rows. A forward warper that
+   lags below the lowest need, behind a reverse warper that jumped ahead with
+   its mesh, spans at most L rows, which is fewer.
+6. Every strip has at least STRIP_ROWS rows except the only strip of a frame
+   shorter than STRIP_ROWS, and at most two frames are in flight, because
+   frame n + 1 starts only once bank (n + 1) mod 2 is free and frame n − 1
+   has released all its strips. Rows spanning D + 1 ≤ 2 · STRIP_ROWS + 1
+   running rows therefore meet at most three strips, inside one frame and
+   across a frame boundary alike.
+
+The lead D at the narrowest frame, W = 64, is compared with twice STRIP_MIN
+at each build under test below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ZROWS
+     - BAND
+     - D at W = 64
+     - 2 · STRIP_MIN
+   * - default
+     - 36
+     - 32
+     - 152
+     - 256
+   * - small (b8d8)
+     - 20
+     - 8
+     - 64
+     - 128
+   * - layout
+     - 12
+     - 8
+     - 56
+     - 64
+   * - b32d12
+     - 68
+     - 32
+     - 184
+     - 512
+   * - middle
+     - 28
+     - 16
+     - 96
+     - 128
+
+Since STRIP_MIN ≥ ZROWS + 2 · BAND + 2, twice STRIP_MIN exceeds D by at least
+ZROWS + BAND − 16 rows, which is 4 or more for every MESH_ROWS and BAND in
+range. At most three strips of a reference are thus in use at any time. When
+the leading forward warper enters strip s, no row of strip s − 3 or earlier is
+in use, so the fourth slot can take strip s + 1 while the forward path works
+on strip s. Four slots suffice at every build, and the ring is not made
+larger.
+
+7.5 Progress
+------------
+
+The waits that strips add are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waiter
+     - Waits for
+     - Until
+   * - Forward warper (r, e), first row of strip s
+     - The forward maps of strip s
+     - The generator has formed strip s
+   * - Reverse warper (e, r), admission
+     - The reverse maps of the strips of the row's window
+     - The generator has formed them
+   * - Generator, strip s
+     - The slots of strip s − 4 of both references
+     - Both forward warpers of each reference have finished strip s − 4, and the texture needs of its reverse warpers lie past it
+   * - Generator, strip s
+     - The entries of strip s
+     - The pose stream has delivered them
+   * - Read engine, pose stream
+     - Room in the pose buffer of the burst's reference, and a reorder slot
+     - The generator has taken older entries, and the data of an earlier burst has arrived
+
+The argument of section 3.7 carries over. Let m be the oldest ring release of
+the four reverse warpers, held by warper (e, r). Every texture need is at
+least m − BAND − 1, so every strip that ends above that row is past every
+need. The window of (e, r) meets the strips a and possibly a + 1 that contain
+rows m − BAND − 1 to m + ZROWS + BAND. Strip a + 1 needs the slot of strip
+a − 3, whose last row lies more than 2 · STRIP_ROWS above row m − BAND − 1,
+so that slot waits only for the forward warpers. Those can start every row
+through m + ZROWS + 2 · BAND (section 3.7). A forward warper entering a strip
+b within these rows needs the slot of strip b − 4, whose last row lies at
+least 3 · STRIP_ROWS rows before the start of b. Because b starts at row
+m + ZROWS + 2 · BAND or earlier and 3 · STRIP_ROWS exceeds ZROWS + 3 · BAND,
+that row lies above row m − BAND − 1. Each strip wait thus
+depends only on rows that the forward path reaches without it, and on the
+generator and the pose stream, which wait on nothing else. The oldest release
+still advances, so no wait closes a circle.
+
+The generator forms strip s of both references together, so the forward
+path of one reference can lead that of the other by at most three strips. The
+blender pairs the two references of an eye, so their reverse warpers, and
+through their rings the forward paths, stay much closer than that anyway.
+
+7.6 Transform generator
+-----------------------
+
+The generator's program splits into a frame part, formed once per job, and a
+strip part, formed per strip from the pose entry of each reference. An
+operation of release 1.1's program belongs to the strip part of reference r
+when it depends on a rotation or translation register of r and feeds a map,
+an inverse-depth constant or a bound of r. The operations that feed only the
+blend weights and expansion directions from the job's poses stay in the frame
+part. Counted on the program that ``fdb_xfm_ucode.py`` builds, without its
+PUBLISH markers, the parts are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instructions
+   * - Frame part: focal-length reciprocals and principal-point products of the four cameras, depth scale and g, blend weights and expansion directions
+     - 371
+   * - Strip part of one reference, in all
+     - 1,148
+   * - Of which conversion of the twelve entry words
+     - 12
+   * - Of which relative rotations and translation differences to both eyes
+     - 96
+   * - Of which the two forward maps
+     - 156
+   * - Of which the two reverse maps with c0 and c1
+     - 250
+   * - Of which the two displacement bounds
+     - 634
+   * - Strip part of both references
+     - 2,296
+
+The generator issues one instruction per clock. Scheduled by the list rule of
+the microcode generator, the strip part of both references issues without a gap,
+because its longest chain of dependent instructions takes 480 cycles, so a
+strip takes about 2,308 cycles with the twelve cycles of the last result. The
+frame part alone takes 480 cycles, set by its reciprocal chains. Within a
+strip the forward maps of both references issue first, then the reverse maps
+and the bounds, as the phases of release 1.1 do. A frame's first strip is
+formed right after its frame part, with its instructions free to issue in the
+frame part's gaps. With strips disabled its pose is the job's, so its forward
+maps are final about as early as release 1.1's, 667 cycles after the take.
+With strips enabled it also waits for its entries, which the pose stream
+requests at the take, and then issues 528 instructions for the forward maps of
+both references. With reads of 600 cycles its forward maps are final about
+1,200 cycles after the take. These cycle figures come from the schedule of
+the program and the read latency, not from a simulation of a generator with
+strips, which is not built.
+
+The forward path spends at least STRIP_ROWS · W cycles in a strip, at one
+pixel per clock. Section 7.4 gives the generator that whole time to form the
+next strip, and in it the generator may also have to form the frame part of
+the next job, about 2,788 cycles in all, or 3,070 with a margin of 10%.
+STRIP_ROWS · W is a multiple of 2,048, because STRIP_ROWS is a power of two of
+at least 32 and W a multiple of 64, so STRIP_PIX_MIN is set to 4,096. The push
+check then refuses exactly the jobs whose strips hold 2,048 pixels, which at
+STRIP_MIN occur only at the layout build on 64-pixel frames (interface
+document, section 6.6.1).
+
+The generator works on one item at a time: the frame part of a job at its
+take, or one strip of both references. It forms strips in running order as
+their slots free, and it takes the next job between two strips when that
+job's bank is free. When the next strip of a running frame can be formed, it
+goes before a take. The pose buffer holds eight entries per reference in
+running strip order, each with its twelve words and a failed bit, and an
+entry is freed once the generator has read it. A failed entry makes the
+generator read the job's pose of the reference instead. The generator sets a
+slot's forward valid bit once the strip's forward maps are written, and its
+reverse valid bit once the reverse maps with c0 and c1 are, as the PUBLISH
+steps of release 1.1 do for a bank. When the four bounds of the strip are
+final, it raises one pose event with the strip's bank if any of them exceeds
+BAND. The bank becomes valid once the frame part is final.
+
+7.7 Read engine
+---------------
+
+The pose tables are read as a ninth stream, number 8. The stream starts frame
+n like the mesh streams, from the take of job n, and reads nothing for a job
+with strips disabled. It reads the NS entries of both tables in bursts of up
+to four entries, alternating between the references by burst, and delivers
+the beats in order to the generator's pose buffer. Its only gate is room in
+the buffer of the burst's reference, reserved for the whole burst at the
+grant and freed as the generator takes entries, so the stream never waits on
+the ISP or on a consumer. An error response on a pose burst marks every entry
+of the burst as failed instead of zeroing its data.
+
+7.8 Reverse evaluator
+---------------------
+
+The reverse evaluator keeps the running homogeneous sums of both strips of
+its output row along the row, which costs adds only. At each cell it forms
+the seeds of both strips, and per pixel it selects the sums of the strip
+whose parity equals the pixel's tag before the code products, the reciprocal
+and the eye inverse depth, which run once per pixel as before. The reverse
+evaluators reload their sums at every 32-pixel cell whether the mesh is
+enabled or not, so they have no 64-pixel reseed. The forward evaluators keep
+it and use one strip per row.
+
+The products that the shared seed multiplier must form in a block of pixels
+are compared below with its issue slots, one product per clock and
+multiplier. A forward block counts its reseed and, at most, the row setup of
+the row it starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Block
+     - Products, one strip
+     - Products, two strips
+     - One multiplier
+     - Two multipliers
+   * - Forward, 64-pixel reseed
+     - 64 pixels
+     - 12 (6 for the reseed, 6 for the row setup)
+     - 24, not needed because a source row has one strip
+     - Fits, 12 of 64 slots
+     - Not needed
+   * - Reverse, mesh cell
+     - 32 pixels
+     - 24
+     - 48
+     - Does not fit, 48 products in 32 slots
+     - Fits, 24 of 32 slots each
+
+With one multiplier, two strips would take 48 cycles per 32-pixel cell, two
+thirds of the pixel rate. Each reverse evaluator therefore gets a second seed
+multiplier of the same kind, 32 × 48 bits in three stages, which forms the
+seeds of the second strip in parallel with the first, so the cell setup keeps
+its PROJ_CELL_SETUP of 30 cycles. The forward evaluators keep their one
+multiplier.
+
+7.9 Budgets and targets
+-----------------------
+
+The storage and traffic that strips add at the default build are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure at the default build
+   * - Tag bits in the depth bands and filtered depth rings
+     - 4 × (96 + 36) × 2048 bits, about 0.14 MB
+   * - Strip slots
+     - 2 references × 4 slots × 3,680 bits, about 3.7 KB, whose maps are twice the map storage that the two banks give up
+   * - Pose buffers
+     - 2 × 8 entries × 384 bits
+   * - Pose reads
+     - 2 × NS × 64 bytes per frame, 2 KB at 2048 rows and STRIP_MIN (16 strips)
+   * - Seed multipliers
+     - Four more, one per reverse evaluator
+   * - Generator load
+     - 2,296 instructions per strip against at least 262,144 cycles per strip on full-width frames at STRIP_MIN
+
+Every target of the block must hold with strips enabled at any STRIP_ROWS,
+for strip poses within ±10° and ±40 mm. Mapped positions are held to the
+double-precision path that applies each strip's pose (accuracy document,
+section 9.5), and the Y-PSNR is judged against a true view rendered from
+references whose rows each have the pose of their strip. The frame time and
+the eye-row latency are to be measured at STRIP_MIN at the default and layout
+builds. The first strip of a frame waits for its pose entries (section 7.6),
+which adds about one read latency to the latency of a frame pushed as its
+ISP frame starts. The tests include a fast head turn of several degrees across
+one frame's readout. Corrected with its strip poses, such a frame must come
+out closer to the true view than the same frame warped with the job's pose
+alone, and the tests report both. None of this has been run, because the
+feature is not built.

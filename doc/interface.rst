@@ -1031,7 +1031,7 @@ outcome is fixed as below.
    * - The read engine delivering pose entries, and the generator taking entries from its pose buffer
      - Cannot meet on one entry. A pose burst is requested only once its reference's buffer has room for all its entries, and an entry is freed only when the generator has read it
    * - The generator writing the maps of a strip into a slot, and a warper reading the maps of the strip that the slot held
-     - Cannot meet. The slot of strip s + 4 is written only once both forward warpers of the reference have finished strip s and the texture need of both reverse warpers of the reference lies past the last row of strip s (architecture document, section 7.4). A reverse warper's need moves only once every texture read of its previous output row has issued, and a pixel has left the evaluator before its texture read
+     - Cannot meet. The slot of strip s + 4 is written only once both forward warpers of the reference have finished strip s and the texture need of both reverse warpers of the reference lies past the last row of strip s (architecture document, section 7.3). A reverse warper's need moves only once every texture read of its previous output row has issued, and a pixel has left the evaluator before its texture read
    * - A warper waiting for the maps of a strip, and the generator completing them
      - The maps become visible as a whole. The warper reads a slot only once the slot's valid bit shows the maps of the strip it waits for, and it may start its row from the cycle after that
    * - POSE events of two strips, or a POSE event and a W1C clear of ERR_FLAGS.POSE, in one cycle
@@ -1425,7 +1425,7 @@ source rows that the codes of one output row can come from (section 6.6.4), so
 that these rows meet at most two strips. STRIP_PIX_MIN is 4096 pixels at every
 build. A push whose STRIP_ROWS · W lies below it is refused, because the
 transform generator would then need longer to form a strip than the forward
-path spends in one (architecture document, section 7.7). Both values are read
+path spends in one (architecture document, section 7.6). Both values are read
 from BUILD_STRIP. Their values at the builds under test are listed below,
 with the smallest STRIP_ROWS that a push of the narrowest frame, 64 pixels
 wide, may use.
@@ -1562,12 +1562,14 @@ t − BAND − 1 to t + BAND + 1.
 At the take the transform generator forms the job's frame part (intrinsics,
 depth constants, blend weights and expansion directions), and then the strips
 of both references one after another, each into a ring of four slots per
-reference (architecture document, section 7.4). It takes the entries from a
+reference (architecture document, section 7.3). It takes the entries from a
 pose buffer that the read engine fills ahead of it from the take on. A
 frame's first strip follows its frame part with its forward maps issued
-first, so a frame that starts on an idle block waits about as long for its
-first rows as release 1.1 waits for its forward maps. Every later strip is
-formed while the forward path works on the strip before it. The bank becomes
+first. With strips disabled a frame that starts on an idle block therefore
+waits about as long for its first rows as in release 1.1. With strips enabled
+it also waits for the first entries of its pose tables, about one read
+latency. Every later strip is formed while the forward path works on the
+strip before it. The bank becomes
 valid once the frame part is final. The cycle figures of sections 4.2 and 6.1
 are those of release 1.1's program, and they are restated when the generator
 with strips is built and measured (``make test-xfm``).
