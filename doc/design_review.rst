@@ -12,9 +12,11 @@ reading of the revised plan added three cases on frame bookkeeping, and the
 random top-level regression found one on reset. Later changes for timing,
 layout and latency were reviewed the same way, and the cases they raised are
 rows L1 to L8. The mesh output grid was reviewed before its design by a
-reviewer who had no part in its plan, and its cases are rows M1 to M5. The
-table below records each fault, its severity, the change made and the test or
-run that covers it.
+reviewer who had no part in its plan, and its cases are rows M1 to M5.
+Per-strip poses were reviewed the same way before their design, and their
+cases are rows P1 to P4. That feature is not built yet, so the tests named for
+these rows are planned (verification plan, section 12). The table below records
+each fault, its severity, the change made and the test or run that covers it.
 
 2 Findings
 ==========
@@ -180,3 +182,23 @@ The findings and their resolution are listed below.
      - Medium
      - None. The miss is listed as a known issue with the range for which the rule holds.
      - ``test-top-mesh-zrows``, listed as a known failure
+   * - P1
+     - The reverse warper took its strips from the texture window round(y_lo) to round(y_hi), which the rows it holds do not bound. A mesh read error zeroes knot row 32 of an identity mesh at the default build with STRIP_ROWS 128, so output row 1000 gets the range 744 to 1000 while the release is already at 992. Its window meets strips 5 to 8, strip 5 was reloaded long before, and the warper waits for it forever. At the layout build a range of rows 60 to 100 meets strips 1, 2 and 3, of which 1 and 3 share a parity, so codes take the wrong pose.
+     - Hang
+     - The strips of an output row come from the source rows of the rows it holds, lo_eff − BAND − 1 to y_top + BAND + 1 clamped to the frame. That is at most ZROWS + 2 · BAND + 2 rows and so at most two consecutive strips, and a row that holds no rows waits for none (interface document, section 6.6.4).
+     - Planned: ``test-top-strip-mesherror-default``, ``test-top-strip-rolled-layout`` and ``test-top-strip-back-layout``, with positions and planes equal to the model
+   * - P2
+     - No strip was released at a frame's end. Eye 1 with the mesh p = (X, Y − 1100) on 2048 rows ends its frame holding strip 7, strips 8 to 10 fill the other slots, strip 11 never loads and the frame never completes. Two crop meshes with OUT_H 1024 stop the forward path at row 1408 the same way.
+     - Hang
+     - Slots are released by the texture need of the reverse warpers, which moves to the frame's end when a warper finishes its frame, so every strip of a frame is released once both eyes have finished it (architecture document, section 7.3).
+     - Planned: ``test-top-strip-offset`` and ``test-top-strip-crop``, several frames back to back, completing equal to the model
+   * - P3
+     - The tag was the parity of the running strip number, so the tie between equal codes of two strips depended on the jobs before and on resets. A job run after a job of 16 strips and after one of 15 strips keeps the codes of different strips in the same pixel and gives different planes.
+     - High
+     - The tag is the parity of the strip's index within its frame, with strip 0 even in every frame. Running strip numbers only address slots.
+     - Planned: ``test-top-strip-tie`` and ``test-top-strip-tie-reset``, with equal planes after jobs of 16 and of 15 strips and after a reset
+   * - P4
+     - The z-test compares codes of two strips as if they came from one pose. With 5° of yaw across the readout, a point 45° off axis at 0.5 m changes its code by about 4 between neighbouring strips, so two surfaces that close can be ordered wrongly at a strip boundary.
+     - Low
+     - None in the order. The specification states that the z-test and the median order by the key {code, inverted tag}, and the nearest-wins invariant, the model and the proofs are stated on that key (interface document, section 6.6.3). The weakness is listed as a known issue.
+     - Planned: the z-test proof on the key (``make formal``), and ``test-top-strip-headturn-default`` and ``-layout``, which report the Y-PSNR against the true view with and without strip poses

@@ -91,5 +91,27 @@ verification.
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Hold buffers on paths from the block ports
      - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
+   * - Codes of two strips compared as they are
+     - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
+   * - Pose flag of a strip taken over the whole frame
+     - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
+   * - First strip waits for its pose entries
+     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
+   * - Narrowest strips refused at the layout build
+     - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
+
+4 Features not yet built
+========================
+
+The specified features that the RTL does not yet contain are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Per-strip poses for rolling-shutter cameras (interface document, section 6.6, architecture document, section 7, accuracy document, section 9)
+     - Specified and reviewed, not in the RTL. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned strip tests and cover points (verification plan, section 12) are not in the suite.

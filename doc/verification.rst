@@ -1018,3 +1018,102 @@ to about 30%, so only figures taken side by side are compared.
    * - Mutation campaign
      - about 1,600
      - Verilation of a mutant (20 to 29 s for rev-small) cannot come from the cache, whole rebuilds took 30 to 86 s a row, and a simulator row 2 to 8 s
+
+12 Per-strip poses
+==================
+
+Per-strip poses are specified (interface document, section 6.6) and not yet
+built, so every test and cover point in this section is planned. None of them
+is in the suite or has been run. The strip tests will draw their scenes from
+the ray caster with references whose rows are each rendered from the pose of
+their strip, compare the eye planes, counters, flags and completion entries
+exactly with the model, check every mapped position against the double path
+that applies each strip's pose, and check that every byte of the NS entries
+of each pose table is read exactly once per frame with strips enabled and
+never with them disabled.
+
+The planned top-level tests are listed below. Each name is a ``test-top-``
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Purpose
+   * - strip-off
+     - b32d12
+     - Strips disabled with STRIP_ROWS and pose table bases that an enabled push would refuse. Planes equal to the same case without strip registers
+   * - strip-same
+     - b32d12
+     - Every entry equal to the job's poses, at STRIP_MIN and at twice it. Planes, counters and flags equal to strips disabled
+   * - strip-window
+     - b8d8
+     - Poses that change from strip to strip, so that band windows, median windows and output rows meet two strips
+   * - strip-tie, strip-tie-reset
+     - b8d8
+     - Equal codes from two strips in one target pixel in both arrival orders, in a job run after jobs of 16 and of 15 strips and after a reset, with equal planes (review row P3)
+   * - strip-slotwait
+     - layout
+     - A forward warper that waits for the maps of its next strip behind a reverse warper held by write backpressure, and a reverse warper whose window reaches a strip not yet formed, behind an offset mesh
+   * - strip-readerror
+     - b32d12
+     - Error responses on one pose burst of each reference and on one depth burst. The failed strips use the job's poses in the model too
+   * - strip-pose
+     - b32d12
+     - One strip of one reference whose bound exceeds BAND. POSE in ERR_FLAGS, IRQ_STATUS and DONE_INFO, and band drops equal to the model
+   * - strip-longlast
+     - layout
+     - Frames whose height is not a multiple of STRIP_ROWS, so that the last strip is long, and a frame shorter than STRIP_ROWS
+   * - strip-mesherror-default
+     - default
+     - A mesh read error that zeroes a knot row with strips at STRIP_MIN (review row P1)
+   * - strip-rolled-layout, strip-back-layout
+     - layout
+     - A range wider than the ring and a mesh that goes back, with strips at STRIP_MIN (P1)
+   * - strip-offset, strip-crop
+     - layout
+     - An offset mesh on one eye and crop meshes on both, strips at STRIP_MIN, several frames back to back (P2)
+   * - strip-change
+     - b32d12
+     - Jobs with strips on, off and at another STRIP_ROWS queued while the previous frame drains, each table changed only after its completion entry
+   * - strip-reset
+     - b8d8
+     - Reset in mid-frame with strips enabled, and a register access in the first cycle after it
+   * - strip-throughput-default, strip-throughput-layout, strip-latency-default, strip-latency-layout
+     - default, layout
+     - Frame time and eye-row latency at STRIP_MIN
+   * - strip-headturn-default, strip-headturn-layout
+     - default, layout
+     - A fast head turn of several degrees across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
+
+The unit tests will gain the cases below: the control unit test the new
+registers and every strip refusal (``test-ctrl``), the generator test the strip
+maps against a double-precision reference, the slot releases, the pose event
+per strip and the failed entry (``test-xfm``), the read engine test the pose
+stream's order, burst lengths, gate and error marking (``test-rd``), and the
+forward warper test ties on the key through the write-back register and
+forwarding (``test-fwd``). The z-test proof of ``make formal`` is to be stated
+on the key.
+
+The planned cover points are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - A strip switch inside a window: a target row written from two strips, a median window over two strips, an output row whose pixels carry both tags
+     - Forward warper, post-filter, reverse warper
+   * - A tie between strips: equal codes of two strips in one target pixel, in each arrival order and merged in the write-back register
+     - Forward warper
+   * - A forward warper waiting for the forward maps of a strip, and a reverse warper waiting for the reverse maps of a strip
+     - Forward warper, reverse warper
+   * - A pose read error
+     - Read engine, transform generator
+   * - A POSE event from one strip only
+     - Transform generator
+   * - A long last strip, and a frame shorter than STRIP_ROWS
+     - Transform generator, forward warper
+   * - A push refused by each strip check
+     - Control
