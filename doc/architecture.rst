@@ -448,7 +448,8 @@ leaves a residual for the display.
 The two forward warpers of a reference share its depth stream, the two reverse
 warpers of a reference share its texture band, and the two eyes' meshes may
 place the same output row at different eye-view rows. The waits therefore
-couple the eyes in eye-view rows. Every wait in the block is listed below.
+couple the eyes in eye-view rows. Every wait in the block is listed below, and
+section 7.5 adds the waits of per-strip poses.
 Rows are running rows, which number the rows of every ring alike because
 every frame passes all H rows of its frame through each ring.
 
@@ -1384,12 +1385,16 @@ as derived below in running rows.
 6. Every strip has at least STRIP_ROWS rows except the only strip of a frame
    shorter than STRIP_ROWS, and at most two frames are in flight, because
    frame n + 1 starts only once bank (n + 1) mod 2 is free and frame n − 1
-   has released all its strips. Rows spanning D + 1 ≤ 2 · STRIP_ROWS + 1
-   running rows therefore meet at most three strips, inside one frame and
+   has released all its strips. While D ≤ 2 · STRIP_ROWS, the D + 1 running
+   rows in use therefore meet at most three strips, inside one frame and
    across a frame boundary alike.
 
-The lead D at the narrowest frame, W = 64, is compared with twice STRIP_MIN
-at each build under test below.
+The texture band does not widen the span. TEX_ROWS holds back the texture
+streams and, through admission, the reverse warpers, but never the forward
+path, and a reverse warper admits a row only once the forward path has warped
+every source row of its window, so each window lies inside the span above.
+The lead D at the narrowest frame, W = 64, is compared with twice STRIP_MIN at
+each build under test below.
 
 .. list-table::
    :header-rows: 1

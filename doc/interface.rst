@@ -864,9 +864,9 @@ finds the queue full sets both flags.
 With MESH.ENABLE clear, OUT_SIZE and planes 10 and 11 are not checked, and the
 job's output size is its frame size whatever OUT_SIZE holds. With STRIP.ENABLE
 clear, STRIP_ROWS and the POSEr registers are not checked and no pose table is
-read. The principal
-points, rotations, translations, thresholds, expansion width, ISP frame numbers,
-knot values and pose table entries are not checked, and neither is an overlap between planes.
+read. The principal points, rotations, translations, thresholds, expansion
+width, ISP frame numbers, knot values and pose table entries are not checked,
+and neither is an overlap between planes.
 The accuracy figures hold only inside the operating range of the arithmetic and
 accuracy document (section 2), which the checks do not enforce. A near plane of
 1 mm is accepted, for example. The thresholds and the HOLE fields act as that
@@ -1147,8 +1147,8 @@ write engine once bank n mod 2 is valid and holds job n. The read engine
 fetches a mesh and the pose tables from the take as well. With strips enabled
 a forward warper starts each strip once the forward maps of the strip are
 final, and a reverse warper starts each output row once the reverse maps of
-the row's strips are final (section 6.6). A frame is complete when both eyes have
-written every output row and every write response has returned.
+the row's strips are final (section 6.6). A frame is complete when both eyes
+have written every output row and every write response has returned.
 ``o_frame_done`` pulses for one cycle two cycles after the later of the two
 responses that complete the last row of each eye. The frame's table bank is
 released and the completion entry is queued in the same cycle, so the generator
@@ -1167,8 +1167,8 @@ planes exactly. The invariants below hold for every frame.
 * Each target pixel of the warped depth holds the largest key of all source
   pixels that land there, whatever their arrival order. With strips disabled
   the key orders as the code, and this is the nearest surface (section 6.6.3).
-* Every reference byte and every knot row is fetched once, and every eye byte
-  written once.
+* Every reference byte, every knot row and every pose table entry is fetched
+  once, and every eye byte written once.
 * Nothing outside the eye planes is written.
 
 6.2.1 Output grid
@@ -1569,10 +1569,12 @@ first. With strips disabled a frame that starts on an idle block therefore
 waits about as long for its first rows as in release 1.1. With strips enabled
 it also waits for the first entries of its pose tables, about one read
 latency. Every later strip is formed while the forward path works on the
-strip before it. The bank becomes
-valid once the frame part is final. The cycle figures of sections 4.2 and 6.1
-are those of release 1.1's program, and they are restated when the generator
-with strips is built and measured (``make test-xfm``).
+strip before it. The generator takes a job only between two strips, and the
+next strip of a running frame goes before a take. The bank becomes valid once
+the frame part is final, and STATUS.idle also requires that no strip is being
+formed and that both pose buffers are empty. The cycle figures of sections
+4.2 and 6.1 are those of release 1.1's program, and they are restated when
+the generator with strips is built and measured (``make test-xfm``).
 
 When the generator has formed the maps of a strip for both references, it
 raises one pose event if any of the four forward bounds of that strip
@@ -1646,11 +1648,12 @@ The block has one clock domain and one synchronous reset. Reset returns every
 register to the value in section 4, empties the job queue, the completion
 queue and every pipeline, the mesh units and the filtered depth rings, and
 invalidates both table banks and every strip slot. A job that the transform
-generator is computing is abandoned, and the pose buffers are emptied. The ISP counters return to the unstarted state, the eye row
-counters to sequence 0xFFFF and count 0, and every running row number,
-running knot row number, running strip number and release to zero. A reset in mid-frame with the mesh
-enabled needs nothing more, because the next job's mesh is read again from its
-first knot row.
+generator is computing is abandoned, and the pose buffers are emptied. The ISP
+counters return to the unstarted state, the eye row counters to sequence
+0xFFFF and count 0, and every running row number, running knot row number,
+running strip number and release to zero. A reset in mid-frame with the mesh
+or strips enabled needs nothing more, because the next job's mesh and pose
+tables are read again from their start.
 
 While ``i_rst_n`` is low no AXI valid or ready output is high, so no port
 accepts a transfer. A register access in progress at reset is dropped without
