@@ -799,9 +799,9 @@ most 0.024 dB outside the window-drop scene.
 
 With strips enabled the generator forms a frame part once per job and the
 maps of every strip k of each reference r, all by the operations of section 7.
-The inputs of a strip are the words of its pose table entry (interface
-document, section 3.3), converted exactly like the registers of the same
-format, as listed below.
+The inputs of a strip are the words E[0] to E[11] of its pose table entry
+(interface document, section 3.3), converted exactly like the registers of
+the same format, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -810,9 +810,9 @@ format, as listed below.
    * - Input
      - Value
    * - ``Rr[i][j]`` of strip k
-     - Signed entry word 3i + j / 2^30
+     - Signed entry word E[3i + j] / 2^30
    * - ``tr[i]`` of strip k
-     - Signed entry word 9 + i / 2^20
+     - Signed entry word E[9 + i] / 2^20
 
 A strip whose entry came in a pose burst with an error response takes
 ``Rr`` and ``tr`` from the job's CAMr_R and CAMr_T instead. The steps of

@@ -1508,8 +1508,8 @@ as strips disabled, at any STRIP_ROWS.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every code written into the warped depth carries a one-bit tag, the parity of
-the index within its frame of the strip of its source row. Strip 0 is even in
-every frame, so the result of a frame depends neither on the jobs before it
+the strip index of its source row, counted from strip 0 of the frame (k mod 2
+for strip k). Strip 0 is even in every frame, so the result of a frame depends neither on the jobs before it
 nor on a reset. A code and its tag form the key {code, inverted tag}, whose
 least significant bit is the inverted tag. An empty entry and every hole have
 code 0 and tag 0.

@@ -1055,7 +1055,7 @@ target.
      - Equal codes from two strips in one target pixel in both arrival orders, in a job run after jobs of 16 and of 15 strips and after a reset, with equal planes (review row P3)
    * - strip-slotwait
      - layout
-     - A forward warper that waits for the maps of its next strip behind a reverse warper held by write backpressure, and a reverse warper whose window reaches a strip not yet formed, behind an offset mesh
+     - Strips of STRIP_PIX_MIN pixels back to back with late pose reads, so that a forward warper waits for the maps of its next strip and the generator for a slot, and an offset mesh whose output rows reach strips not yet formed, so that a reverse warper waits for their maps
    * - strip-readerror
      - b32d12
      - Error responses on one pose burst of each reference and on one depth burst. The failed strips use the job's poses in the model too
@@ -1107,8 +1107,8 @@ The planned cover points are listed below.
      - Forward warper, post-filter, reverse warper
    * - A tie between strips: equal codes of two strips in one target pixel, in each arrival order and merged in the write-back register
      - Forward warper
-   * - A forward warper waiting for the forward maps of a strip, and a reverse warper waiting for the reverse maps of a strip
-     - Forward warper, reverse warper
+   * - A forward warper waiting for the forward maps of a strip, a reverse warper waiting for the reverse maps of a strip, and the generator waiting for a slot to be released
+     - Forward warper, reverse warper, transform generator
    * - A pose read error
      - Read engine, transform generator
    * - A POSE event from one strip only
