@@ -9,7 +9,8 @@ Every unit is built and passes its own testbench (``make test``). The
 top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
-listed below with its reason. A listed failing test stays in the suite and is
+listed below with its reason. Per-strip poses are specified and not yet built
+(section 4). A listed failing test stays in the suite and is
 reported by it, and it does not fail the per-change suite.
 
 No known data corruption or hang remains. Every top-level test and random
