@@ -7,6 +7,8 @@ module tb_fdb_rd;
   import tb_rd_pkg::*;
 
   localparam int WATCHDOG_IDLE = 40000;
+  localparam int MIN_REVERSED_RUN = 8;
+  localparam int LONG_STALL = 300;
 
   // ==========================================================================
   // Clock, reset and session settings
@@ -25,6 +27,11 @@ module tb_fdb_rd;
   int arready_pct;
   int gap_pct;
   int err_pct;
+  int err_knot_pct;
+  order_e order;
+  bit err_multi;
+  int hold_per_mille;
+  int hold_max;
   int dep_ready_pct;
   int tex_free_pct;
   int isp_gap_min;
@@ -128,26 +135,31 @@ module tb_fdb_rd;
   );
 
   tb_rd_slave u_slave (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_lat_min    (lat_min),
-      .i_lat_max    (lat_max),
-      .i_arready_pct(arready_pct),
-      .i_gap_pct    (gap_pct),
-      .i_err_pct    (err_pct),
-      .i_arvalid    (arvalid),
-      .o_arready    (arready),
-      .i_arid       (arid),
-      .i_araddr     (araddr),
-      .i_arlen      (arlen),
-      .o_rvalid     (rvalid),
-      .i_rready     (rready),
-      .o_rid        (rid),
-      .o_rdata      (rdata),
-      .o_rresp      (rresp),
-      .o_rlast      (rlast),
-      .o_outstanding(outstanding),
-      .o_fails      (slave_fails)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_lat_min       (lat_min),
+      .i_lat_max       (lat_max),
+      .i_arready_pct   (arready_pct),
+      .i_gap_pct       (gap_pct),
+      .i_err_pct       (err_pct),
+      .i_err_knot_pct  (err_knot_pct),
+      .i_order         (order),
+      .i_err_multi     (err_multi),
+      .i_hold_per_mille(hold_per_mille),
+      .i_hold_max      (hold_max),
+      .i_arvalid       (arvalid),
+      .o_arready       (arready),
+      .i_arid          (arid),
+      .i_araddr        (araddr),
+      .i_arlen         (arlen),
+      .o_rvalid        (rvalid),
+      .i_rready        (rready),
+      .o_rid           (rid),
+      .o_rdata         (rdata),
+      .o_rresp         (rresp),
+      .o_rlast         (rlast),
+      .o_outstanding   (outstanding),
+      .o_fails         (slave_fails)
   );
 
   // ==========================================================================
@@ -403,6 +415,82 @@ module tb_fdb_rd;
   end
 
   // ==========================================================================
+  // AXI address rules and bursts in flight
+  // ==========================================================================
+  // A burst is in flight from its address handshake until its last beat
+  // reaches the destination, which for depth means both eyes' consumers.
+  logic                     ar_held;
+  logic [AXI_ADDR_BITS-1:0] held_addr;
+  logic [   RD_ID_BITS-1:0] held_id;
+  logic [ AXI_LEN_BITS-1:0] held_len;
+  int                       burst_beats      [longint];
+  int                       burst_left       [longint];
+  int                       bursts_in_flight;
+  int                       peak_bursts;
+  int                       peak_ids;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held = 1'b0;
+      burst_beats.delete();
+      burst_left.delete();
+      bursts_in_flight = 0;
+      peak_bursts      = 0;
+      peak_ids         = 0;
+    end else begin
+      if (ar_held) begin
+        check(arvalid && araddr == held_addr && arid == held_id && arlen == held_len, $sformatf(
+              "AR %h dropped or changed before ARREADY", held_addr));
+      end
+      if (arvalid) begin
+        check(araddr[7:0] == 8'd0, $sformatf("AR %h not aligned to 256 bytes", araddr));
+        check(int'(arlen) < BURST_BEATS, $sformatf("AR %h length %0d above 256 bytes", araddr, arlen
+              ));
+        check(int'(araddr[11:0]) + (int'(arlen) + 1) * 32 <= 4096, $sformatf(
+              "AR %h length %0d crosses a 4 KB line", araddr, arlen));
+      end
+      ar_held   = arvalid && !arready;
+      held_addr = araddr;
+      held_id   = arid;
+      held_len  = arlen;
+
+      if (arvalid && arready) begin
+        int job, plane, row, column;
+        int copies;
+        copies = (decode(longint'(araddr), job, plane, row, column) && plane < REF_PLANES &&
+                  plane % 3 == 2) ? 2 : 1;
+        burst_beats[longint'(araddr)] = int'(arlen) + 1;
+        burst_left[longint'(araddr)] = copies * (int'(arlen) + 1);
+        bursts_in_flight++;
+        peak_bursts = (bursts_in_flight > peak_bursts) ? bursts_in_flight : peak_bursts;
+      end
+      peak_ids = (outstanding > peak_ids) ? outstanding : peak_ids;
+    end
+  end
+
+  // Every delivered beat belongs to a burst in flight whose beats have all
+  // arrived, because a later error beat still turns the whole burst to zeros.
+  task automatic deliver(input longint address, input string where);
+    longint burst;
+    burst = address & ~longint'(255);
+    check(burst_left.exists(burst), $sformatf("%s beat %h of no burst in flight", where, address));
+    if (burst_left.exists(burst)) begin
+      check(arrived[burst] == burst_beats[burst], $sformatf(
+            "%s beat %h delivered after %0d of %0d beats arrived",
+            where,
+            address,
+            arrived[burst],
+            burst_beats[burst]
+            ));
+      burst_left[burst]--;
+      if (burst_left[burst] == 0) begin
+        burst_left.delete(burst);
+        bursts_in_flight--;
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Texture band model
   // ==========================================================================
   // Each texture stream writes its rows in raster order, so the checker
@@ -498,6 +586,7 @@ module tb_fdb_rd;
                   tex_row[r][kind],
                   tex_word[r][kind]
                   ));
+            deliver(beat_addr(job, plane, tex_row[r][kind], tex_word[r][kind]), "texture");
             tex_word[r][kind]++;
             if (tex_word[r][kind] == row_beats(job)) begin
               tex_word[r][kind] = 0;
@@ -553,6 +642,7 @@ module tb_fdb_rd;
                 dep_data[d] == dep_expected(job, plane, dep_row[d], dep_word[d]), $sformatf(
                 "depth %0d job %0d row %0d word %0d data mismatch", d, job, dep_row[d], dep_word[d]
                 ));
+            deliver(beat_addr(job, plane, dep_row[d], dep_word[d]), "depth");
             dep_word[d]++;
             if (dep_word[d] == row_beats(job)) begin
               dep_word[d] = 0;
@@ -618,6 +708,7 @@ module tb_fdb_rd;
                   ));
             check(mesh_rows[e] < longint'(mesh_free[e]), $sformatf(
                   "eye %0d knot row %0d delivered beyond the free limit", e, mesh_rows[e]));
+            deliver(beat_addr(job, plane, mesh_row[e], mesh_beat[e]), "knot");
             mesh_beat[e]++;
             if (mesh_beat[e] == mesh_beats(job)) begin
               mesh_beat[e] = 0;
@@ -642,7 +733,8 @@ module tb_fdb_rd;
   // ==========================================================================
   // Error pulses and handshake rules
   // ==========================================================================
-  int err_seen [2];
+  int err_seen[2];
+  int err_job_seen[MAX_JOBS];
   bit in_reset;
 
   // Output beats: texture writes and depth beats of eye 0 of each reference
@@ -678,14 +770,39 @@ module tb_fdb_rd;
     if (!rst_n) begin
       err_seen[0] = 0;
       err_seen[1] = 0;
+      for (int j = 0; j < MAX_JOBS; j++) begin
+        err_job_seen[j] = 0;
+      end
       if (in_reset) begin
         check(!arvalid && !rready, "read channel valid or ready during reset");
       end
       in_reset = 1'b1;
     end else begin
       in_reset = 1'b0;
+      // A pulse belongs to the oldest job of its bank with a failed burst
+      // not yet counted, and that job must still hold the bank.
       if (rd_err) begin
-        err_seen[int'(rd_err_bank)]++;
+        int b;
+        int job;
+        b   = int'(rd_err_bank);
+        job = -1;
+        err_seen[b]++;
+        for (int j = b; j < job_count; j += 2) begin
+          if (job < 0 && err_job_seen[j] < err_job[j]) begin
+            job = j;
+          end
+        end
+        check(job >= 0, $sformatf("read error pulse on bank %0d without a failed burst", b));
+        if (job >= 0) begin
+          check(bank[b].valid && int'(bank[b].job.seq) == job, $sformatf(
+                "read error of job %0d flagged while bank %0d holds job %0d (valid %0d)",
+                job,
+                b,
+                bank[b].job.seq,
+                bank[b].valid
+                ));
+          err_job_seen[job]++;
+        end
       end
       if (dep_valid != '0 || tex_wvalid != '0 || mesh_valid != '0) begin
         check(busy, "output beat while not busy");
@@ -804,8 +921,19 @@ module tb_fdb_rd;
           err_injected[0],
           err_injected[1]
           ));
+    for (int j = 0; j < job_count; j++) begin
+      check(err_job_seen[j] == err_job[j], $sformatf(
+            "%s: job %0d error pulses %0d, failed bursts %0d", name, j, err_job_seen[j], err_job[j]
+            ));
+    end
+    check(bursts_in_flight == 0, $sformatf("%s: %0d bursts never delivered", name, bursts_in_flight
+          ));
     $display("rd: %s: %0d jobs, %0d bursts, %0d errors, %0d output beats in %0d cycles", name,
              job_count, bursts, err_injected[0] + err_injected[1], out_beats, cycle - start);
+    $display("rd: %s: peak %0d bursts and %0d IDs in flight", name, peak_bursts, peak_ids);
+    $display(
+        "rd: %s: %0d bursts overtaking, %0d short ahead of full, %0d ID switches, %0d reversed in a row",
+        name, overtakes, short_ahead, id_switches, reversed_run);
     $display("rd: %s: %0d texture bursts at the free limit, %0d cycles of full depth FIFOs", name,
              at_free_limit, dep_full);
     if (mesh_beats_seen != 0) begin
@@ -826,6 +954,14 @@ module tb_fdb_rd;
     return count;
   endfunction
 
+  function automatic void slave_defaults();
+    order          = ORDER_RANDOM;
+    err_knot_pct   = -1;
+    err_multi      = 1'b0;
+    hold_per_mille = 0;
+    hold_max       = 0;
+  endfunction
+
   function automatic void traffic_random();
     lat_min        = 200;
     lat_max        = 600;
@@ -843,6 +979,7 @@ module tb_fdb_rd;
     preload_banks  = 1'b0;
     isp_base[0]    = 16'd0;
     isp_base[1]    = 16'd0;
+    slave_defaults();
   endfunction
 
   function automatic void traffic_open(input int latency_min, input int latency_max);
@@ -862,6 +999,22 @@ module tb_fdb_rd;
     preload_banks  = 1'b1;
     isp_base[0]    = 16'd0;
     isp_base[1]    = 16'd0;
+    slave_defaults();
+  endfunction
+
+  // Order sessions: reads of 200 to 600 cycles, rows ready soon, and narrow
+  // rows with four-beat bursts beside full bursts.
+  function automatic void traffic_order(input order_e response_order);
+    traffic_random();
+    order       = response_order;
+    isp_gap_min = 1;
+    isp_gap_max = 20;
+  endfunction
+
+  function automatic void add_order_jobs();
+    add_job(64, 12);
+    add_job(192, 8);
+    add_job(MAX_WIDTH, 2);
   endfunction
 
   int  seed;
@@ -967,8 +1120,9 @@ module tb_fdb_rd;
     // Mesh jobs between jobs without one, slow knot consumers, errors
     enter_reset();
     traffic_random();
-    err_pct    = 10;
-    mesh_slack = 1;
+    err_pct      = 10;
+    err_knot_pct = 30;
+    mesh_slack   = 1;
     add_mesh_job(256, 8, 1'b1, 128, 6);
     add_mesh_job(64, 96, 1'b1, 64, 96);
     add_mesh_job(128, 6, 1'b0, 128, 6);
@@ -981,6 +1135,75 @@ module tb_fdb_rd;
     check(mesh_beats_seen > 0, "mesh: no knot beats");
     check(at_mesh_limit > 0, "mesh: knot free limit never reached");
     check(mesh_errors() > 0, "mesh: no failed knot burst");
+
+    // Responses in issue order
+    enter_reset();
+    traffic_order(ORDER_IN);
+    add_order_jobs();
+    leave_reset();
+    finish_session("in order", 3000000);
+    check(overtakes == 0, "in order: a burst completed ahead of an earlier one");
+
+    // Responses newest first
+    enter_reset();
+    traffic_order(ORDER_REVERSE);
+    add_order_jobs();
+    leave_reset();
+    finish_session("reversed", 3000000);
+    check(reversed_run >= MIN_REVERSED_RUN, $sformatf(
+          "reversed: longest newest-first run %0d bursts", reversed_run));
+
+    // Beats of every open burst interleaved
+    enter_reset();
+    traffic_order(ORDER_RANDOM);
+    gap_pct = 0;
+    add_order_jobs();
+    leave_reset();
+    finish_session("interleaved", 3000000);
+    check(id_switches > 0 && overtakes > 0, "interleaved: no beats interleaved");
+
+    // Row-end bursts of narrow rows and knot rows returned ahead of full bursts
+    enter_reset();
+    traffic_order(ORDER_SHORT);
+    add_mesh_job(192, 8, 1'b1, 192, 8);
+    add_mesh_job(64, 16, 1'b1, 64, 16);
+    add_mesh_job(64, 8, 1'b0, 64, 8);
+    leave_reset();
+    finish_session("short first", 3000000);
+    check(short_ahead > 0, "short first: no short burst completed ahead of a full one");
+
+    // Error responses on several beats of bursts returned newest first
+    enter_reset();
+    traffic_order(ORDER_REVERSE);
+    err_pct      = 15;
+    err_knot_pct = 75;
+    err_multi    = 1'b1;
+    add_mesh_job(192, 8, 1'b1, 128, 8);
+    add_mesh_job(64, 12, 1'b1, 64, 12);
+    add_mesh_job(MAX_WIDTH, 2, 1'b0, MAX_WIDTH, 2);
+    leave_reset();
+    finish_session("errors reordered", 3000000);
+    check(err_kind[0] > 0 && err_kind[1] > 0 && err_kind[2] > 0, $sformatf(
+          "errors reordered: failed texture, depth and knot bursts %0d %0d %0d",
+          err_kind[0],
+          err_kind[1],
+          err_kind[2]
+          ));
+
+    // Long ARREADY stalls and RVALID gaps
+    enter_reset();
+    traffic_order(ORDER_RANDOM);
+    arready_pct    = 50;
+    gap_pct        = 40;
+    hold_per_mille = 2;
+    hold_max       = 1200;
+    add_order_jobs();
+    leave_reset();
+    finish_session("stalls", 3000000);
+    $display("rd: stalls: longest ARREADY stall %0d cycles, longest RVALID gap %0d cycles",
+             longest_ar_stall, longest_r_gap);
+    check(longest_ar_stall >= LONG_STALL && longest_r_gap >= LONG_STALL,
+          "stalls: no long ARREADY stall or RVALID gap");
 
     // Throughput with short reads, nothing throttled
     enter_reset();

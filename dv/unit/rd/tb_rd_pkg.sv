@@ -7,6 +7,15 @@ package tb_rd_pkg;
   localparam int MAX_JOBS = 8;
   localparam int REF_PLANES = 6;
   localparam int PLANES = 8;  // reference planes, then the meshes of eye 0 and 1
+  localparam int ID_LIMIT = 32;  // reorder slots, ARID 0 to 31
+
+  // Response order of the slave
+  typedef enum int {
+    ORDER_RANDOM,
+    ORDER_IN,
+    ORDER_REVERSE,
+    ORDER_SHORT
+  } order_e;
 
   // ==========================================================================
   // Jobs of the running session
@@ -24,6 +33,21 @@ package tb_rd_pkg;
   // Bursts answered with an error response, by burst address
   bit err_burst[longint];
   int err_injected[2];
+  int err_job[MAX_JOBS];
+  int err_kind[3];  // texture, depth, mesh
+
+  // Beats accepted by the read engine, by burst address
+  int arrived[longint];
+
+  // ==========================================================================
+  // Response order figures
+  // ==========================================================================
+  int overtakes;  // RLAST while an earlier burst is open
+  int short_ahead;  // short RLAST while an earlier full burst is open
+  int id_switches;  // beat of another ID while a burst is open
+  int reversed_run;  // most bursts returned newest first in one batch
+  int longest_ar_stall;
+  int longest_r_gap;
 
   // ==========================================================================
   // Memory contents
@@ -92,6 +116,19 @@ package tb_rd_pkg;
     err_burst.delete();
     err_injected[0] = 0;
     err_injected[1] = 0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      err_job[j] = 0;
+    end
+    for (int k = 0; k < 3; k++) begin
+      err_kind[k] = 0;
+    end
+    arrived.delete();
+    overtakes        = 0;
+    short_ahead      = 0;
+    id_switches      = 0;
+    reversed_run     = 0;
+    longest_ar_stall = 0;
+    longest_r_gap    = 0;
   endfunction
 
 endpackage
