@@ -439,6 +439,23 @@ interface document, including a reset in mid-frame and its rate at full
 speed. The filtered depth ring has a unit test of its own (``make test-zring``,
 four builds) with random stalls and releases against a ring model.
 
+The read engine unit test (``make test-rd``, default and small builds and a
+run in the team simulator) drives the engine from a slave model with reads of
+200 to 600 cycles. Each session returns its bursts in one order: in issue
+order, fully reversed in batches, interleaved beat by beat across IDs, or with
+row-end and knot bursts ahead of full bursts issued earlier. Further sessions
+add error responses on one or several beats of reordered bursts, and long
+ARREADY stalls and RVALID gaps. Every texture, depth and knot beat must reach
+its destination once, in row order, with the memory contents (zeros for a
+failed burst) and only after every beat of its burst has arrived. The slave
+fails an ARID reused before the RLAST of its burst and more than 32 IDs in
+flight. A monitor checks the address rules of the interface document
+(section 2.3) and stable fields while ARVALID waits, and each error pulse must
+come once per failed burst and name the bank that still holds the burst's
+job. Every session logs its peak number of IDs in flight and of bursts in
+flight, counted from the address handshake to the last beat at the
+destination.
+
 3 Targets
 =========
 
@@ -522,6 +539,14 @@ The cover points below must each be hit by the suite.
      - Read engine
    * - Read error on depth and on texture
      - Read engine
+   * - Read responses in issue order, fully reversed, and interleaved beat by beat across IDs
+     - Read engine unit test
+   * - The RLAST of a row-end burst ahead of a full burst issued earlier
+     - Read engine unit test
+   * - Error responses on several beats of reordered bursts, on depth, texture and knot bursts
+     - Read engine unit test
+   * - ARREADY stalls and RVALID gaps of 300 cycles or more
+     - Read engine unit test
    * - Footprints clamped at each frame edge, window drops in luma and in CbCr
      - Reverse warper
    * - Narrow runs of 1 to 4, wide runs, edge runs, whole invalid rows
