@@ -85,6 +85,10 @@ verification.
      - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's retire order and the data of a watched beat, the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, and the reverse warper's row releases. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
+   * - Read engine unit test stricter than the interface on error pulses
+     - The unit test releases a table bank as soon as its own consumers hold every beat of the job, which is earlier than the frame completes in the block. It requires each read error pulse to name a bank that still holds the failed burst's job, so a read engine that pulses after its consumers have taken the last beat of the job would fail the unit test, although the interface document (section 4.3) allows the pulse until the frame completes.
+   * - Read engine unit test reads a signal inside the engine
+     - The count of cycles with a full depth FIFO, and the texture ring session's check that the FIFOs filled, read ``dep_space`` of the read engine by its hierarchical name, so a rebuilt engine must keep that signal or the testbench does not compile.
    * - Gate-level top-level test checks no positions
      - The position monitor binds into the evaluators, which the flat netlist no longer has, so the gate-level scenes (``pnr-gate-general``, ``pnr-gate-band8``, ``pnr-gate-mesh``) run with positions unchecked.
    * - Gate-level general scene dominated by band drops
