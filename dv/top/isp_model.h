@@ -20,6 +20,7 @@ class IspModel {
 public:
   uint32_t skew = 0;                  // reference 1 runs this many cycles behind reference 0
   std::function<bool(int)> may_start;  // gate on the start of a frame of the plan
+  uint64_t orphan_rows = 0;            // row pulses of frames cut by a block reset
 
   IspModel() { plan_reset(); }
 
@@ -51,6 +52,8 @@ public:
           if (!ref.orphan) {
             ref.row_done[ref.frame].push_back(cycle);
             if (ref.started) ref.rows++;
+          } else {
+            orphan_rows++;
           }
           if (++ref.sent == ref.height) {
             ref.in_frame = false;

@@ -3,6 +3,7 @@
 // ============================================================================
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <set>
@@ -29,20 +30,38 @@ public:
 
   void clear() {
     jobs.clear();
+    offsets.clear();
     count.clear();
     written.clear();
+    kept_missing.clear();
+    live = 0;
   }
 
-  void add_job(const Job* job) {
+  // A job runs at its planes' addresses plus OFFSET, so that repeats of one job stay apart.
+  void add_job(const Job* job, uint64_t offset = 0) {
     jobs.push_back(job);
+    offsets.push_back(offset);
     count.emplace_back();
     written.emplace_back();
+    kept_missing.emplace_back();
     for (int p = 0; p < NUM_PLANES; p++) count.back()[p].assign(size_t(job->plane_rows(p)) * job->row_bytes(p), 0);
     for (int k = 0; k < 4; k++) written.back()[k].assign(job->image[6 + k].size(), 0);
   }
 
   int num_jobs() const { return int(jobs.size()); }
+  int first_live() const { return live; }
   const Job* job(int slot) const { return jobs[slot]; }
+
+  // Retires the oldest live slot. Its byte maps are dropped and only its counts of bytes not
+  // accessed exactly once are kept, so that long runs look up an address among a few slots.
+  void retire() {
+    for (int p = 0; p < NUM_PLANES; p++) {
+      kept_missing[live][p] = missing(live, p, p + 1);
+      std::vector<uint8_t>().swap(count[live][p]);
+    }
+    for (auto& plane : written[live]) std::vector<uint8_t>().swap(plane);
+    live++;
+  }
 
   // Attributes one read byte: the earliest job covering the address that has not read it yet.
   bool read_byte(uint64_t addr, ByteOwner& owner, uint8_t& data) {
@@ -77,8 +96,13 @@ public:
   // Bytes of a job's planes not accessed exactly once
   size_t missing(int slot, int first_plane, int end_plane) const {
     size_t n = 0;
-    for (int p = first_plane; p < end_plane; p++)
+    for (int p = first_plane; p < end_plane; p++) {
+      if (slot < live) {
+        n += kept_missing[slot][p];
+        continue;
+      }
       for (uint8_t c : count[slot][p]) n += (c != 1);
+    }
     return n;
   }
 
@@ -86,19 +110,23 @@ public:
 
 private:
   std::vector<const Job*> jobs;
+  std::vector<uint64_t> offsets;
   std::vector<std::array<std::vector<uint8_t>, NUM_PLANES>> count;
   std::vector<std::array<std::vector<uint8_t>, 4>> written;
+  std::vector<std::array<size_t, NUM_PLANES>> kept_missing;
+  int live = 0;  // slots below are retired
 
   // Eye planes for writes, reference and mesh planes for reads
   bool locate(uint64_t addr, bool eye, ByteOwner& owner) const {
     ByteOwner last;
-    for (int slot = 0; slot < int(jobs.size()); slot++) {
+    for (int slot = live; slot < int(jobs.size()); slot++) {
       const Job* j = jobs[slot];
       for (int p = 0; p < NUM_PLANES; p++) {
         if (plane_is_eye(p) != eye) continue;
         const PlaneDesc& d = j->plane[p];
-        if (addr < d.addr || d.stride == 0) continue;
-        uint64_t offset = addr - d.addr;
+        const uint64_t base = d.addr + offsets[slot];
+        if (addr < base || d.stride == 0) continue;
+        uint64_t offset = addr - base;
         uint64_t row = offset / d.stride;
         uint64_t column = offset % d.stride;
         if (row >= uint64_t(j->plane_rows(p)) || column >= uint64_t(j->row_bytes(p))) continue;

@@ -101,13 +101,13 @@ void PosMonitor::check_exact(int index, int row_y, const Job& job, const uint32_
 // taking the oldest one whose frame still lacks rows on this evaluator.
 int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distance) {
   std::vector<double> distance(tracker->num_jobs());
-  for (int slot = 0; slot < tracker->num_jobs(); slot++) {
+  for (int slot = tracker->first_live(); slot < tracker->num_jobs(); slot++) {
     const Job* job = tracker->job(slot);
     distance[slot] = map_distance(seen, job->map[index], job->width, job->height, code_max);
     best_distance = std::min(best_distance, distance[slot]);
   }
   int best = -1;
-  for (int slot = 0; slot < tracker->num_jobs(); slot++) {
+  for (int slot = tracker->first_live(); slot < tracker->num_jobs(); slot++) {
     if (distance[slot] > best_distance + 1e-9) continue;
     if (best < 0) best = slot;
     const auto& counts = announced[index];
@@ -140,6 +140,11 @@ void PosMonitor::check_row_count(int index, int slot) {
     std::snprintf(detail, sizeof(detail), ", row %d never announced", missing);
   TB_ERROR("evaluator %d job %d: %llu row announcements in a %d-row frame%s", index, slot,
            (unsigned long long)total, height, detail);
+}
+
+void PosMonitor::release(int slot) {
+  for (auto& counts : announced)
+    if (slot < int(counts.size())) std::vector<uint16_t>().swap(counts[slot]);
 }
 
 void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapFormat& format) {

@@ -42,6 +42,7 @@ public:
   void row(int index, int row_y, const uint32_t* map_words, const MapFormat& format);
   void position(int index, bool ok, int32_t u, int32_t v, int x, int y, int code);
   void check_row_count(int index, int slot);
+  void release(int slot);  // drops the row counts of a retired slot
 
 private:
   struct Announced {

@@ -43,6 +43,7 @@ enum : uint32_t {
   REG_ISP0 = 0x050,
   REG_BUILD_MESH = 0x058,
   REG_ISP_FRAME = 0x218,
+  REG_PLANE0 = 0x220,
   REG_PLANE10 = 0x2C0,
   REG_OUT_SIZE = 0x2E0,
   REG_MESH = 0x2E4,
@@ -63,6 +64,7 @@ struct Options {
   std::string expect_dir;
   std::string prepare_dir;
   int jobs = 0;
+  int frames = 0;  // frames of the plan, taking the case's jobs in turn
   uint64_t seed = 1;
   uint64_t max_cycles = 20000000;
   uint64_t stall_limit = 400000;
@@ -75,6 +77,10 @@ struct Options {
   uint32_t late_pace = 0;
   std::vector<BurstKey> read_errors, write_errors;
   int64_t reset_after_reads = -1;
+  int reset_in_frame = -1;
+  uint64_t wrap_rows = 0, wrap_knot_rows = 0;  // moduli of the running row and knot row numbers
+  int wrap_margin = 0;                          // frames past the wraps
+  bool reset_between_wraps = false;
   bool check_latency = false;
   bool check_frame_time = false;
   bool expect_identity = false;
@@ -125,6 +131,19 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--rd-err") o.read_errors.push_back(parse_burst(next()));
     else if (a == "--wr-err") o.write_errors.push_back(parse_burst(next()));
     else if (a == "--reset-after-reads") o.reset_after_reads = std::atoll(next());
+    else if (a == "--frames") o.frames = std::atoi(next());
+    else if (a == "--reset-in-frame") o.reset_in_frame = std::atoi(next());
+    else if (a == "--wrap") {
+      unsigned long long rows = 0, knots = 0;
+      const char* text = next();
+      if (std::sscanf(text, "%llu:%llu", &rows, &knots) < 1 || !rows) {
+        std::fprintf(stderr, "--wrap needs ROWS or ROWS:KNOT_ROWS, got %s\n", text);
+        std::exit(2);
+      }
+      o.wrap_rows = rows;
+      o.wrap_knot_rows = knots;
+    } else if (a == "--wrap-margin") o.wrap_margin = std::atoi(next());
+    else if (a == "--reset-between-wraps") o.reset_between_wraps = true;
     else if (a == "--check-latency") o.check_latency = true;
     else if (a == "--check-frame-time") o.check_frame_time = true;
     else if (a == "--expect-identity") o.expect_identity = true;
@@ -165,7 +184,97 @@ static Options parse_options(int argc, char** argv) {
     std::fprintf(stderr, "no job0.txt in %s\n", o.case_dir.c_str());
     std::exit(2);
   }
+  if (o.reset_in_frame >= 0 && o.reset_after_reads >= 0) {
+    std::fprintf(stderr, "--reset-in-frame and --reset-after-reads exclude each other\n");
+    std::exit(2);
+  }
+  if (o.reset_between_wraps && (!o.wrap_rows || o.reset_in_frame >= 0 || o.reset_after_reads >= 0)) {
+    std::fprintf(stderr, "--reset-between-wraps needs --wrap and no other reset option\n");
+    std::exit(2);
+  }
   return o;
+}
+
+// ----------------------------------------------------------------------------
+// Frame plan
+// ----------------------------------------------------------------------------
+// Slots are numbered by the 16-bit job sequence, so a plan stays well inside it.
+constexpr int PLAN_FRAMES_MAX = 16384;
+constexpr uint64_t AXI_ADDRESS_END = uint64_t(1) << 40;
+
+// Frames taken in turn from the case until the running rows pass ROWS and the running knot rows
+// pass KNOT_ROWS, or 0 if the plan would exceed PLAN_FRAMES_MAX
+static int frames_to_pass(const std::vector<Job>& jobs, uint64_t rows, uint64_t knot_rows) {
+  uint64_t seen_rows = 0, seen_knots = 0;
+  int frames = 0;
+  while (seen_rows < rows || seen_knots < knot_rows) {
+    if (frames == PLAN_FRAMES_MAX) return 0;
+    const Job& job = jobs[size_t(frames) % jobs.size()];
+    seen_rows += uint64_t(job.height);
+    seen_knots += job.mesh_en ? uint64_t(job.knot_rows) : 0;
+    frames++;
+  }
+  return frames;
+}
+
+// Sets the frames of the plan and the frame of the reset from the wrap options
+static bool plan_frames(Options& o, const std::vector<Job>& jobs) {
+  if (o.wrap_rows) {
+    bool mesh = false;
+    for (const Job& job : jobs) mesh |= job.mesh_en;
+    if (o.wrap_knot_rows && !mesh) {
+      std::fprintf(stderr, "--wrap names knot rows, but no job of the case enables the mesh\n");
+      return false;
+    }
+    const uint64_t wraps = o.reset_between_wraps ? 1 : 2;
+    int frames = frames_to_pass(jobs, wraps * o.wrap_rows, wraps * o.wrap_knot_rows);
+    if (!frames) {
+      std::fprintf(stderr, "passing %llu running rows and %llu knot rows takes more than %d frames\n",
+                   (unsigned long long)(wraps * o.wrap_rows), (unsigned long long)(wraps * o.wrap_knot_rows),
+                   PLAN_FRAMES_MAX);
+      return false;
+    }
+    frames += o.wrap_margin;
+    // The reset comes in the frame after the first wraps, and the plan then runs again from its start.
+    if (o.reset_between_wraps) o.reset_in_frame = frames++;
+    o.frames = frames;
+  }
+  if (o.frames == 0) o.frames = o.jobs;
+  if (o.frames < 1 || o.frames > PLAN_FRAMES_MAX) {
+    std::fprintf(stderr, "a plan of %d frames is outside 1 to %d\n", o.frames, PLAN_FRAMES_MAX);
+    return false;
+  }
+  if (o.reset_in_frame >= o.frames) {
+    std::fprintf(stderr, "--reset-in-frame %d lies beyond the %d frames of the plan\n", o.reset_in_frame, o.frames);
+    return false;
+  }
+  return true;
+}
+
+// Address range of the case's planes in whole MiB. Each repeat of the case is moved by it, so
+// that every byte of the plan has an address of its own.
+static uint64_t address_span(const std::vector<Job>& jobs, uint64_t& end) {
+  const uint64_t mib = uint64_t(1) << 20;
+  uint64_t low = UINT64_MAX;
+  end = 0;
+  for (const Job& job : jobs)
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (!job.plane[p].stride) continue;
+      low = std::min(low, job.plane[p].addr);
+      end = std::max(end, job.plane[p].addr + uint64_t(job.plane[p].stride) * uint64_t(job.plane_rows(p)));
+    }
+  return low < end ? (end - low + mib - 1) / mib * mib : mib;
+}
+
+// A plane address register of a repeated job, moved by the repeat's offset
+static uint32_t moved_register(const Job& job, uint32_t reg, uint32_t value, uint64_t offset) {
+  if (!offset || reg < REG_PLANE0 || reg >= REG_PLANE0 + 0x10 * NUM_PLANES) return value;
+  const uint64_t addr = job.plane[(reg - REG_PLANE0) / 0x10].addr + offset;
+  switch ((reg - REG_PLANE0) % 0x10) {
+    case 0: return uint32_t(addr & 0xFFFFFFFFu);
+    case 4: return uint32_t(addr >> 32) & 0xFF;
+    default: return value;
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -223,8 +332,10 @@ static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
 // ----------------------------------------------------------------------------
 class Harness {
 public:
-  Harness(const Options& options, std::vector<Job>& jobs, VerilatedContext* context)
-      : opt(options), jobs(jobs), context(context), random(options.seed), mem(tracker, random), csr(random) {
+  Harness(const Options& options, std::vector<Job>& jobs, uint64_t repeat_span, VerilatedContext* context)
+      : opt(options), jobs(jobs), repeat_span(repeat_span), context(context), random(options.seed),
+        mem(tracker, random), csr(random) {
+    for (int k = 0; k < opt.frames; k++) plan.push_back(&jobs[size_t(k) % jobs.size()]);
     context->fatalOnError(false);
     top = std::make_unique<Vfdb_top>(context);
     mem.read_errors.insert(opt.read_errors.begin(), opt.read_errors.end());
@@ -251,6 +362,8 @@ private:
 
   const Options& opt;
   std::vector<Job>& jobs;
+  std::vector<const Job*> plan;  // per slot
+  uint64_t repeat_span;
   VerilatedContext* context;
   std::unique_ptr<Vfdb_top> top;
   BuildParams build;
@@ -290,6 +403,10 @@ private:
   uint32_t cnt_band = 0, cnt_win = 0;  // as read at the end
   uint64_t model_ztests = 0;           // of the jobs pushed, from the model
 
+  // running rows and knot rows of the frames done, since the reset and before it
+  uint64_t running_rows = 0, running_knot_rows = 0;
+  uint64_t rows_before_reset = 0, knot_rows_before_reset = 0;
+
   // output grid
   bool mesh_case = false;        // some job names the mesh registers, which are then checked
   bool mesh_ahead_late[2] = {false, false};
@@ -309,6 +426,10 @@ private:
   void compare_frame(int slot);
   bool frame_gate(int frame);
   bool reads_complete(int slot) const { return tracker.missing(slot, 0, NUM_REF_PLANES) == 0; }
+  uint64_t slot_offset(int slot) const { return uint64_t(slot) / jobs.size() * repeat_span; }
+  bool reset_due() const;
+  void retire_slot();
+  void check_wraps();
   void plan_isp();
   uint32_t job_seq(int slot) const { return uint32_t(slot) & 0xFFFF; }
   void summary();
@@ -325,12 +446,12 @@ void Harness::plan_isp() {
   if (opt.isp_mode == "paced") pace = uint32_t(std::lround(row_time));
   else if (opt.isp_mode == "burst") pace = 1;
   else pace = uint32_t(std::strtoul(opt.isp_mode.c_str(), nullptr, 0));
-  latency_target.assign(jobs.size(), false);
-  behind.assign(jobs.size(), false);
-  for (int j = 0; j < int(jobs.size()); j++) {
-    behind[j] = jobs[j].mesh_pace[0] || jobs[j].mesh_pace[1] || (j > 0 && behind[j - 1]);
+  latency_target.assign(plan.size(), false);
+  behind.assign(plan.size(), false);
+  for (int j = 0; j < int(plan.size()); j++) {
+    behind[j] = plan[j]->mesh_pace[0] || plan[j]->mesh_pace[1] || (j > 0 && behind[j - 1]);
     IspFrame f;
-    f.height = jobs[j].height;
+    f.height = plan[j]->height;
     f.pace = (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_pace : pace;
     f.delay = j == 0 ? opt.isp_delay : (opt.late_from >= 0 && j >= opt.late_from) ? opt.late_delay : opt.isp_gap;
     isp.add_frame(f);
@@ -367,6 +488,9 @@ void Harness::start_reset(int cycles) {
   mem.stats = MemStats();
   csr.reset();
   tracker.clear();
+  rows_before_reset += running_rows;
+  knot_rows_before_reset += running_knot_rows;
+  running_rows = running_knot_rows = 0;
   pos_monitor().reset();
   isp.block_reset();
   plan_isp();
@@ -376,6 +500,15 @@ void Harness::start_reset(int cycles) {
   push_cycles.clear();
   csr_bvalid_last = false;
   eye_seen = false;
+}
+
+// The reset comes after a number of read bursts, or while eye 0 of the chosen frame has written some
+// but not all of its rows.
+bool Harness::reset_due() const {
+  if (opt.reset_after_reads >= 0) return int64_t(mem.stats.read_bursts) >= opt.reset_after_reads;
+  const int slot = opt.reset_in_frame;
+  if (slot < 0 || done != slot || !eye_seen || slot >= pushed) return false;
+  return eye_seq[0] == job_seq(slot) && eye_rows[0] > 0 && int(eye_rows[0]) < plan[slot]->out_height;
 }
 
 void Harness::check_reset_outputs() {
@@ -588,6 +721,8 @@ void Harness::frame_done() {
     TB_INFO("frame %d done", slot);
   }
   done_cycles.push_back(cycle);
+  running_rows += uint64_t(tracker.job(slot)->height);
+  running_knot_rows += tracker.job(slot)->mesh_en ? uint64_t(tracker.job(slot)->knot_rows) : 0;
 
   for (int e = 0; e < 2; e++) {
     uint32_t rows = (uint32_t(top->o_eye_rows) >> (16 * e)) & 0xFFFF;
@@ -598,6 +733,17 @@ void Harness::frame_done() {
       TB_ERROR("frame %d done while eye %d reports seq 0x%04x rows %u", slot, e, seq, rows);
   }
   compare_frame(slot);
+
+  // Two frames on, no access can belong to a slot any more.
+  while (tracker.first_live() + 2 <= slot) retire_slot();
+}
+
+void Harness::retire_slot() {
+  const int slot = tracker.first_live();
+  for (int i = 0; i < NUM_EVALUATORS; i++)
+    if ((opt.pos_mask >> i) & 1) pos_monitor().check_row_count(i, slot);
+  pos_monitor().release(slot);
+  tracker.retire();
 }
 
 void Harness::compare_frame(int slot) {
@@ -721,9 +867,10 @@ void Harness::idle_poll(uint32_t status, Phase next) {
 
 void Harness::push_job() {
   int slot = pushed;
-  const Job& job = jobs[slot];
+  const Job& job = *plan[slot];
+  const uint64_t offset = slot_offset(slot);
   busy_sequence = true;
-  csr.read(REG_STATUS, [this, slot, &job](uint32_t status, uint32_t) {
+  csr.read(REG_STATUS, [this, slot, &job, offset](uint32_t status, uint32_t) {
     if ((status & 7) >= 4) {
       busy_sequence = false;
       return;
@@ -731,7 +878,7 @@ void Harness::push_job() {
     // With the mesh disabled the block must ignore OUT_SIZE and the mesh planes, so they may hold
     // values that a push with the mesh enabled would refuse.
     for (auto& reg : job.registers) {
-      uint32_t value = reg.second;
+      uint32_t value = moved_register(job, reg.first, reg.second, offset);
       if (opt.garbage_out_size && job.mesh_keys && !job.mesh_en) {
         if (reg.first == REG_OUT_SIZE) value = random.range(0, 0xFFFFFFFFu) | 0x00010001u;
         if (reg.first >= REG_PLANE10 && reg.first < REG_OUT_SIZE) value = random.range(1, 0xFFFF) | 0x8u;
@@ -739,7 +886,7 @@ void Harness::push_job() {
       csr.write(reg.first, value);
     }
     csr.write(REG_ISP_FRAME, (uint32_t(slot) << 16) | uint32_t(slot));
-    tracker.add_job(&job);
+    tracker.add_job(&job, offset);
     pushed++;
     csr.write(REG_CTRL, CTRL_PUSH, [this, slot](uint32_t, uint32_t) {
       if (int(push_cycles.size()) <= slot) push_cycles.resize(slot + 1, 0);
@@ -788,12 +935,12 @@ void Harness::sequence() {
     read_done_info();
     return;
   }
-  if (pushed < int(jobs.size())) {
+  if (pushed < int(plan.size())) {
     bool gate = opt.late_from < 0 || pushed < opt.late_from || frame_gate(pushed);
     if (gate) push_job();
     return;
   }
-  if (done == int(jobs.size()) && done_checked == done) {
+  if (done == int(plan.size()) && done_checked == done) {
     busy_sequence = true;
     csr.read(REG_STATUS, [this](uint32_t status, uint32_t) { idle_poll(status, Phase::Final); });
   }
@@ -865,11 +1012,11 @@ void Harness::final_checks() {
 // ----------------------------------------------------------------------------
 int Harness::run() {
   plan_isp();
-  for (int j = 0; opt.check_latency && j < int(jobs.size()); j++)
+  for (int j = 0; opt.check_latency && j < int(plan.size()); j++)
     if (!latency_target[j])
       TB_INFO("job %d: latency measured, not checked, as its ISP rows come faster than one per %.1f cycles", j,
               row_time);
-    else if ((jobs[j].mesh_pace[0] || jobs[j].mesh_pace[1]) && !opt.pace_targets)
+    else if ((plan[j]->mesh_pace[0] || plan[j]->mesh_pace[1]) && !opt.pace_targets)
       TB_INFO("job %d: latency measured, not checked, as its mesh falls behind the forward path", j);
     else if (behind[j] && !opt.pace_targets)
       TB_INFO("job %d: latency measured, not checked, as an earlier job fell behind the forward path", j);
@@ -879,11 +1026,10 @@ int Harness::run() {
     tick();
     if (phase == Phase::Run) sequence();
 
-    if (opt.reset_after_reads >= 0 && !reset_done_once && phase == Phase::Run &&
-        int64_t(mem.stats.read_bursts) >= opt.reset_after_reads) {
+    if (!reset_done_once && phase == Phase::Run && reset_due()) {
       reset_done_once = true;
-      TB_INFO("reset in mid-traffic: %d jobs pushed, %llu reads and %llu writes issued, %d reads outstanding", pushed,
-              (unsigned long long)mem.stats.read_bursts, (unsigned long long)mem.stats.write_bursts,
+      TB_INFO("reset in mid-traffic: %d jobs pushed, %d done, %llu reads and %llu writes issued, %d reads outstanding",
+              pushed, done, (unsigned long long)mem.stats.read_bursts, (unsigned long long)mem.stats.write_bursts,
               mem.reads_outstanding());
       start_reset(int(random.range(3, 12)));
       last_progress = cycle;
@@ -914,7 +1060,7 @@ int Harness::run() {
     if (missing) TB_ERROR("job %d: %zu mesh bytes not read exactly once", slot, missing);
   }
   if (opt.check_mesh_ahead) {
-    if (!jobs[0].mesh_en) TB_ERROR("--check-mesh-ahead needs a first job with the mesh enabled");
+    if (!plan[0]->mesh_en) TB_ERROR("--check-mesh-ahead needs a first job with the mesh enabled");
     else if (mesh_ahead_bursts == 0) TB_ERROR("job 0: no read of knot row 0 or 1 seen");
     for (int e = 0; e < 2; e++)
       if (mesh_ahead_late[e])
@@ -924,14 +1070,32 @@ int Harness::run() {
     if (!((opt.pos_mask >> i) & 1)) continue;
     if (pos_monitor().stats[i].checked == 0)
       TB_ERROR("evaluator %d reported no position (monitor not bound or evaluator idle)", i);
-    for (int slot = 0; slot < done; slot++) pos_monitor().check_row_count(i, slot);
+    for (int slot = tracker.first_live(); slot < done; slot++) pos_monitor().check_row_count(i, slot);
   }
-  if (opt.reset_after_reads >= 0 && !reset_done_once) TB_ERROR("the mid-traffic reset never happened");
+  if ((opt.reset_after_reads >= 0 || opt.reset_in_frame >= 0) && !reset_done_once)
+    TB_ERROR("the mid-traffic reset never happened");
+  check_wraps();
   if (opt.expect_rotation && !pos_monitor().zero_increment_maps)
     TB_ERROR("no evaluator ran a map between cameras that share a centre");
   if (opt.expect_identity && !pos_monitor().identity_maps) TB_ERROR("no evaluator ran a map between identical cameras");
   summary();
   return Log::get().errors ? 1 : 0;
+}
+
+// Each phase, before and after the reset, must carry the running numbers past their wraps.
+void Harness::check_wraps() {
+  if (!opt.wrap_rows) return;
+  const uint64_t wraps = opt.reset_between_wraps ? 1 : 2;
+  auto check = [](const char* what, const char* when, uint64_t seen, uint64_t needed) {
+    if (seen < needed)
+      TB_ERROR("%s %s: %llu, short of the %llu that wrap the numbers", what, when, (unsigned long long)seen,
+               (unsigned long long)needed);
+  };
+  check("running rows", "since the reset", running_rows, wraps * opt.wrap_rows);
+  check("running knot rows", "since the reset", running_knot_rows, wraps * opt.wrap_knot_rows);
+  if (!opt.reset_between_wraps) return;
+  check("running rows", "before the reset", rows_before_reset, opt.wrap_rows);
+  check("running knot rows", "before the reset", knot_rows_before_reset, opt.wrap_knot_rows);
 }
 
 void Harness::summary() {
@@ -954,6 +1118,8 @@ void Harness::summary() {
                 "cnt_band %u\ncnt_win %u\nmodel_ztests %llu\nmesh_bursts %llu\nmesh_read_errors %llu\n"
                 "cover_mesh_outside_pixels %llu\ncover_mesh_drops %llu\ncover_mesh_ring_limit_rows %llu\n"
                 "cover_mesh_pace_frames %llu\ncover_mesh_read_errors %llu\ncover_mesh_smaller_frames %llu\n"
+                "frames_planned %zu\nrunning_rows_before_reset %llu\nrunning_rows_since_reset %llu\n"
+                "running_knot_rows_before_reset %llu\nrunning_knot_rows_since_reset %llu\nisp_rows_ignored %llu\n"
                 "errors %d\n",
                 (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
                 double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
@@ -966,7 +1132,10 @@ void Harness::summary() {
                 (unsigned long long)mem.stats.mesh_bursts,
                 (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_outside,
                 (unsigned long long)cover_drops, (unsigned long long)cover_ring_limit, (unsigned long long)cover_pace,
-                (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_smaller, Log::get().errors);
+                (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_smaller, plan.size(),
+                (unsigned long long)rows_before_reset, (unsigned long long)running_rows,
+                (unsigned long long)knot_rows_before_reset, (unsigned long long)running_knot_rows,
+                (unsigned long long)isp.orphan_rows, Log::get().errors);
   std::fputs(text, stdout);
   if (!opt.report.empty()) {
     std::ofstream out(opt.report);
@@ -986,10 +1155,22 @@ int main(int argc, char** argv) {
   for (int j = 0; j < opt.jobs; j++)
     if (!load_job(opt.case_dir, opt.expect_dir, j, jobs[j], !prepare)) return 1;
   if (prepare) return prepare_error_case(opt, jobs);
+  if (!plan_frames(opt, jobs)) return 2;
+  uint64_t end = 0;
+  const uint64_t span = address_span(jobs, end);
+  const uint64_t repeats = uint64_t(opt.frames - 1) / jobs.size();
+  if (repeats * span + end > AXI_ADDRESS_END) {
+    std::fprintf(stderr, "%d frames of this case do not fit the 40-bit address space\n", opt.frames);
+    return 2;
+  }
+  if (opt.frames != opt.jobs)
+    TB_INFO("plan of %d frames from the case's %d jobs%s", opt.frames, opt.jobs,
+            opt.reset_in_frame >= 0 ? ", with a reset in mid-frame" : "");
+  if (opt.reset_in_frame >= 0) TB_INFO("reset planned in frame %d", opt.reset_in_frame);
 
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  Harness harness(opt, jobs, context.get());
+  Harness harness(opt, jobs, span, context.get());
   int rc = harness.run();
 #if VM_COVERAGE
   if (!opt.coverage.empty()) context->coveragep()->write(opt.coverage.c_str());
