@@ -91,5 +91,11 @@ verification.
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Hold buffers on paths from the block ports
      - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
+   * - The wrap tests do not wrap on the RTL of release 1.1
+     - ROW_BITS is 32 and the running knot rows have no width of their own, so ``test-top-wrap8``, ``test-top-wrap8-mesh`` and ``test-top-wrap-default`` run six frames each without a wrap (verification plan, section 2.4), and no test reaches a comparison of running numbers across a wrap. The tests wrap once ROW_BITS is 14 bits or less, and the knot rows once WRAP_KNOT_PARAM in ``dv/top/wrap.mk`` names their own width.
+   * - Wrap tests count luma rows
+     - Each phase of a plan passes 2^ROW_BITS luma rows. A running number of CbCr rows as wide as ROW_BITS would advance by H/2 a frame, so it would not wrap in either phase of ``test-top-wrap8`` and would wrap only once in ``test-top-wrap-default``.
+   * - Run time of the wrap tests
+     - With ROW_BITS at 13 each wrap test runs about 1.5 million cycles, and their harnesses took 487, 485 and 324 s of CPU on a loaded machine (verification plan, section 2.4), against about 2 minutes aimed at per test. At that width the three would add about 22 minutes of CPU, or about 11 minutes on the two cores of a CI run.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.

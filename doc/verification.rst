@@ -39,7 +39,7 @@ per-change suite.
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3 and the tests of section 10)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4 and the tests of section 10)
    * - ``test-top-random``
      - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``measure-full``
@@ -439,6 +439,101 @@ interface document, including a reset in mid-frame and its rate at full
 speed. The filtered depth ring has a unit test of its own (``make test-zring``,
 four builds) with random stalls and releases against a ring model.
 
+2.4 Wrap of the running numbers
+-------------------------------
+
+The rows of the rings, the releases of the reverse warpers and the knot rows
+of the mesh units carry running numbers that continue across frames, and
+every comparison of them must be modular. A comparison that is not fails only
+after the numbers wrap. The wrap tests (``dv/top/wrap.mk``) therefore repeat
+one small case until each number has passed its wrap. Make reads the widths
+as the plain integer literals of ROW_BITS (rows and releases) and of the
+parameter named in WRAP_KNOT_PARAM (knot rows) in ``rtl/common/fdb_pkg.sv``,
+and a missing or unparsable literal fails the test. The harness takes the
+jobs of the case in turn until the rows of the frames reach twice 2^ROW_BITS
+and the knot rows of the mesh frames twice 2^(knot row width), and adds eight
+frames (256 rows) beyond. It moves each repeat of the case to addresses of its
+own and compares every frame with the model, with the byte maps, position
+checks and Y-PSNR margin of any other test.
+
+Where a test resets the block, one wrap and the margin are passed before the
+reset, which comes while eye 0 of the next frame has written some but not all
+of its rows. The plan then starts again from its first job and must pass the
+wrap once more, and the harness fails a run whose frames fall short of a wrap
+in either phase. The ISP delivers one row every 88 cycles,
+which is slower than the block, so it is in mid-frame at the reset. Its
+remaining row pulses come before the first frame start after the reset and
+must be ignored (interface document, section 5). The test fails unless there
+are some. A register access is made in the first cycle after the reset, and
+every frame after it must equal the model's frame for its job.
+
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Case
+     - Reset
+   * - wrap8
+     - b8d8
+     - The three poses of the multiframe scene, 64 × 32, ISP at 88 cycles a row
+     - In mid-frame between the wraps
+   * - wrap8-mesh
+     - b8d8
+     - The same poses through identity meshes, 64 × 32, ISP at 88 cycles a row. The knot rows wrap as well
+     - In mid-frame between the wraps
+   * - wrap-default
+     - default
+     - The three poses of the multiframe scene, 64 × 32, every reference row ready at once
+     - None
+
+The counters and ERR_FLAGS are compared with the model at the end of the
+run, so they cover the frames after the reset, and the flags of every frame
+are compared through its DONE_INFO entry.
+
+A width above 14 bits would take too long to wrap, so a test then runs six
+frames without a wrap, with the reset in frame 3, and says so. The RTL of
+release 1.1 keeps ROW_BITS at 32 and has no separate width for the knot rows,
+so WRAP_KNOT_PARAM names ROW_BITS and the three tests run this way on it. Each
+then takes about 10 s of CPU with its render and model run (``make
+test-top-wrap8`` 10.6 s, ``test-top-wrap8-mesh`` 9.6 s, ``test-top-wrap-default``
+6.8 s).
+
+The cost of a wrap was measured by running the harness of each test alone on
+the same RTL with the options that make gives it at ROW_BITS 13 (``--wrap
+8192`` with the margin, and 256 knot rows for the mesh test). The numbers do
+not wrap there, but the frames and cycles are those of a wrapping run. Every
+frame passed. The runs shared a machine of eight cores with a load of 15 to
+20, which inflates both times. The b8d8 harness carries the coverage counters
+of ``make test`` and the default harness does not. The figures are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames compared
+     - Cycles
+     - CPU (s)
+     - Wall (s)
+   * - wrap8
+     - 529 (264 before the reset)
+     - 1,496,361
+     - 487
+     - 990
+   * - wrap8-mesh
+     - 529 (264 before the reset)
+     - 1,496,435
+     - 485
+     - 991
+   * - wrap-default
+     - 520
+     - 1,512,271
+     - 324
+     - 446
+
 3 Targets
 =========
 
@@ -479,7 +574,7 @@ Every corner case of the requirements has a directed test.
    * - A pose change queued while the previous frame drains, with reference rows late
      - ``test-top-posechange``: the second job is pushed while the first drains and its ISP rows arrive late
    * - Reset of the block in mid-traffic and an access in the first cycle after reset
-     - Every unit test with handshakes, and ``test-top-reset``
+     - Every unit test with handshakes, ``test-top-reset``, and ``test-top-wrap8`` and ``test-top-wrap8-mesh`` between two wraps of the running numbers (section 2.4)
 
 5 Invariants
 ============
@@ -721,8 +816,8 @@ in simulation.
 ==================
 
 The top-level tests run on the five builds below, which span MAX_WIDTH 256 to
-2048, BAND 8 to 32 and DEPTH_BITS 8 to 12. Every frame uses the full width of
-its build. In the per-change suite the default build runs 2048 × 128 frames,
+2048, BAND 8 to 32 and DEPTH_BITS 8 to 12. Frames use the full width of
+their build, except where a test names a narrower frame. In the per-change suite the default build runs 2048 × 128 frames,
 the layout build 512 × 256 and the middle build 1024 × 256, and band-edge
 frames are 128 rows high. ``test-top-layout-tall`` runs two 128 × 2048
 frames, the largest height, at the layout build. ``make measure-full`` runs
@@ -745,7 +840,7 @@ two full 2048 × 2048 frames at the default build.
      - 256
      - 8
      - 8
-     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8
+     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8, wrap8, wrap8-mesh
    * - middle
      - 1024
      - 16
@@ -760,7 +855,7 @@ two full 2048 × 2048 frames at the default build.
      - 2048
      - 32
      - 12
-     - default-latency, default-throughput, default-bandedge, default-fullpose, full-latency and full-throughput (``make measure-full``)
+     - default-latency, default-throughput, default-bandedge, default-fullpose, wrap-default, full-latency and full-throughput (``make measure-full``)
 
 The general and multiframe scenes are drawn for these builds with a focal
 length of half the width, and at least 64 pixels, the smallest that a push
