@@ -92,7 +92,7 @@ verification.
    * - Hold buffers on paths from the block ports
      - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
    * - The wrap tests do not wrap on the RTL of release 1.1
-     - ROW_BITS is 32 and the running knot rows have no width of their own, so ``test-top-wrap8``, ``test-top-wrap8-mesh`` and ``test-top-wrap-default`` run six frames each without a wrap (verification plan, section 2.4), and no test reaches a comparison of running numbers across a wrap. The tests wrap once ROW_BITS is 14 bits or less, and the knot rows once WRAP_KNOT_PARAM in ``dv/top/wrap.mk`` names their own width.
+     - ROW_BITS is 32 and the running knot rows have no width of their own, so ``test-top-wrap8``, ``test-top-wrap8-mesh`` and ``test-top-wrap-default`` run six frames each without a wrap (verification plan, section 2.4), and no test reaches a comparison of running numbers across a wrap. The tests wrap once ROW_BITS is 14 bits or less, and the knot rows once WRAP_KNOT_PARAM in ``dv/top/wrap.mk`` names their own width of 10 bits or less.
    * - Wrap tests count luma rows
      - Each phase of a plan passes 2^ROW_BITS luma rows. A running number of CbCr rows as wide as ROW_BITS would advance by H/2 a frame, so it would not wrap in either phase of ``test-top-wrap8`` and would wrap only once in ``test-top-wrap-default``.
    * - Run time of the wrap tests

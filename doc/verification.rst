@@ -493,8 +493,9 @@ The counters and ERR_FLAGS are compared with the model at the end of the
 run, so they cover the frames after the reset, and the flags of every frame
 are compared through its DONE_INFO entry.
 
-A width above 14 bits would take too long to wrap, so a test then runs six
-frames without a wrap, with the reset in frame 3, and says so. The RTL of
+A row width above 14 bits, or a knot row width above 10 bits, would take too
+long to wrap, because a frame of 32 rows has only two knot rows. A test then
+runs six frames without a wrap, with the reset in frame 3, and says so. The RTL of
 release 1.1 keeps ROW_BITS at 32 and has no separate width for the knot rows,
 so WRAP_KNOT_PARAM names ROW_BITS and the three tests run this way on it. Each
 then takes about 10 s of CPU with its render and model run (``make

@@ -5,22 +5,24 @@
 # The widths of the running row and knot row numbers are the plain integer
 # literals of two parameters of the package. Each test repeats one small case
 # until both numbers pass their wrap, plus WRAP_MARGIN frames. A width above
-# WRAP_BITS_MAX would take too long to wrap, so the test then runs
-# WRAP_SHORT frames, which do not wrap, and says so.
-WRAP_PKG        := $(ROOT)/rtl/common/fdb_pkg.sv
-WRAP_ROW_PARAM  := ROW_BITS
+# WRAP_BITS_MAX, or WRAP_KNOT_BITS_MAX for the knot rows, would take too long
+# to wrap, so the test then runs WRAP_SHORT frames, which do not wrap, and
+# says so. A frame of 32 rows has only two knot rows.
+WRAP_PKG           := $(ROOT)/rtl/common/fdb_pkg.sv
+WRAP_ROW_PARAM     := ROW_BITS
 
 # The knot rows share ROW_BITS until the package gives them a width of their own
-WRAP_KNOT_PARAM := ROW_BITS
+WRAP_KNOT_PARAM    := ROW_BITS
 
-WRAP_BITS_MAX   := 14
-WRAP_MARGIN     := 8
-WRAP_SHORT      := 6
-WRAP_SIZE       := --width 64 --height 32
+WRAP_BITS_MAX      := 14
+WRAP_KNOT_BITS_MAX := 10
+WRAP_MARGIN        := 8
+WRAP_SHORT         := 6
+WRAP_SIZE          := --width 64 --height 32
 
 # At 88 cycles a row the ISP paces the block, so that it is in mid-frame at
 # the reset and its remaining row pulses fall before the first frame start.
-WRAP_PACE       := 88
+WRAP_PACE          := 88
 
 # $(call wrap_bits,PARAMETER) prints the parameter's literal, or nothing
 wrap_bits = sed -n 's/^[[:space:]]*localparam[[:space:]]\{1,\}int[[:space:]]\{1,\}$(1)[[:space:]]*=[[:space:]]*\([0-9]\{1,\}\)[[:space:]]*;.*/\1/p' $(WRAP_PKG)
@@ -30,9 +32,9 @@ wrap_bits = sed -n 's/^[[:space:]]*localparam[[:space:]]\{1,\}int[[:space:]]\{1,
 wrap_plan = rows=$$($(call wrap_bits,$(WRAP_ROW_PARAM))); knots=$$($(call wrap_bits,$(WRAP_KNOT_PARAM))); \
   for pair in "$(WRAP_ROW_PARAM):$$rows" $(if $(2),"$(WRAP_KNOT_PARAM):$$knots"); do case "$${pair\#*:}" in ''|*[!0-9]*) \
     echo "test-top: $(1) FAIL, rtl/common/fdb_pkg.sv has no plain integer literal for $${pair%%:*}"; exit 1;; esac; done; \
-  if [ $$rows -gt $(WRAP_BITS_MAX) ] $(if $(2),|| [ $$knots -gt $(WRAP_BITS_MAX) ]); then \
+  if [ $$rows -gt $(WRAP_BITS_MAX) ] $(if $(2),|| [ $$knots -gt $(WRAP_KNOT_BITS_MAX) ]); then \
     plan="--frames $(WRAP_SHORT) $(if $(3),--reset-in-frame $$(($(WRAP_SHORT) / 2)))"; \
-    echo "test-top: $(1) runs $(WRAP_SHORT) frames without a wrap, because $(WRAP_ROW_PARAM) is $$rows$(if $(2), and $(WRAP_KNOT_PARAM) is $$knots), above $(WRAP_BITS_MAX)"; \
+    echo "test-top: $(1) runs $(WRAP_SHORT) frames without a wrap, because $(WRAP_ROW_PARAM) is $$rows$(if $(2), and $(WRAP_KNOT_PARAM) is $$knots) (limits $(WRAP_BITS_MAX)$(if $(2), and $(WRAP_KNOT_BITS_MAX)))"; \
   else \
     plan="--wrap $$((1 << rows))$(if $(2),:$$((1 << knots))) --wrap-margin $(WRAP_MARGIN) $(if $(3),--reset-between-wraps)"; \
     echo "test-top: $(1) passes the wraps of $(WRAP_ROW_PARAM) ($$rows bits)$(if $(2), and $(WRAP_KNOT_PARAM) ($$knots bits))"; \
@@ -74,7 +76,7 @@ endef
 # The narrowest build runs the three poses of the multiframe scene and an
 # identity mesh on the same poses, each with a reset in mid-frame between the
 # wraps. The default build runs the multiframe scene back to back.
-WRAP_MESH := --mesh identity$(comma)identity$(comma)identity $(WRAP_SIZE)
+WRAP_MESH          := --mesh identity$(comma)identity$(comma)identity $(WRAP_SIZE)
 
 $(eval $(call wrap_test,wrap8,b8d8,multiframe,$(WRAP_SIZE) --frames 3,,reset,--isp $(WRAP_PACE)))
 $(eval $(call wrap_test,wrap8-mesh,b8d8,mesh,$(WRAP_MESH),mesh,reset,--isp $(WRAP_PACE)))
