@@ -146,26 +146,41 @@ void mesh_position_double(const Job& job, int eye, int X, int Y, double& x, doub
 // ============================================================================
 // Forward warp
 // ============================================================================
-std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int eye,
-                                          const std::vector<uint16_t>& depth, int width,
-                                          int height, int band) {
-  std::vector<uint16_t> target(size_t(width) * height, 0);
+StripCodes forward_warp_double_strips(const std::vector<Geometry>& geometry,
+                                      const std::vector<int>& row_strip, int ref, int eye,
+                                      const std::vector<uint16_t>& depth, int width, int height,
+                                      int band) {
+  StripCodes target;
+  target.codes.assign(size_t(width) * height, 0);
+  target.strips.assign(size_t(width) * height, 0);
   for (int s = 0; s < height; ++s) {
+    const int strip = row_strip[size_t(s)];
     for (int x = 0; x < width; ++x) {
       const int code = depth[size_t(s) * width + x];
       if (code == 0) continue;
-      const PosDouble pos = geometry.forward(ref, eye, x, s, code);
+      const PosDouble pos = geometry[size_t(strip)].forward(ref, eye, x, s, code);
       if (!pos.ok) continue;
       const double fx = std::floor(pos.u + 0.5);
       const double fy = std::floor(pos.v + 0.5);
       if (!(fx >= 0.0 && fx < width && fy >= 0.0 && fy < height)) continue;
       const int tx = int(fx), ty = int(fy);
       if (std::abs(ty - s) > band) continue;
-      uint16_t& entry = target[size_t(ty) * width + tx];
-      entry = std::max<uint16_t>(entry, uint16_t(code));
+      const size_t at = size_t(ty) * width + tx;
+      if (strip_key(code, strip) > strip_key(target.codes[at], target.strips[at])) {
+        target.codes[at] = uint16_t(code);
+        target.strips[at] = uint16_t(strip);
+      }
     }
   }
   return target;
+}
+
+std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int eye,
+                                          const std::vector<uint16_t>& depth, int width,
+                                          int height, int band) {
+  return forward_warp_double_strips({geometry}, std::vector<int>(size_t(height), 0), ref, eye,
+                                    depth, width, height, band)
+      .codes;
 }
 
 // ============================================================================
@@ -173,8 +188,9 @@ std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int
 // ============================================================================
 namespace {
 
-std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                        int ref, const std::vector<uint16_t>& codes) {
+std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry& frame_geometry,
+                                        int eye, int ref, const std::vector<uint16_t>& codes,
+                                        const std::vector<uint16_t>* strips) {
   const int width = ctx.width, height = ctx.height, band = ctx.band;
   const RefFrame& src = ctx.ref[ref];
   std::vector<PixelDouble> out(size_t(ctx.out_width) * ctx.out_height);
@@ -191,8 +207,12 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
       }
       if (row < window.lo_eff || row > window.y_top) continue;
 
-      const int d = codes[size_t(row) * width + size_t(col)];
+      const size_t at = size_t(row) * width + size_t(col);
+      const int d = codes[at];
       if (d == 0) continue;
+      const Geometry& geometry =
+          strips ? ctx.strip_geometry[size_t(select_strip(ctx, eye, t, (*strips)[at]))]
+                 : frame_geometry;
       const PosDouble pos = geometry.reverse(eye, ref, px, py, d);
       if (!pos.ok || std::fabs(pos.u) > 1e6 || std::fabs(pos.v) > 1e6) continue;
 
@@ -225,10 +245,13 @@ std::vector<PixelDouble> reverse_double(const FrameContext& ctx, const Geometry&
 }  // namespace
 
 std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                      const std::vector<uint16_t> codes[4]) {
+                                      const std::vector<uint16_t> codes[4],
+                                      const std::vector<uint16_t>* strips) {
   const int width = ctx.out_width, height = ctx.out_height;
   std::vector<PixelDouble> in[2];
-  for (int r = 0; r < 2; ++r) in[r] = reverse_double(ctx, geometry, eye, r, codes[2 * r + eye]);
+  for (int r = 0; r < 2; ++r)
+    in[r] = reverse_double(ctx, geometry, eye, r, codes[2 * r + eye],
+                           strips ? &strips[2 * r + eye] : nullptr);
 
   // Blend
   const int expand = int(ctx.job.expand & 3);
@@ -290,9 +313,10 @@ std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& g
 }
 
 std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                   const std::vector<uint16_t> codes[4]) {
+                                   const std::vector<uint16_t> codes[4],
+                                   const std::vector<uint16_t>* strips) {
   const int width = ctx.out_width, height = ctx.out_height;
-  const std::vector<PixelDouble> blended = blend_double(ctx, geometry, eye, codes);
+  const std::vector<PixelDouble> blended = blend_double(ctx, geometry, eye, codes, strips);
 
   // Hole fill, luma, outside pixels black and never a candidate
   const int narrow = int(ctx.job.narrow & 7);

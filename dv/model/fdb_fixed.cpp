@@ -6,6 +6,8 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <stdexcept>
+#include <string>
 
 namespace fdb {
 
@@ -141,10 +143,14 @@ void mesh_position_fixed(const Job& job, int eye, int X, int Y, int64_t& x, int6
 // ============================================================================
 // Forward warp and z-test
 // ============================================================================
-std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& depth, int width,
-                                   int height, int band, uint64_t& band_drops,
-                                   const std::vector<uint32_t>& order, uint64_t* ztests) {
-  std::vector<uint16_t> target(size_t(width) * height, 0);
+StripCodes forward_warp_strips(const std::vector<const Map*>& maps,
+                               const std::vector<int>& row_strip,
+                               const std::vector<uint16_t>& depth, int width, int height,
+                               int band, uint64_t& band_drops,
+                               const std::vector<uint32_t>& order, uint64_t* ztests) {
+  StripCodes target;
+  target.codes.assign(size_t(width) * height, 0);
+  target.strips.assign(size_t(width) * height, 0);
   const size_t count = size_t(width) * height;
 
   for (size_t k = 0; k < count; ++k) {
@@ -154,7 +160,8 @@ std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& 
     const int code = depth[index];
     if (code == 0) continue;
 
-    const ProjFixed pos = project_fixed(map, x, s, code);
+    const int strip = row_strip[size_t(s)];
+    const ProjFixed pos = project_fixed(*maps[size_t(strip)], x, s, code);
     if (!pos.ok) continue;
 
     const int tx = pos.tx;
@@ -166,33 +173,62 @@ std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& 
     }
     if (ztests) ++*ztests;
 
-    uint16_t& entry = target[size_t(ty) * width + tx];
-    entry = std::max<uint16_t>(entry, uint16_t(code));
+    // Larger key wins, so equal codes keep the even strip
+    const size_t at = size_t(ty) * width + tx;
+    if (strip_key(code, strip) > strip_key(target.codes[at], target.strips[at])) {
+      target.codes[at] = uint16_t(code);
+      target.strips[at] = uint16_t(strip);
+    }
   }
   return target;
+}
+
+std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& depth, int width,
+                                   int height, int band, uint64_t& band_drops,
+                                   const std::vector<uint32_t>& order, uint64_t* ztests) {
+  const std::vector<int> one_strip(size_t(height), 0);
+  return forward_warp_strips({&map}, one_strip, depth, width, height, band, band_drops, order,
+                             ztests)
+      .codes;
 }
 
 // ============================================================================
 // Median post-filter
 // ============================================================================
-std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, int height) {
-  std::vector<uint16_t> out(codes.size());
+StripCodes median3x3_strips(const StripCodes& band, int width, int height) {
+  StripCodes out;
+  out.codes.resize(band.codes.size());
+  out.strips.resize(band.codes.size());
   for (int t = 0; t < height; ++t) {
     for (int x = 0; x < width; ++x) {
-      uint16_t window[9];
+      uint64_t window[9];
       int n = 0;
       for (int j = -1; j <= 1; ++j) {
         const int row = std::clamp(t + j, 0, height - 1);
         for (int i = -1; i <= 1; ++i) {
           const int col = std::clamp(x + i, 0, width - 1);
-          window[n++] = codes[size_t(row) * width + col];
+          const size_t at = size_t(row) * width + col;
+          const int strip = band.codes[at] == 0 ? 0 : band.strips[at];
+          window[n++] = uint64_t(strip_key(band.codes[at], strip)) << 16 | uint64_t(strip);
         }
       }
+
+      // The strip rides below the key, so the median is one of the nine keys
+      // with the strip it came from
       std::nth_element(window, window + 4, window + 9);
-      out[size_t(t) * width + x] = window[4];
+      const size_t at = size_t(t) * width + x;
+      out.codes[at] = uint16_t(window[4] >> 17);
+      out.strips[at] = uint16_t(window[4] & 0xFFFF);
     }
   }
   return out;
+}
+
+std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, int height) {
+  StripCodes band;
+  band.codes = codes;
+  band.strips.assign(codes.size(), 0);
+  return median3x3_strips(band, width, height).codes;
 }
 
 // ============================================================================
@@ -206,17 +242,32 @@ static int bilinear(int s00, int s01, int s10, int s11, int fx, int fy) {
   return int(sum >> 12);
 }
 
+int select_strip(const FrameContext& ctx, int eye, int t, int strip) {
+  const RowWindow& window = ctx.mesh.rows[eye][t];
+  const int last = ctx.height - 1;
+  const int first_strip = ctx.row_strip[size_t(std::clamp(window.lo_eff - ctx.band - 1, 0, last))];
+  const int last_strip = ctx.row_strip[size_t(std::clamp(window.y_top + ctx.band + 1, 0, last))];
+  const int chosen = (first_strip & 1) == (strip & 1) ? first_strip : last_strip;
+  if (last_strip - first_strip > 1 || chosen != strip)
+    throw std::logic_error("model assertion: eye " + std::to_string(eye) + " row " +
+                           std::to_string(t) + " holds strips " + std::to_string(first_strip) +
+                           " to " + std::to_string(last_strip) + ", and the tag selects strip " +
+                           std::to_string(chosen) + " for a code of strip " +
+                           std::to_string(strip));
+  return chosen;
+}
+
 std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
                                    const std::vector<uint16_t>& codes, uint64_t& win_drops,
                                    uint64_t& mesh_drops,
-                                   const std::function<void(const ReverseRecord&)>& report) {
+                                   const std::function<void(const ReverseRecord&)>& report,
+                                   const std::vector<uint16_t>* strips) {
   const int width = ctx.width;
   const int height = ctx.height;
   const int band = ctx.band;
   const int cwidth = width / 2;
   const int cheight = height / 2;
   const int index = 2 * eye + ref;
-  const Map& map = ctx.bank.rev[index];
   const RefFrame& src = ctx.ref[ref];
   std::vector<EyePixel> out(size_t(ctx.out_width) * ctx.out_height);
 
@@ -245,8 +296,13 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
         continue;
       }
 
+      // Map of the strip that the code's tag selects
       const int d = codes[size_t(row) * width + col];
-      const ProjFixed pos = project_fixed_mesh(map, record.px, record.py, d);
+      const int carried = (strips && d != 0) ? (*strips)[size_t(row) * width + col] : 0;
+      const int strip = d == 0 ? 0 : select_strip(ctx, eye, t, carried);
+      const Bank& maps = ctx.strips[size_t(strip)];
+      const ProjFixed pos = project_fixed_mesh(maps.rev[index], record.px, record.py, d);
+      record.strip = strip;
       record.code = d;
       record.ok = pos.ok;
       record.u = pos.u;
@@ -297,7 +353,7 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
       }
 
       // Eye inverse depth
-      const i128 den = i128(ctx.bank.c0[index]) + i128(d) * ctx.bank.c1[index];
+      const i128 den = i128(maps.c0[index]) + i128(d) * maps.c1[index];
       if (den <= 0 || den >= (i128(1) << 48)) continue;
       const Recip rd = recip_fixed(uint64_t(den));
       const i128 w_hi = i128(pos.w) >> 24;

@@ -62,15 +62,28 @@ struct FrameContext {
   int out_width;
   int out_height;
   MeshFrame mesh;
+
+  // Maps and double geometry of every strip, and the strip of each source row
+  std::vector<Bank> strips;
+  std::vector<Geometry> strip_geometry;
+  std::vector<int> row_strip;
 };
 
+// Strips are formed from the job unless given
 FrameContext frame_context(const Job& job, const Bank& bank, const RefFrame* ref,
-                           const BuildParams& build);
+                           const BuildParams& build, const std::vector<Bank>* strips = nullptr);
 
+// Strip whose parity equals the tag among the one or two strips of the source
+// rows that output row t holds. Throws when that is not the strip the code
+// came from, which the window rule excludes for every accepted job.
+int select_strip(const FrameContext& ctx, int eye, int t, int strip);
+
+// Codes without strips are taken as strip 0
 std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
                                    const std::vector<uint16_t>& codes, uint64_t& win_drops,
                                    uint64_t& mesh_drops,
-                                   const std::function<void(const ReverseRecord&)>& report);
+                                   const std::function<void(const ReverseRecord&)>& report,
+                                   const std::vector<uint16_t>* strips = nullptr);
 std::vector<EyePixel> blend(const FrameContext& ctx, int eye, const std::vector<EyePixel>& p0,
                             const std::vector<EyePixel>& p1);
 EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in);
@@ -83,13 +96,21 @@ struct PixelDouble {
 };
 
 // Double-precision path of one eye, luma only
+// The frame geometry gives the weights, and each pixel is warped back with
+// the strip geometry of its code when strips are given
 std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                      const std::vector<uint16_t> codes[4]);
+                                      const std::vector<uint16_t> codes[4],
+                                      const std::vector<uint16_t>* strips = nullptr);
 std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
-                                   const std::vector<uint16_t> codes[4]);
+                                   const std::vector<uint16_t> codes[4],
+                                   const std::vector<uint16_t>* strips = nullptr);
 std::vector<uint16_t> forward_warp_double(const Geometry& geometry, int ref, int eye,
                                           const std::vector<uint16_t>& depth, int width,
                                           int height, int band);
+StripCodes forward_warp_double_strips(const std::vector<Geometry>& geometry,
+                                      const std::vector<int>& row_strip, int ref, int eye,
+                                      const std::vector<uint16_t>& depth, int width, int height,
+                                      int band);
 
 }  // namespace fdb
 

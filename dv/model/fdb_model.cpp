@@ -41,6 +41,7 @@ std::map<std::string, uint64_t*> job_fields(Job& job, std::vector<uint64_t>& sto
     add("PLANE" + std::to_string(p) + "_ADDR");
     add("PLANE" + std::to_string(p) + "_STRIDE");
   }
+  for (const char* n : {"STRIP_EN", "STRIP_ROWS", "POSE0_ADDR", "POSE1_ADDR"}) add(n);
   (void)job;
   return fields;
 }
@@ -72,6 +73,9 @@ void store_to_job(const std::vector<uint64_t>& v, Job& job) {
     job.plane_addr[p] = v[k++] & ((uint64_t(1) << 40) - 1);
     job.plane_stride[p] = uint32_t(v[k++]);
   }
+  job.strip_en = uint32_t(v[k++]);
+  job.strip_rows = uint32_t(v[k++]);
+  for (int r = 0; r < 2; ++r) job.pose_addr[r] = v[k++] & ((uint64_t(1) << 40) - 1);
 }
 
 void job_to_store(const Job& job, std::vector<uint64_t>& v) {
@@ -94,12 +98,17 @@ void job_to_store(const Job& job, std::vector<uint64_t>& v) {
     v[k++] = job.plane_addr[p];
     v[k++] = job.plane_stride[p];
   }
+  v[k++] = job.strip_en;
+  v[k++] = job.strip_rows;
+  for (int r = 0; r < 2; ++r) v[k++] = job.pose_addr[r];
 }
 
 // Keys that older case folders leave out
 bool optional_field(const std::string& name) {
   return name == "MESH_EN" || name == "OUT_WIDTH" || name == "OUT_HEIGHT" ||
-         name.rfind("PLANE10_", 0) == 0 || name.rfind("PLANE11_", 0) == 0;
+         name.rfind("PLANE10_", 0) == 0 || name.rfind("PLANE11_", 0) == 0 ||
+         name == "STRIP_EN" || name == "STRIP_ROWS" || name == "POSE0_ADDR" ||
+         name == "POSE1_ADDR";
 }
 
 }  // namespace
@@ -185,6 +194,18 @@ bool job_accepted(const Job& job, const BuildParams& build, std::string& reason)
         reason = "mesh plane " + std::to_string(p) + " address or stride";
     }
   }
+  // Strip size and table bases, checked only with strips on
+  if ((job.strip_en & 1) && reason.empty()) {
+    const uint32_t rows = job.strip_rows;
+    if ((rows & (rows - 1)) != 0 || rows < uint32_t(strip_min(build)) ||
+        rows > uint32_t(MAX_HEIGHT))
+      reason = "strip rows " + std::to_string(rows);
+    else if (rows * width < uint32_t(STRIP_PIX_MIN))
+      reason = "strip of " + std::to_string(rows * width) + " pixels";
+    for (int r = 0; r < 2 && reason.empty(); ++r)
+      if ((job.pose_addr[r] % POSE_BURST) != 0)
+        reason = "pose table " + std::to_string(r) + " address";
+  }
   for (int c = 0; c < 4 && reason.empty(); ++c) {
     const uint32_t lo = 64u << 16, hi = 8192u << 16;
     if (job.cam[c].fx < lo || job.cam[c].fx > hi || job.cam[c].fy < lo || job.cam[c].fy > hi)
@@ -260,6 +281,127 @@ bool read_mesh(const std::string& folder, int index, Job& job, std::string& erro
   return true;
 }
 
+// ============================================================================
+// Per-strip poses
+// ============================================================================
+int strip_count(const Job& job) {
+  if (!(job.strip_en & 1) || job.strip_rows == 0) return 1;
+  return std::max(1, int((job.height & 0xFFFF) / job.strip_rows));
+}
+
+int strip_of_row(const Job& job, int row) {
+  if (!(job.strip_en & 1) || job.strip_rows == 0) return 0;
+  return std::min(row / int(job.strip_rows), strip_count(job) - 1);
+}
+
+std::vector<int> row_strips(const Job& job) {
+  std::vector<int> strips(size_t(job.height & 0xFFFF));
+  for (size_t row = 0; row < strips.size(); ++row) strips[row] = strip_of_row(job, int(row));
+  return strips;
+}
+
+static uint32_t entry_word(const uint8_t* entry, int k) {
+  return uint32_t(entry[4 * k]) | uint32_t(entry[4 * k + 1]) << 8 |
+         uint32_t(entry[4 * k + 2]) << 16 | uint32_t(entry[4 * k + 3]) << 24;
+}
+
+PoseRegs entry_to_pose(const uint8_t entry[POSE_ENTRY]) {
+  PoseRegs pose;
+  for (int k = 0; k < 9; ++k) pose.rot[k] = entry_word(entry, k);
+  for (int k = 0; k < 3; ++k) pose.trans[k] = entry_word(entry, 9 + k);
+  return pose;
+}
+
+void pose_to_entry(const PoseRegs& pose, uint8_t entry[POSE_ENTRY]) {
+  std::fill(entry, entry + POSE_ENTRY, uint8_t(0));
+  for (int k = 0; k < 12; ++k) {
+    const uint32_t word = k < 9 ? pose.rot[k] : pose.trans[k - 9];
+    for (int b = 0; b < 4; ++b) entry[4 * k + b] = uint8_t(word >> (8 * b));
+  }
+}
+
+std::vector<uint8_t> pose_table_of(const std::vector<PoseRegs>& poses) {
+  std::vector<uint8_t> table(poses.size() * POSE_ENTRY);
+  for (size_t s = 0; s < poses.size(); ++s) pose_to_entry(poses[s], &table[s * POSE_ENTRY]);
+  return table;
+}
+
+bool strip_pose_failed(const Job& job, int ref, int strip) {
+  const std::vector<int>& errors = job.pose_errors[ref];
+  return std::find(errors.begin(), errors.end(), strip * POSE_ENTRY / POSE_BURST) != errors.end();
+}
+
+PoseRegs strip_pose(const Job& job, int ref, int strip) {
+  PoseRegs pose;
+  std::copy(job.cam[ref].rot, job.cam[ref].rot + 9, pose.rot);
+  std::copy(job.cam[ref].trans, job.cam[ref].trans + 3, pose.trans);
+  if (!(job.strip_en & 1) || strip_pose_failed(job, ref, strip)) return pose;
+  const size_t at = size_t(strip) * POSE_ENTRY;
+  if (at + POSE_ENTRY > job.pose_table[ref].size())
+    throw std::invalid_argument("pose table of reference " + std::to_string(ref) +
+                                " has no entry for strip " + std::to_string(strip));
+  return entry_to_pose(&job.pose_table[ref][at]);
+}
+
+Job strip_job(const Job& job, int strip) {
+  Job out = job;
+  for (int r = 0; r < 2; ++r) {
+    const PoseRegs pose = strip_pose(job, r, strip);
+    std::copy(pose.rot, pose.rot + 9, out.cam[r].rot);
+    std::copy(pose.trans, pose.trans + 3, out.cam[r].trans);
+  }
+  return out;
+}
+
+bool read_poses(const std::string& folder, int index, Job& job, std::string& error) {
+  if (!(job.strip_en & 1)) return true;
+  const std::string tag = std::to_string(index);
+  const size_t bytes = size_t(strip_count(job)) * POSE_ENTRY;
+  for (int r = 0; r < 2; ++r) {
+    const std::string path = folder + "/s" + tag + "_" + std::to_string(r) + ".raw";
+    std::ifstream in(path, std::ios::binary);
+    job.pose_table[r].assign(bytes, 0);
+    if (in) in.read(reinterpret_cast<char*>(job.pose_table[r].data()), std::streamsize(bytes));
+    if (!in || size_t(in.gcount()) != bytes) {
+      error = "missing or short pose table " + path;
+      return false;
+    }
+    job.pose_errors[r].clear();
+  }
+
+  // Failed bursts, one "REF BURST" pair a line
+  std::ifstream fail(folder + "/s" + tag + "_fail.txt");
+  int ref = 0, burst = 0;
+  while (fail >> ref >> burst) {
+    if (ref < 0 || ref > 1 || burst < 0) {
+      error = "bad pose burst " + std::to_string(ref) + " " + std::to_string(burst);
+      return false;
+    }
+    job.pose_errors[ref].push_back(burst);
+  }
+  if (fail.is_open() && !fail.eof()) {
+    error = "unreadable s" + tag + "_fail.txt";
+    return false;
+  }
+  return true;
+}
+
+bool write_poses(const std::string& folder, int index, const Job& job) {
+  const std::string tag = std::to_string(index);
+  bool ok = true;
+  for (int r = 0; r < 2; ++r) {
+    std::ofstream out(folder + "/s" + tag + "_" + std::to_string(r) + ".raw", std::ios::binary);
+    out.write(reinterpret_cast<const char*>(job.pose_table[r].data()),
+              std::streamsize(job.pose_table[r].size()));
+    ok = ok && bool(out);
+  }
+  if (job.pose_errors[0].empty() && job.pose_errors[1].empty()) return ok;
+  std::ofstream fail(folder + "/s" + tag + "_fail.txt");
+  for (int r = 0; r < 2; ++r)
+    for (int burst : job.pose_errors[r]) fail << r << " " << burst << "\n";
+  return ok && bool(fail);
+}
+
 std::vector<MeshRange> mesh_ranges(const Job& job, int eye) {
   const int height = int(job.height & 0xFFFF);
   const int columns = mesh_knot_columns(job);
@@ -313,16 +455,28 @@ MeshFrame mesh_frame(const Job& job, const BuildParams& build) {
 }
 
 FrameContext frame_context(const Job& job, const Bank& bank, const RefFrame* ref,
-                           const BuildParams& build) {
-  return FrameContext{job,
-                      bank,
-                      ref,
-                      int(job.width & 0xFFFF),
-                      int(job.height & 0xFFFF),
-                      build.band,
-                      output_width(job),
-                      output_height(job),
-                      mesh_frame(job, build)};
+                           const BuildParams& build, const std::vector<Bank>* strips) {
+  FrameContext ctx{job,
+                   bank,
+                   ref,
+                   int(job.width & 0xFFFF),
+                   int(job.height & 0xFFFF),
+                   build.band,
+                   output_width(job),
+                   output_height(job),
+                   mesh_frame(job, build),
+                   {},
+                   {},
+                   row_strips(job)};
+  if (strips)
+    ctx.strips = *strips;
+  else if (job.strip_en & 1)
+    ctx.strips = generate_strips(job, build);
+  else
+    ctx.strips = {bank};
+  for (int s = 0; s < int(ctx.strips.size()); ++s)
+    ctx.strip_geometry.emplace_back(strip_job(job, s), build);
+  return ctx;
 }
 
 // ============================================================================
@@ -383,12 +537,22 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
       throw std::invalid_argument("knots of the mesh missing or of the wrong size");
   }
 
+  if (job.strip_en & 1) {
+    const size_t bytes = size_t(strip_count(job)) * POSE_ENTRY;
+    if (job.pose_table[0].size() < bytes || job.pose_table[1].size() < bytes)
+      throw std::invalid_argument("pose tables missing or shorter than the strips");
+  }
+
   Result result;
   const int width = int(job.width & 0xFFFF);
   const int height = int(job.height & 0xFFFF);
   result.bank = generate_bank(job, build);
-  result.pose = result.bank.pose_flag;
-  const FrameContext ctx = frame_context(job, result.bank, ref, build);
+  result.strips = (job.strip_en & 1) ? generate_strips(job, build) : std::vector<Bank>{result.bank};
+  for (const Bank& strip : result.strips) {
+    result.strip_pose_flag.push_back(strip.pose_flag);
+    result.pose = result.pose || strip.pose_flag;
+  }
+  const FrameContext ctx = frame_context(job, result.bank, ref, build, &result.strips);
   for (int e = 0; e < 2; ++e) {
     result.mesh_flag_rows[e] = ctx.mesh.flag_rows[e];
     result.mesh_pace[e] = ctx.mesh.pace[e];
@@ -405,26 +569,33 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
   if (want_forward) {
     for (int r = 0; r < 2; ++r)
       for (int e = 0; e < 2; ++e)
-        for (int s = 0; s < height; ++s)
+        for (int s = 0; s < height; ++s) {
+          const int strip = ctx.row_strip[size_t(s)];
+          const Map& map = result.strips[size_t(strip)].fwd[2 * r + e];
           for (int x = 0; x < width; ++x) {
             const int code = ref[r].depth[size_t(s) * width + x];
-            const ProjFixed pos = project_fixed(result.bank.fwd[2 * r + e], x, s, code);
-            const ForwardRecord rec{r, e, x, s, code, pos.ok, pos.u, pos.v};
+            const ProjFixed pos = project_fixed(map, x, s, code);
+            const ForwardRecord rec{r, e, x, s, code, pos.ok, pos.u, pos.v, strip};
             if (options.on_forward) options.on_forward(rec);
             if (options.keep_positions) result.forward_positions.push_back(rec);
           }
+        }
   }
 
   // Forward warp and post-filter
   for (int r = 0; r < 2; ++r)
     for (int e = 0; e < 2; ++e) {
       const int f = 2 * r + e;
+      std::vector<const Map*> maps;
+      for (const Bank& strip : result.strips) maps.push_back(&strip.fwd[f]);
       uint64_t drops = 0;
-      const auto band = forward_warp(result.bank.fwd[f], ref[r].depth, width, height, build.band,
-                                     drops, {}, &result.ztests);
+      const StripCodes band = forward_warp_strips(maps, ctx.row_strip, ref[r].depth, width,
+                                                  height, build.band, drops, {}, &result.ztests);
       result.band_drops_map[f] = drops;
       result.band_drops += drops;
-      result.codes[f] = median3x3(band, width, height);
+      StripCodes filtered = median3x3_strips(band, width, height);
+      result.codes[f] = std::move(filtered.codes);
+      result.code_strips[f] = std::move(filtered.strips);
     }
 
   // Reverse warp, blend and hole fill per eye
@@ -434,7 +605,8 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
       uint64_t drops = 0, mesh_drops = 0;
       pix[r] = reverse_warp(ctx, e, r, result.codes[2 * r + e], drops, mesh_drops,
                             want_reverse ? std::function<void(const ReverseRecord&)>(report_reverse)
-                                         : std::function<void(const ReverseRecord&)>());
+                                         : std::function<void(const ReverseRecord&)>(),
+                            &result.code_strips[2 * r + e]);
       result.win_drops_map[2 * e + r] = drops;
       result.win_drops += drops;
       result.mesh_drops_map[2 * e + r] = mesh_drops;
@@ -450,12 +622,16 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
     for (int r = 0; r < 2; ++r)
       for (int e = 0; e < 2; ++e) {
         const int f = 2 * r + e;
-        result.codes_double[f] = median3x3(
-            forward_warp_double(geometry, r, e, ref[r].depth, width, height, build.band), width,
-            height);
+        StripCodes filtered = median3x3_strips(
+            forward_warp_double_strips(ctx.strip_geometry, ctx.row_strip, r, e, ref[r].depth,
+                                       width, height, build.band),
+            width, height);
+        result.codes_double[f] = std::move(filtered.codes);
+        result.code_strips_double[f] = std::move(filtered.strips);
       }
     for (int e = 0; e < 2; ++e)
-      result.luma_double[e] = run_double_eye(ctx, geometry, e, result.codes_double);
+      result.luma_double[e] =
+          run_double_eye(ctx, geometry, e, result.codes_double, result.code_strips_double);
   }
   return result;
 }

@@ -46,6 +46,17 @@ constexpr int KNOT_BITS      = 21;
 constexpr int CELL_LOG2      = 5;
 constexpr int CELL           = 1 << CELL_LOG2;
 constexpr int MESH_FRAC      = KNOT_FRAC + 2 * CELL_LOG2;
+constexpr int POSE_ENTRY     = 64;
+constexpr int POSE_BURST     = 256;
+constexpr int STRIP_PIX_MIN  = 4096;
+
+// Smallest power of two that covers every window one pixel's codes come from
+inline int strip_min(const BuildParams& build) {
+  const int window = build.mesh_rows + 4 + 2 * build.band + 2;
+  int rows = 1;
+  while (rows < window) rows *= 2;
+  return rows;
+}
 
 // ============================================================================
 // Job registers, as software writes them
@@ -79,9 +90,20 @@ struct Job {
 
   // Knots per eye as in DRAM: knot row j, knot i at 2 * (j * NK + i), x then y
   std::vector<int32_t> knots[2];
+
+  // Per-strip poses of the references
+  uint32_t strip_en = 0;
+  uint32_t strip_rows = 0;
+  uint64_t pose_addr[2] = {};
+
+  // Pose table per reference as in DRAM, POSE_ENTRY bytes per strip, and the
+  // table bursts (entries 4b to 4b + 3) answered with a read error
+  std::vector<uint8_t> pose_table[2];
+  std::vector<int> pose_errors[2];
 };
 
-// Missing MESH_EN, OUT_WIDTH, OUT_HEIGHT and PLANE10/11 keys read as the mesh off
+// Missing MESH_EN, OUT_WIDTH, OUT_HEIGHT and PLANE10/11 keys read as the mesh
+// off, and missing STRIP_EN, STRIP_ROWS and POSEr_ADDR keys as strips off
 bool read_job(const std::string& path, Job& job, std::string& error);
 
 // Push checks of the register map; false with a reason when a push is refused
@@ -121,6 +143,36 @@ struct MeshRange {
 std::vector<MeshRange> mesh_ranges(const Job& job, int eye);
 
 // ============================================================================
+// Per-strip poses
+// ============================================================================
+struct PoseRegs {
+  uint32_t rot[9] = {};
+  uint32_t trans[3] = {};
+};
+
+// Strips of a frame, one when strips are off, and the strip of a source row
+int strip_count(const Job& job);
+int strip_of_row(const Job& job, int row);
+
+// Pose that strip s of a reference is warped with: its table entry, or the
+// job's pose when strips are off or the entry's burst had a read error
+PoseRegs strip_pose(const Job& job, int ref, int strip);
+bool strip_pose_failed(const Job& job, int ref, int strip);
+
+// The job with both references' poses replaced by those of strip s
+Job strip_job(const Job& job, int strip);
+
+// Table entry bytes of a pose, and a whole table of one reference
+void pose_to_entry(const PoseRegs& pose, uint8_t entry[POSE_ENTRY]);
+PoseRegs entry_to_pose(const uint8_t entry[POSE_ENTRY]);
+std::vector<uint8_t> pose_table_of(const std::vector<PoseRegs>& poses);
+
+// Loads s{j}_{r}.raw of both references when strips are on, and the failed
+// bursts of s{j}_fail.txt when that file exists
+bool read_poses(const std::string& folder, int index, Job& job, std::string& error);
+bool write_poses(const std::string& folder, int index, const Job& job);
+
+// ============================================================================
 // Table bank
 // ============================================================================
 // Entries are 48-bit signed values held in int64_t, row-major.
@@ -143,6 +195,10 @@ struct Bank {
 };
 
 Bank generate_bank(const Job& job, const BuildParams& build);
+
+// Maps of every strip, formed from strip_job. Strip s uses fwd, rev, c0, c1
+// and bound of its entry, and the weights and directions stay the frame's.
+std::vector<Bank> generate_strips(const Job& job, const BuildParams& build);
 
 // ============================================================================
 // Fixed-point arithmetic units
@@ -216,6 +272,7 @@ struct ForwardRecord {
   int ref, eye, x, s, code;
   bool ok;
   int32_t u, v;
+  int strip = 0;
 };
 
 // x and t are the output pixel. An outside or mesh-dropped pixel reads no
@@ -228,6 +285,7 @@ struct ReverseRecord {
   int64_t py = 0;
   bool outside = false;
   bool mesh_drop = false;
+  int strip = 0;  // strip of the code, 0 without a code
 };
 
 struct Options {
@@ -239,6 +297,8 @@ struct Options {
 
 struct Result {
   Bank bank;
+  std::vector<Bank> strips;
+  std::vector<bool> strip_pose_flag;
   EyeFrame eye[2];
   uint64_t band_drops = 0;
   uint64_t win_drops = 0;
@@ -255,9 +315,12 @@ struct Result {
   uint32_t mesh_flag_rows[2] = {};
   bool mesh_pace[2] = {};
 
-  // Filtered codes per forward map index, fixed and double paths
+  // Filtered codes per forward map index, fixed and double paths, and the
+  // strip each code came from
   std::vector<uint16_t> codes[4];
   std::vector<uint16_t> codes_double[4];
+  std::vector<uint16_t> code_strips[4];
+  std::vector<uint16_t> code_strips_double[4];
 
   // Double-path luma of each eye, OUT_W x OUT_H
   std::vector<double> luma_double[2];
@@ -281,6 +344,31 @@ std::vector<uint16_t> forward_warp(const Map& map, const std::vector<uint16_t>& 
                                    uint64_t* ztests = nullptr);
 
 std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, int height);
+
+// Codes with the strip each came from. The z-test and the median order them
+// by the key {code, inverted tag}, the tag being the strip's parity.
+struct StripCodes {
+  std::vector<uint16_t> codes;
+  std::vector<uint16_t> strips;
+};
+
+inline uint32_t strip_key(int code, int strip) {
+  return code == 0 ? 1u : (uint32_t(code) << 1) | uint32_t(~strip & 1);
+}
+
+// Forward warp of one reference into one eye with the map of each source
+// row's strip, row_strip giving the strip of every source row
+StripCodes forward_warp_strips(const std::vector<const Map*>& maps,
+                               const std::vector<int>& row_strip,
+                               const std::vector<uint16_t>& depth, int width, int height,
+                               int band, uint64_t& band_drops,
+                               const std::vector<uint32_t>& order = {},
+                               uint64_t* ztests = nullptr);
+
+StripCodes median3x3_strips(const StripCodes& band, int width, int height);
+
+// Strip of every source row of a job
+std::vector<int> row_strips(const Job& job);
 
 double psnr(const std::vector<uint16_t>& image, const std::vector<uint16_t>& truth);
 double psnr(const std::vector<double>& image, const std::vector<uint16_t>& truth);

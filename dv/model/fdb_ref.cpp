@@ -65,7 +65,7 @@ int main(int argc, char** argv) {
       std::fprintf(stderr, "fdb_ref: job %d would be refused: %s\n", j, error.c_str());
       return 1;
     }
-    if (!fdb::read_mesh(folder, j, job, error)) {
+    if (!fdb::read_mesh(folder, j, job, error) || !fdb::read_poses(folder, j, job, error)) {
       std::fprintf(stderr, "fdb_ref: job %d: %s\n", j, error.c_str());
       return 1;
     }
@@ -129,6 +129,9 @@ int main(int argc, char** argv) {
     std::printf("fdb_ref: job %d %dx%d band drops %llu window drops %llu pose %d", j, width, height,
                 (unsigned long long)result.band_drops, (unsigned long long)result.win_drops,
                 result.pose ? 1 : 0);
+    if (job.strip_en & 1)
+      std::printf(" strips %d of %u rows, %zu pose bursts failed", fdb::strip_count(job),
+                  job.strip_rows, job.pose_errors[0].size() + job.pose_errors[1].size());
     if (job.mesh_en & 1)
       std::printf(" mesh %dx%d drops %llu flag %d pace %d %d", fdb::output_width(job),
                   fdb::output_height(job), (unsigned long long)result.mesh_drops,

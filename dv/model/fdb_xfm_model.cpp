@@ -272,4 +272,22 @@ Bank generate_bank(const Job& job, const BuildParams& build) {
   return bank;
 }
 
+// ============================================================================
+// Strips
+// ============================================================================
+std::vector<Bank> generate_strips(const Job& job, const BuildParams& build) {
+  const Bank frame = generate_bank(job, build);
+  if (!(job.strip_en & 1)) return {frame};
+
+  std::vector<Bank> strips;
+  for (int s = 0; s < strip_count(job); ++s) {
+    Bank bank = generate_bank(strip_job(job, s), build);
+    for (int e = 0; e < 2; ++e) bank.weight[e] = frame.weight[e];
+    for (int v = 0; v < 4; ++v) bank.dir_left[v] = frame.dir_left[v];
+    bank.g = frame.g;
+    strips.push_back(bank);
+  }
+  return strips;
+}
+
 }  // namespace fdb
