@@ -40,7 +40,8 @@ $(MODEL_BUILD)/fdb_model_test: $(MODEL_DIR)/fdb_model_test.cpp $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
 
 # Scenes are rendered at test time into the build folder
-$(MODEL_SCENES)/.done: $(ROOT)/dv/scenes/raycast.py
+$(MODEL_SCENES)/.done: $(ROOT)/dv/scenes/raycast.py $(ROOT)/dv/scenes/mesh_grid.py \
+                       $(ROOT)/dv/scenes/strip_motion.py
 	rm -rf $(MODEL_SCENES)
 	$(MODEL_PYTHON) $< --out $(MODEL_SCENES) --band $(MODEL_BAND) --depth-bits $(MODEL_DEPTH_BITS)
 	touch $@

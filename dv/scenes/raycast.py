@@ -12,9 +12,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mesh_grid  # noqa: E402
+import strip_motion  # noqa: E402
 
 NUM_PLANES = 10
 MESH_PLANES = 12
+POSE_TABLES = 0x0800_0000
 PIX_MAX = 1023
 FOCAL_MIN = 64.0
 ROT_MAX = 10.0
@@ -218,6 +220,9 @@ class Frame:
         self.invalid_rows = {}
         self.mesh = None
         self.mesh_en = False
+        self.strip_rows = None
+        self.strip_cams = None
+        self.strip_note = ""
 
 
 def job_lines(frame, index, depth_bits):
@@ -247,6 +252,10 @@ def job_lines(frame, index, depth_bits):
     for p in range(NUM_PLANES):
         lines.append("PLANE%d_ADDR 0x%x" % (p, base + p * region))
         lines.append("PLANE%d_STRIDE %d" % (p, stride))
+    if frame.strip_rows:
+        lines += ["STRIP_EN 1", "STRIP_ROWS %d" % frame.strip_rows]
+        for r in range(2):
+            lines.append("POSE%d_ADDR 0x%x" % (r, POSE_TABLES + index * 0x10000 + r * 0x8000))
     if frame.mesh is None:
         return lines
 
@@ -270,9 +279,13 @@ def write_case(folder, frames, depth_bits):
         with open(os.path.join(folder, "job%d.txt" % j), "w") as out:
             out.write("\n".join(job_lines(frame, j, depth_bits)) + "\n")
         for c, cam in enumerate(frame.cams):
-            luma, chroma, depth = render(cam, frame.surfaces, frame.width, frame.height,
-                                         q_unsigned(frame.near, 16) / 65536.0,
-                                         q_unsigned(frame.far, 16) / 65536.0, depth_bits)
+            if c < 2 and frame.strip_rows:
+                luma, chroma, depth = render_strips(frame, c, depth_bits)
+                write_pose_table(os.path.join(folder, "s%d_%d.raw" % (j, c)), frame.strip_cams[c])
+            else:
+                luma, chroma, depth = render(cam, frame.surfaces, frame.width, frame.height,
+                                             q_unsigned(frame.near, 16) / 65536.0,
+                                             q_unsigned(frame.far, 16) / 65536.0, depth_bits)
             if c < 2:
                 for row in frame.invalid_rows.get(c, []):
                     depth[row, :] = 0
@@ -286,6 +299,24 @@ def write_case(folder, frames, depth_bits):
                                           frame.mesh.knots[c - 2])
             luma.astype("<u2").tofile(stem + "_y.raw")
             chroma.astype("<u2").tofile(stem + "_c.raw")
+
+
+def render_strips(frame, ref, depth_bits):
+    """Reference planes whose rows are each rendered from their strip's camera."""
+    parts = []
+    bounds = strip_motion.strip_bounds(frame.height, frame.strip_rows)
+    for (first, last), cam in zip(bounds, frame.strip_cams[ref]):
+        ys, xs = np.mgrid[first:last, 0:frame.width].astype(float)
+        parts.append(render(cam, frame.surfaces, frame.width, frame.height,
+                            q_unsigned(frame.near, 16) / 65536.0,
+                            q_unsigned(frame.far, 16) / 65536.0, depth_bits, points=(xs, ys)))
+    return tuple(np.concatenate(plane) for plane in zip(*parts))
+
+
+def write_pose_table(path, cams):
+    """One 64-byte entry per strip: rotation and translation words, then four unused words."""
+    words = [cam.reg_rot + cam.reg_trans + [0] * 4 for cam in cams]
+    np.array(words, dtype="<u4").tofile(path)
 
 
 def mesh_truth(frame, cam, eye, depth_bits):
@@ -505,6 +536,81 @@ def scene_mesh(args):
     return frames
 
 
+# ============================================================================
+# Rolling-shutter scenes
+# ============================================================================
+def strip_frame(args, kind):
+    """Static room seen by references that move across their readout.
+
+    Each reference row is rendered from the pose of its strip, the head pose
+    at the strip's middle row applied to the camera's mount. The job's
+    reference poses and the eyes are those at mid-readout. The pitch starts
+    at the band's limit, and the motion is shrunk until every strip map stays
+    within 0.8 of the band.
+    """
+    strip_rows = strip_motion.strip_min(args.band, args.mesh_rows)
+    width = args.width or (256 if args.band >= 16 else 128)
+    height = args.height or (4 * strip_rows + (strip_rows // 2 if kind == "combined" else 0))
+    near, far = 700.0, 6000.0
+    focal = max(FOCAL_MIN, 0.8 * width)
+    centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
+    mounts = [(rotation(), np.array([x, 22.0, 12.0])) for x in (-34.0, 34.0)]
+    eyes = [Camera(focal, focal, centre_x, centre_y, rotation(), [x, 0.0, 0.0])
+            for x in (-32.0, 32.0)]
+    bounds = strip_motion.strip_bounds(height, strip_rows)
+    times = strip_motion.strip_times(height, strip_rows)
+    amplitude = min(strip_motion.ROT_MAX - 1.0, math.degrees(math.atan(0.6 * args.band / focal)))
+
+    def camera_at(t, mount, scale):
+        yaw, pitch, shift = strip_motion.head_motion(kind, t, len(bounds), scale, amplitude)
+        head = rotation(yaw, pitch)
+        return Camera(focal, focal, centre_x, centre_y, head @ mount[0], head @ mount[1] + shift)
+
+    # The pitch gives way first, so that the combination keeps its turn
+    scale = 1.0
+    while True:
+        strip_cams = [[camera_at(t, mount, scale) for t in times] for mount in mounts]
+        shift = max(row_shift_max(cam, eye, width, height, near, far)
+                    for cams in strip_cams for cam in cams for eye in eyes)
+        if shift <= 0.8 * args.band:
+            break
+        if kind in ("pitch", "combined") and amplitude > 0.2:
+            amplitude *= 0.9
+        elif scale > 0.05:
+            scale *= 0.9
+        else:
+            raise ValueError("the mounts alone exceed 0.8 of the band at %dx%d" % (width, height))
+    strip_motion.check_range([(cam.rot, cam.trans) for cams in strip_cams for cam in cams],
+                             [eye.rot for eye in eyes])
+
+    refs = [camera_at(0.5, mount, scale) for mount in mounts]
+    frame = Frame(refs + eyes, room(), width, height, near, far)
+    frame.strip_rows = strip_rows
+    frame.strip_cams = strip_cams
+    yaw, pitch, _ = strip_motion.head_motion(kind, 1.0, len(bounds), scale, amplitude)
+    frame.strip_note = ("%d strips of %d rows, motion scale %.3f, yaw %.2f deg and pitch amplitude "
+                        "%.2f deg across the readout, largest shift %.1f rows"
+                        % (len(bounds), strip_rows, scale, 2 * yaw,
+                           scale * amplitude if kind in ("pitch", "combined") else 0.0, shift))
+    return [frame]
+
+
+def scene_strips_yaw(args):
+    return strip_frame(args, "yaw")
+
+
+def scene_strips_pitch(args):
+    return strip_frame(args, "pitch")
+
+
+def scene_strips_shift(args):
+    return strip_frame(args, "shift")
+
+
+def scene_strips_combined(args):
+    return strip_frame(args, "combined")
+
+
 SCENES = {
     "general": scene_general,
     "multiframe": scene_multiframe,
@@ -514,6 +620,10 @@ SCENES = {
     "full_pose": scene_full_pose,
     "invalid_row": scene_invalid_row,
     "mesh": scene_mesh,
+    "strips_yaw": scene_strips_yaw,
+    "strips_pitch": scene_strips_pitch,
+    "strips_shift": scene_strips_shift,
+    "strips_combined": scene_strips_combined,
 }
 
 
@@ -542,6 +652,8 @@ def main():
         print("raycast: %s, %d frame(s) of %dx%d" % (name, len(frames), frames[0].width,
                                                     frames[0].height))
         for j, frame in enumerate(frames):
+            if frame.strip_rows:
+                print("raycast: job %d %s" % (j, frame.strip_note))
             if frame.mesh_en:
                 print("raycast: job %d %s mesh, output %dx%d%s, %s"
                       % (j, frame.mesh.kind, frame.mesh.out_width, frame.mesh.out_height,
