@@ -5,6 +5,7 @@
 #include "fdb_internal.h"
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -47,6 +48,10 @@ Case load_case(const std::string& folder, int index = 0) {
   const std::string tag = std::to_string(index);
   std::string error;
   if (!fdb::read_job(folder + "/job" + tag + ".txt", c.job, error)) {
+    std::printf("cannot load %s: %s\n", folder.c_str(), error.c_str());
+    return c;
+  }
+  if (!fdb::read_poses(folder, index, c.job, error)) {
     std::printf("cannot load %s: %s\n", folder.c_str(), error.c_str());
     return c;
   }
@@ -115,6 +120,22 @@ fdb::Job random_job(std::mt19937_64& rng, int width, int height) {
   job.expand = 1;
   job.narrow = 4;
   return job;
+}
+
+// Largest vertical displacement of the four forward maps over every source
+// pixel at the farthest and nearest code
+double largest_shift(const fdb::Geometry& geometry, int width, int height,
+                     const fdb::BuildParams& build) {
+  const int code_max = (1 << build.depth_bits) - 1;
+  double brute = 0.0;
+  for (int f = 0; f < 4; ++f)
+    for (int s = 0; s < height; ++s)
+      for (int x = 0; x < width; ++x)
+        for (int code : {1, code_max}) {
+          const fdb::PosDouble pos = geometry.forward(f / 2, f % 2, x, s, code);
+          if (pos.ok) brute = std::max(brute, std::fabs(pos.v - s));
+        }
+  return brute;
 }
 
 // ============================================================================
@@ -203,11 +224,54 @@ void test_rotation(const std::string& scenes, const fdb::BuildParams& build) {
         double_diff);
 }
 
+// Fixed positions of random pixels and codes of a bank against its double
+// geometry, forward and reverse maps in turn
+struct PositionTally {
+  long compared = 0;
+  long over = 0;
+  long ok_mismatch = 0;
+  double worst = 0.0;
+  std::string where;
+};
+
+void sample_positions(std::mt19937_64& rng, const fdb::Bank& bank, const fdb::Geometry& geometry,
+                      int width, int height, int depth_bits, int samples, PositionTally& tally) {
+  const int code_max = (1 << depth_bits) - 1;
+  for (int k = 0; k < samples; ++k) {
+    const int x = int(rng() % width);
+    const int y = int(rng() % height);
+    const int code = 1 + int(rng() % code_max);
+    const int a = int(rng() % 2), b = int(rng() % 2);
+    const bool forward = (k % 2) == 0;
+    const fdb::ProjFixed pos =
+        fdb::project_fixed(forward ? bank.fwd[2 * a + b] : bank.rev[2 * a + b], x, y, code);
+    const fdb::PosDouble ref =
+        forward ? geometry.forward(a, b, x, y, code) : geometry.reverse(a, b, x, y, code);
+    // Positions far outside the frame are dropped or clamped, so only
+    // those within one frame size of it are held to the target.
+    if (!ref.ok || ref.u < -width || ref.u > 2.0 * width || ref.v < -height ||
+        ref.v > 2.0 * height)
+      continue;
+    if (!pos.ok) {
+      ++tally.ok_mismatch;
+      continue;
+    }
+    const double err = std::max(std::fabs(pos.u / 256.0 - ref.u), std::fabs(pos.v / 256.0 - ref.v));
+    ++tally.compared;
+    if (err > 1.0 / 32) ++tally.over;
+    if (err > tally.worst) {
+      tally.worst = err;
+      char where[160];
+      std::snprintf(where, sizeof where, "%s map %d, %dx%d, pixel (%d, %d), code %d",
+                    forward ? "forward" : "reverse", 2 * a + b, width, height, x, y, code);
+      tally.where = where;
+    }
+  }
+}
+
 void test_positions(const fdb::BuildParams& base_build) {
   std::mt19937_64 rng(2026);
-  double worst = 0.0;
-  long compared = 0, ok_mismatch = 0, over = 0;
-  char where[160] = "";
+  PositionTally tally;
   for (int trial = 0; trial < 300; ++trial) {
     fdb::BuildParams build = base_build;
     // Every third job is the default build at full size
@@ -216,41 +280,12 @@ void test_positions(const fdb::BuildParams& base_build) {
     const int width = full ? 2048 : 64 * (1 + int(rng() % 32));
     const int height = full ? 2048 : 2 * (1 + int(rng() % 1024));
     const fdb::Job job = random_job(rng, width, height);
-    const fdb::Bank bank = fdb::generate_bank(job, build);
-    const fdb::Geometry geometry(job, build);
-    const int code_max = (1 << build.depth_bits) - 1;
-    for (int k = 0; k < 4000; ++k) {
-      const int x = int(rng() % width);
-      const int y = int(rng() % height);
-      const int code = 1 + int(rng() % code_max);
-      const int a = int(rng() % 2), b = int(rng() % 2);
-      const bool forward = (k % 2) == 0;
-      const fdb::ProjFixed pos =
-          fdb::project_fixed(forward ? bank.fwd[2 * a + b] : bank.rev[2 * a + b], x, y, code);
-      const fdb::PosDouble ref =
-          forward ? geometry.forward(a, b, x, y, code) : geometry.reverse(a, b, x, y, code);
-      // Positions far outside the frame are dropped or clamped, so only
-      // those within one frame size of it are held to the target.
-      if (!ref.ok || ref.u < -width || ref.u > 2.0 * width || ref.v < -height ||
-          ref.v > 2.0 * height)
-        continue;
-      if (!pos.ok) {
-        ++ok_mismatch;
-        continue;
-      }
-      const double err = std::max(std::fabs(pos.u / 256.0 - ref.u), std::fabs(pos.v / 256.0 - ref.v));
-      ++compared;
-      if (err > 1.0 / 32) ++over;
-      if (err > worst) {
-        worst = err;
-        std::snprintf(where, sizeof where, "%s map %d, %dx%d, pixel (%d, %d), code %d",
-                      forward ? "forward" : "reverse", 2 * a + b, width, height, x, y, code);
-      }
-    }
+    sample_positions(rng, fdb::generate_bank(job, build), fdb::Geometry(job, build), width, height,
+                     build.depth_bits, 4000, tally);
   }
-  check(over == 0 && ok_mismatch == 0 && compared > 100000, "positions_1_32",
-        "%ld positions, %ld beyond 1/32 px, %ld not projected, worst %.5f px at %s", compared,
-        over, ok_mismatch, worst, where);
+  check(tally.over == 0 && tally.ok_mismatch == 0 && tally.compared > 100000, "positions_1_32",
+        "%ld positions, %ld beyond 1/32 px, %ld not projected, worst %.5f px at %s", tally.compared,
+        tally.over, tally.ok_mismatch, tally.worst, tally.where.c_str());
 }
 
 void test_half_pixel(const fdb::BuildParams& build) {
@@ -496,16 +531,7 @@ void test_psnr(const std::string& scenes, const fdb::BuildParams& build) {
   }
 
   // Pose flag against the brute-force displacement of the double path
-  const fdb::Geometry geometry(c.job, build);
-  const int code_max = (1 << build.depth_bits) - 1;
-  double brute = 0.0;
-  for (int f = 0; f < 4; ++f)
-    for (int s = 0; s < c.height; ++s)
-      for (int x = 0; x < c.width; ++x)
-        for (int code : {1, code_max}) {
-          const fdb::PosDouble pos = geometry.forward(f / 2, f % 2, x, s, code);
-          if (pos.ok) brute = std::max(brute, std::fabs(pos.v - s));
-        }
+  const double brute = largest_shift(fdb::Geometry(c.job, build), c.width, c.height, build);
   const bool over = std::ceil(brute - 1e-9) > build.band;
   check(res.pose == over && (over || res.band_drops == 0), "general_pose",
         "pose %d, largest displacement %.2f rows, band drops %llu", res.pose, brute,
@@ -1259,6 +1285,465 @@ void test_mesh_files(const std::string& scenes) {
         same, old_off, error.c_str());
 }
 
+// ============================================================================
+// Per-strip poses
+// ============================================================================
+// A scene's first job, or a failed check of the given name when it is missing
+Case scene_case(const std::string& scenes, const char* scene, const char* name) {
+  const Case c = load_case(scenes + "/" + scene);
+  if (!c.loaded) check(false, name, "scene %s missing", scene);
+  return c;
+}
+
+using PoseOf = std::function<fdb::PoseRegs(int ref, int strip)>;
+
+fdb::PoseRegs job_pose(const fdb::Job& job, int ref) {
+  fdb::PoseRegs pose;
+  std::copy(job.cam[ref].rot, job.cam[ref].rot + 9, pose.rot);
+  std::copy(job.cam[ref].trans, job.cam[ref].trans + 3, pose.trans);
+  return pose;
+}
+
+// The job's pose of a reference turned in the rig by yaw and then pitch, in degrees
+fdb::PoseRegs turned_pose(const fdb::Job& job, int ref, double yaw, double pitch) {
+  fdb::CameraRegs turn;
+  const double origin[3] = {0, 0, 0};
+  set_pose(turn, yaw, pitch, 0.0, origin);
+  fdb::PoseRegs pose = job_pose(job, ref);
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) {
+      double sum = 0;
+      for (int k = 0; k < 3; ++k)
+        sum += std::ldexp(double(int32_t(turn.rot[3 * i + k])), -30) *
+               std::ldexp(double(int32_t(job.cam[ref].rot[3 * k + j])), -30);
+      pose.rot[3 * i + j] = to_reg(sum, 30);
+    }
+  return pose;
+}
+
+fdb::Job with_strips(const fdb::Job& base, int strip_rows, const PoseOf& pose) {
+  fdb::Job job = base;
+  job.strip_en = 1;
+  job.strip_rows = uint32_t(strip_rows);
+  for (int r = 0; r < 2; ++r) {
+    job.pose_addr[r] = uint64_t(0x8000000) + uint64_t(r) * 0x8000;
+    std::vector<fdb::PoseRegs> poses;
+    for (int s = 0; s < fdb::strip_count(job); ++s) poses.push_back(pose(r, s));
+    job.pose_table[r] = fdb::pose_table_of(poses);
+    job.pose_errors[r].clear();
+  }
+  return job;
+}
+
+fdb::BuildParams layout_build(const fdb::BuildParams& build) {
+  fdb::BuildParams small = build;
+  small.band = 8;
+  small.mesh_rows = 8;
+  return small;
+}
+
+bool same_results(const fdb::Result& a, const fdb::Result& b) {
+  bool same = same_planes(a, b) && a.band_drops == b.band_drops && a.win_drops == b.win_drops &&
+              a.ztests == b.ztests && a.pose == b.pose && a.mesh_drops == b.mesh_drops;
+  for (int e = 0; e < 2; ++e) same = same && a.luma_double[e] == b.luma_double[e];
+  return same;
+}
+
+bool same_map(const fdb::Map& a, const fdb::Map& b) {
+  return std::equal(a.h0, a.h0 + 9, b.h0) && std::equal(a.h1, a.h1 + 9, b.h1);
+}
+
+// A table of the job's own poses gives the planes of strips disabled
+void test_strip_identity(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_identity");
+  if (!c.loaded) return;
+  const PoseOf own = [&](int r, int) { return job_pose(c.job, r); };
+  struct Run {
+    const char* name;
+    fdb::BuildParams build;
+    int strip_rows;
+  };
+  const Run runs[] = {{"strip_identity_min", build, fdb::strip_min(build)},
+                      {"strip_identity_min_layout", layout_build(build), 32},
+                      {"strip_identity_one", build, c.height}};
+  for (const Run& run : runs) {
+    const fdb::Result off = fdb::run_frame(c.job, c.ref, run.build);
+    const fdb::Job job = with_strips(c.job, run.strip_rows, own);
+    const fdb::Result on = fdb::run_frame(job, c.ref, run.build);
+    bool maps = true;
+    for (const fdb::Bank& strip : on.strips)
+      for (int m = 0; m < 4; ++m)
+        maps = maps && same_map(strip.fwd[m], off.bank.fwd[m]) &&
+               same_map(strip.rev[m], off.bank.rev[m]) && strip.bound[m] == off.bank.bound[m];
+    check(same_results(off, on) && maps, run.name,
+          "%d strips of %d rows: planes, counters and double luma equal %d, strip maps equal the "
+          "frame's %d, band drops %llu", fdb::strip_count(job), run.strip_rows,
+          same_results(off, on), maps, (unsigned long long)on.band_drops);
+  }
+}
+
+// Rows of a frame whose height is not a multiple of STRIP_ROWS: the last strip
+// takes the rest, and every source row is mapped with its own strip's pose.
+void test_strip_rows(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_rows_long_last");
+  if (!c.loaded) return;
+  const int height = 200, strip_rows = 64;
+  fdb::Job base = c.job;
+  base.height = uint32_t(height);
+  fdb::RefFrame ref[2];
+  for (int r = 0; r < 2; ++r) {
+    const size_t luma = size_t(c.width) * height;
+    ref[r].luma.assign(c.ref[r].luma.begin(), c.ref[r].luma.begin() + luma);
+    ref[r].depth.assign(c.ref[r].depth.begin(), c.ref[r].depth.begin() + luma);
+    ref[r].chroma.assign(c.ref[r].chroma.begin(), c.ref[r].chroma.begin() + luma / 2);
+  }
+  const PoseOf pose = [&](int r, int s) { return turned_pose(base, r, 0.4 * (s + 1), 0.2 * s - 0.2); };
+  const fdb::Job job = with_strips(base, strip_rows, pose);
+  const fdb::BuildParams small = layout_build(build);
+
+  // Strip of each row by the rule, and each strip's maps from the job with its pose
+  const auto expected_strip = [&](int row) { return std::min(row / strip_rows, height / strip_rows - 1); };
+  std::vector<fdb::Bank> expected;
+  for (int s = 0; s < height / strip_rows; ++s) {
+    fdb::Job one = base;
+    for (int r = 0; r < 2; ++r) {
+      const fdb::PoseRegs p = pose(r, s);
+      std::copy(p.rot, p.rot + 9, one.cam[r].rot);
+      std::copy(p.trans, p.trans + 3, one.cam[r].trans);
+    }
+    expected.push_back(fdb::generate_bank(one, small));
+  }
+
+  fdb::Options options;
+  options.run_double = false;
+  long records = 0, wrong_strip = 0, wrong_position = 0, last_rows = 0;
+  options.on_forward = [&](const fdb::ForwardRecord& rec) {
+    const int s = expected_strip(rec.s);
+    const fdb::ProjFixed pos = fdb::project_fixed(expected[size_t(s)].fwd[2 * rec.ref + rec.eye],
+                                                  rec.x, rec.s, rec.code);
+    ++records;
+    last_rows += s == 2;
+    wrong_strip += rec.strip != s;
+    wrong_position += pos.ok != rec.ok || (pos.ok && (pos.u != rec.u || pos.v != rec.v));
+  };
+  const fdb::Result res = fdb::run_frame(job, ref, small, options);
+  check(fdb::strip_count(job) == 3 && records == 4L * c.width * height &&
+            last_rows == 4L * c.width * 72 && wrong_strip == 0 && wrong_position == 0,
+        "strip_rows_long_last", "%d rows of %d-row strips: %d strips, %ld of %ld forward records "
+        "in the last strip, %ld in the wrong strip, %ld off its strip's map", height, strip_rows,
+        fdb::strip_count(job), last_rows, records, wrong_strip, wrong_position);
+  (void)res;
+}
+
+// Equal codes of two strips in one target pixel keep the even strip, in any order
+void test_strip_equal_codes() {
+  const int width = 64, height = 96, strip_rows = 32, band = 8;
+  fdb::Map maps[3];
+  const int shift[3] = {3, 0, -3};
+  for (int s = 0; s < 3; ++s) {
+    maps[s].h0[0] = int64_t(1) << 28;
+    maps[s].h0[4] = int64_t(1) << 28;
+    maps[s].h0[5] = int64_t(shift[s]) << 28;
+    maps[s].h0[8] = int64_t(1) << 44;
+  }
+  const std::vector<const fdb::Map*> map_of = {&maps[0], &maps[1], &maps[2]};
+  std::vector<int> row_strip(height);
+  for (int y = 0; y < height; ++y) row_strip[y] = y / strip_rows;
+
+  // Strips 0 and 1 meet on rows 32 to 34, strips 1 and 2 on rows 61 to 63
+  const auto owner = [&](const fdb::StripCodes& band_codes, int odd_code) {
+    long wrong = 0;
+    for (int x = 0; x < width; ++x) {
+      for (int y = 32; y <= 34; ++y)
+        wrong += band_codes.strips[size_t(y) * width + x] != (odd_code > 100 ? 1 : 0);
+      for (int y = 61; y <= 63; ++y)
+        wrong += band_codes.strips[size_t(y) * width + x] != (odd_code > 100 ? 1 : 2);
+    }
+    return wrong;
+  };
+  std::mt19937_64 rng(5);
+  long wrong = 0;
+  int runs = 0;
+  for (int odd_code : {100, 101}) {
+    std::vector<uint16_t> depth(size_t(width) * height);
+    for (int y = 0; y < height; ++y)
+      for (int x = 0; x < width; ++x) depth[size_t(y) * width + x] = uint16_t(row_strip[y] % 2 ? odd_code : 100);
+    std::vector<uint32_t> order(depth.size());
+    for (size_t i = 0; i < order.size(); ++i) order[i] = uint32_t(i);
+    for (int pass = 0; pass < 3; ++pass) {
+      if (pass == 1) std::reverse(order.begin(), order.end());
+      if (pass == 2) std::shuffle(order.begin(), order.end(), rng);
+      uint64_t drops = 0;
+      const fdb::StripCodes warped =
+          fdb::forward_warp_strips(map_of, row_strip, depth, width, height, band, drops, order);
+      wrong += owner(warped, odd_code);
+      ++runs;
+    }
+  }
+  check(wrong == 0 && runs == 6, "strip_equal_codes",
+        "%ld pixels of %d runs keep the wrong strip where strips 0 and 1 and strips 1 and 2 meet "
+        "(the even strip for equal codes, the odd strip for a larger code)", wrong, runs);
+}
+
+// A failed pose burst makes its four strips use the job's pose of its reference
+void test_strip_pose_error(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_pose_error");
+  if (!c.loaded) return;
+  const fdb::BuildParams small = layout_build(build);
+  const PoseOf moved = [&](int r, int s) { return turned_pose(c.job, r, 0.3 * (s + 1), -0.1 * s); };
+  const fdb::Job clean = with_strips(c.job, 32, moved);
+  fdb::Job failed = clean;
+  failed.pose_errors[0] = {1};
+  const fdb::Job replaced = with_strips(c.job, 32, [&](int r, int s) {
+    return r == 0 && s >= 4 ? job_pose(c.job, 0) : moved(r, s);
+  });
+  const fdb::Bank frame = fdb::generate_bank(c.job, small);
+  const std::vector<fdb::Bank> strips = fdb::generate_strips(failed, small);
+
+  // Maps of reference 0 are forward 0 and 1 and reverse 0 and 2
+  int job_maps = 0, moved_maps = 0;
+  for (int s = 0; s < int(strips.size()); ++s) {
+    const bool own = same_map(strips[s].fwd[0], frame.fwd[0]) && same_map(strips[s].fwd[1], frame.fwd[1]) &&
+                     same_map(strips[s].rev[0], frame.rev[0]) && same_map(strips[s].rev[2], frame.rev[2]) &&
+                     strips[s].c0[0] == frame.c0[0] && strips[s].c1[2] == frame.c1[2];
+    const bool other = same_map(strips[s].fwd[2], frame.fwd[2]) || same_map(strips[s].rev[1], frame.rev[1]);
+    job_maps += own && s >= 4;
+    moved_maps += !own && s < 4 && !other;
+  }
+  fdb::Options options;
+  options.run_double = false;
+  const fdb::Result with_error = fdb::run_frame(failed, c.ref, small, options);
+  const fdb::Result by_table = fdb::run_frame(replaced, c.ref, small, options);
+  const fdb::Result without = fdb::run_frame(clean, c.ref, small, options);
+  const bool same = same_planes(with_error, by_table) && with_error.band_drops == by_table.band_drops;
+  check(strips.size() == 8 && job_maps == 4 && moved_maps == 4 && same && !same_planes(with_error, without),
+        "strip_pose_error", "burst 1 of reference 0 failed: %d of strips 4 to 7 use the job's maps, "
+        "%d of strips 0 to 3 keep their own, planes equal to a table holding the job's pose %d, "
+        "differ from no error %d", job_maps, moved_maps, same, !same_planes(with_error, without));
+}
+
+// Fixed positions within 1/32 px of the double path with random strip poses
+void test_strip_positions(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(411);
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  PositionTally tally;
+  for (int trial = 0; trial < 60; ++trial) {
+    fdb::BuildParams build = layout_build(base_build);
+    build.depth_bits = 8 + int(rng() % 5);
+    const int width = 64 * (1 + int(rng() % 8));
+    const int height = 2 * (16 + int(rng() % 240));
+    const fdb::Job base = random_job(rng, width, height);
+    const fdb::Job job = with_strips(base, 32 << (rng() % 2), [&](int, int) {
+      fdb::CameraRegs cam;
+      const double t[3] = {40 * unit(rng), 40 * unit(rng), 40 * unit(rng)};
+      set_pose(cam, 10 * unit(rng), 10 * unit(rng), 10 * unit(rng), t);
+      fdb::PoseRegs pose;
+      std::copy(cam.rot, cam.rot + 9, pose.rot);
+      std::copy(cam.trans, cam.trans + 3, pose.trans);
+      return pose;
+    });
+    const std::vector<fdb::Bank> strips = fdb::generate_strips(job, build);
+    for (int s = 0; s < int(strips.size()); ++s)
+      sample_positions(rng, strips[s], fdb::Geometry(fdb::strip_job(job, s), build), width, height,
+                       build.depth_bits, 400, tally);
+  }
+  check(tally.over == 0 && tally.ok_mismatch == 0 && tally.compared > 50000, "strip_positions_1_32",
+        "%ld strip positions, %ld beyond 1/32 px, %ld not projected, worst %.5f px at %s",
+        tally.compared, tally.over, tally.ok_mismatch, tally.worst, tally.where.c_str());
+}
+
+// Rolling-shutter scenes: positions of every pixel against the strip's double
+// geometry, fixed Y-PSNR against the double path, and for the yaw turn the
+// double path with strips against the same frame warped with the job's pose
+void test_strip_scenes(const std::string& scenes, const fdb::BuildParams& build) {
+  for (const char* kind : {"yaw", "pitch", "shift", "combined"}) {
+    const std::string name = std::string("strips_") + kind;
+    const Case c = scene_case(scenes, name.c_str(), name.c_str());
+    if (!c.loaded) continue;
+    std::vector<fdb::Geometry> geometry;
+    for (int s = 0; s < fdb::strip_count(c.job); ++s) geometry.emplace_back(fdb::strip_job(c.job, s), build);
+    fdb::Options options;
+    long compared = 0, over = 0;
+    double worst = 0.0;
+    const auto judge = [&](bool ok, double u, double v, const fdb::PosDouble& ref) {
+      if (!ok || !ref.ok || std::fabs(ref.u) > 4.0 * c.width || std::fabs(ref.v) > 4.0 * c.height) return;
+      const double err = std::max(std::fabs(u / 256.0 - ref.u), std::fabs(v / 256.0 - ref.v));
+      ++compared;
+      over += err > 1.0 / 32;
+      worst = std::max(worst, err);
+    };
+    options.on_forward = [&](const fdb::ForwardRecord& rec) {
+      if (rec.code == 0) return;
+      judge(rec.ok, rec.u, rec.v, geometry[size_t(rec.strip)].forward(rec.ref, rec.eye, rec.x, rec.s, rec.code));
+    };
+    options.on_reverse = [&](const fdb::ReverseRecord& rec) {
+      if (rec.code == 0) return;
+      judge(rec.ok, rec.u, rec.v, geometry[size_t(rec.strip)].reverse(rec.eye, rec.ref, rec.x, rec.t, rec.code));
+    };
+    const fdb::Result res = fdb::run_frame(c.job, c.ref, build, options);
+    double fixed[2], ideal[2];
+    for (int e = 0; e < 2; ++e) {
+      fixed[e] = fdb::psnr(res.eye[e].luma, c.truth[e]);
+      ideal[e] = fdb::psnr(res.luma_double[e], c.truth[e]);
+    }
+    check(over == 0 && compared > 100000 && fixed[0] >= ideal[0] - 0.1 && fixed[1] >= ideal[1] - 0.1,
+          name.c_str(), "%d strips, %ld positions, %ld beyond 1/32 px, worst %.5f px; Y-PSNR fixed "
+          "%.4f and %.4f dB, double %.4f and %.4f dB", fdb::strip_count(c.job), compared, over, worst,
+          fixed[0], fixed[1], ideal[0], ideal[1]);
+    if (std::string(kind) != "yaw") continue;
+
+    // The same references warped with the job's reference poses alone
+    fdb::Job single = c.job;
+    single.strip_en = 0;
+    fdb::Options plain;
+    const fdb::Result job_pose_only = fdb::run_frame(single, c.ref, build, plain);
+    double single_psnr[2];
+    for (int e = 0; e < 2; ++e) single_psnr[e] = fdb::psnr(job_pose_only.luma_double[e], c.truth[e]);
+    const double gain = std::min(ideal[0] - single_psnr[0], ideal[1] - single_psnr[1]);
+    check(gain >= 1.0, "strip_yaw_correction",
+          "double-path Y-PSNR with strip poses %.4f and %.4f dB, with the job's pose alone %.4f "
+          "and %.4f dB, smaller gain %.2f dB (at least 1 dB required)", ideal[0], ideal[1],
+          single_psnr[0], single_psnr[1], gain);
+  }
+}
+
+// Pose flag of a strip whose bound exceeds the band, and of no other strip
+void test_strip_pose_flag(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_pose_flag");
+  if (!c.loaded) return;
+  const int tilted = 1;
+  const fdb::Job job = with_strips(c.job, fdb::strip_min(build), [&](int r, int s) {
+    return r == 1 && s == tilted ? turned_pose(c.job, 1, 0.0, 5.0) : job_pose(c.job, r);
+  });
+  fdb::Job calm = job;
+  calm.pose_errors[1] = {0};
+  fdb::Options options;
+  options.run_double = false;
+  const fdb::Result res = fdb::run_frame(job, c.ref, build, options);
+  const fdb::Result calm_res = fdb::run_frame(calm, c.ref, build, options);
+
+  // Brute-force displacement of each strip's double geometry
+  int wrong = 0, raised = 0;
+  for (int s = 0; s < fdb::strip_count(job); ++s) {
+    const double brute =
+        largest_shift(fdb::Geometry(fdb::strip_job(job, s), build), c.width, c.height, build);
+    const bool over = std::ceil(brute - 1e-9) > build.band;
+    wrong += over != res.strip_pose_flag[size_t(s)];
+    raised += res.strip_pose_flag[size_t(s)];
+  }
+  check(wrong == 0 && raised == 1 && res.strip_pose_flag[tilted] && res.pose && !calm_res.pose &&
+            res.band_drops > calm_res.band_drops,
+        "strip_pose_flag", "strip %d of %d of reference 1 pitched 5 deg: %d strips flagged, %d flags "
+        "off the brute-force bound, frame flag %d, band drops %llu; with its burst failed flag %d "
+        "and drops %llu", tilted, fdb::strip_count(job), raised, wrong, res.pose,
+        (unsigned long long)res.band_drops, calm_res.pose, (unsigned long long)calm_res.band_drops);
+}
+
+// The tag selects a strip of the output row's window, and the model asserts
+// that it is the strip the code came from
+void test_strip_select() {
+  fdb::Job frame;
+  frame.width = 64;
+  frame.height = 128;
+  const fdb::Job job = with_strips(frame, 32, [](int, int) { return fdb::PoseRegs(); });
+  fdb::Bank bank;
+  fdb::BuildParams build;
+  build.band = 8;
+  build.mesh_rows = 8;
+  const std::vector<fdb::Bank> strips(4, bank);
+  const fdb::FrameContext ctx = fdb::frame_context(job, bank, nullptr, build, &strips);
+
+  // Eye row 20 holds source rows 11 to 29 (strip 0), eye row 40 rows 31 to 49 (strips 0 and 1)
+  const bool plain = fdb::select_strip(ctx, 0, 20, 0) == 0 && fdb::select_strip(ctx, 0, 40, 0) == 0 &&
+                     fdb::select_strip(ctx, 0, 40, 1) == 1 && fdb::select_strip(ctx, 1, 100, 3) == 3;
+  int thrown = 0;
+  const std::array<int, 2> probes[3] = {{20, 1}, {40, 2}, {40, 3}};
+  for (const std::array<int, 2>& probe : probes) {
+    try {
+      fdb::select_strip(ctx, 0, probe[0], probe[1]);
+    } catch (const std::logic_error&) {
+      ++thrown;
+    }
+  }
+  check(plain && thrown == 3, "strip_select_assertion",
+        "strips chosen by tag right %d, %d of 3 codes from a strip outside the row's window caught",
+        plain, thrown);
+}
+
+void test_strip_push(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_push_checks");
+  if (!c.loaded) return;
+  const int strip_min = fdb::strip_min(build);
+  const fdb::Job good = with_strips(c.job, strip_min, [&](int r, int) { return job_pose(c.job, r); });
+  struct Bad {
+    const char* what;
+    std::function<void(fdb::Job&)> change;
+  };
+  const Bad bad[] = {
+      {"rows not a power of two", [&](fdb::Job& j) { j.strip_rows = uint32_t(strip_min + strip_min / 2); }},
+      {"rows below STRIP_MIN", [&](fdb::Job& j) { j.strip_rows = uint32_t(strip_min / 2); }},
+      {"rows above 2048", [](fdb::Job& j) { j.strip_rows = 4096; }},
+      {"rows zero", [](fdb::Job& j) { j.strip_rows = 0; }},
+      {"table 0 base", [](fdb::Job& j) { j.pose_addr[0] += 64; }},
+      {"table 1 base", [](fdb::Job& j) { j.pose_addr[1] += 128; }},
+  };
+  std::string reason, accepted;
+  int accepted_bad = 0;
+  for (const Bad& b : bad) {
+    fdb::Job job = good;
+    b.change(job);
+    if (fdb::job_accepted(job, build, reason)) {
+      ++accepted_bad;
+      accepted += std::string(" ") + b.what;
+    }
+  }
+  fdb::Job off = good;
+  off.strip_en = 0;
+  off.strip_rows = 3;
+  off.pose_addr[0] = 1;
+  const bool good_ok = fdb::job_accepted(good, build, reason);
+  const bool off_ok = fdb::job_accepted(off, build, reason);
+
+  // STRIP_PIX_MIN on a 64-pixel frame at BAND 8, where STRIP_MIN is 32 rows
+  fdb::Job narrow = good;
+  narrow.width = 64;
+  narrow.strip_rows = 32;
+  const bool short_strip = fdb::job_accepted(narrow, layout_build(build), reason);
+  narrow.strip_rows = 64;
+  const bool pixel_limit = fdb::job_accepted(narrow, layout_build(build), reason);
+  check(good_ok && off_ok && accepted_bad == 0 && !short_strip && pixel_limit, "strip_push_checks",
+        "STRIP_MIN %d accepted %d, strips off with garbage accepted %d, %d bad jobs accepted%s, "
+        "64 x 32 strip accepted %d, 64 x 64 strip accepted %d", strip_min, good_ok, off_ok,
+        accepted_bad, accepted.c_str(), short_strip, pixel_limit);
+}
+
+// Job, pose table and failed burst files read back equal, and older job files
+// read as strips off
+void test_strip_files(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_case_files");
+  if (!c.loaded) return;
+  const std::string folder = scenes + "_strip_files";
+  const std::string command = "mkdir -p '" + folder + "'";
+  const bool made = std::system(command.c_str()) == 0;
+  fdb::Job job = with_strips(c.job, fdb::strip_min(build),
+                             [&](int r, int s) { return turned_pose(c.job, r, 0.5 * s, 0.25); });
+  job.pose_errors[1] = {0, 3};
+  const bool written = made && fdb::write_job(folder + "/job0.txt", job) && fdb::write_poses(folder, 0, job);
+  fdb::Job back;
+  std::string error;
+  const bool read = fdb::read_job(folder + "/job0.txt", back, error) && fdb::read_poses(folder, 0, back, error);
+  const bool same = read && back.strip_en == 1 && back.strip_rows == job.strip_rows &&
+                    back.pose_addr[0] == job.pose_addr[0] && back.pose_addr[1] == job.pose_addr[1] &&
+                    back.pose_table[0] == job.pose_table[0] && back.pose_table[1] == job.pose_table[1] &&
+                    back.pose_errors[0].empty() && back.pose_errors[1] == job.pose_errors[1];
+  fdb::Job old;
+  const bool old_off = fdb::read_job(scenes + "/general/job0.txt", old, error) && old.strip_en == 0 &&
+                       fdb::strip_count(old) == 1 && fdb::read_poses(scenes + "/general", 0, old, error);
+  check(written && same && old_off, "strip_case_files",
+        "written %d, read back equal %d, release job file reads as strips off %d %s", written, same,
+        old_off, error.c_str());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1297,6 +1782,16 @@ int main(int argc, char** argv) {
   test_mesh_reduction();
   test_mesh_push(scenes, build);
   test_mesh_files(scenes);
+  test_strip_identity(scenes, build);
+  test_strip_rows(scenes, build);
+  test_strip_equal_codes();
+  test_strip_pose_error(scenes, build);
+  test_strip_positions(build);
+  test_strip_scenes(scenes, build);
+  test_strip_pose_flag(scenes, build);
+  test_strip_select();
+  test_strip_push(scenes, build);
+  test_strip_files(scenes, build);
 
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
