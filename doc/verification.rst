@@ -451,8 +451,12 @@ The customer's targets and where each is measured are listed below.
      - Measurement
    * - Mapped positions within 1/32 pixel of the double-precision model at every pixel
      - Position monitor on all eight evaluators, every mapped pixel of every top-level test, including the full-pose scene at the default and layout builds (section 10) and the beyond seeds; evaluator unit test on random maps; model self-test over random poses within ±10° and ±40 mm
+   * - Mapped positions within 1/32 pixel with per-strip poses
+     - Model self-tests (``make test-model``): random strip poses within ±10° and ±40 mm against each strip's double-precision geometry (``strip_positions_1_32``), and every mapped pixel of the four rolling-shutter scenes (``strips_*``). No RTL test yet
    * - Y-PSNR no more than 0.1 dB below the double-precision model's
-     - Harness, per eye, against the ray caster's true view; model self-test on the general scene
+     - Harness, per eye, against the ray caster's true view; model self-test on the general scene and on the four rolling-shutter scenes
+   * - A fast head turn corrected with its strip poses is measurably closer to the true view than with the job's pose alone
+     - Model self-test ``strip_yaw_correction`` on the yaw turn of 8° across the readout (256 × 512, four strips of 128 rows): double-path Y-PSNR of 30.70 and 30.84 dB per eye with the strip poses and 16.89 and 16.86 dB with the job's pose alone, at least 1 dB apart required
    * - A frame in at most 1.1 × W × H cycles
      - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048, on 64-pixel frames at MAX_WIDTH 256, and with the radial mesh at the ring's limit and the minifying mesh at the default and layout builds (section 2.3)
    * - Each eye row within 48 row times of its reference row becoming ready
@@ -492,7 +496,7 @@ The three invariants of the block are checked as follows.
    * - Invariant
      - Check
    * - Each target pixel's depth is the nearest of all source pixels that map there, whatever their order
-     - Forward warper unit test against a reference z-buffer with random and adversarial orders; model self-test of order independence; a proof of the z-test with forwarding at small widths (``make formal``, not yet in the per-change suite)
+     - Forward warper unit test against a reference z-buffer with random and adversarial orders; model self-test of order independence; a proof of the z-test with forwarding at small widths (``make formal``, not yet in the per-change suite). With strips the invariant holds on the key {code, inverted tag}, and the model self-test ``strip_equal_codes`` keeps the even strip of equal codes in raster, reversed and shuffled order
    * - Every reference pixel fetched once and every eye pixel written once per frame
      - Byte maps in the harness memory model; read engine and write engine unit tests
    * - Nothing outside the band is written
