@@ -1607,6 +1607,67 @@ void test_strip_scenes(const std::string& scenes, const fdb::BuildParams& build)
   }
 }
 
+// Meshes whose output rows reach far from their pinhole rows, with strips at
+// STRIP_MIN: a rolled mesh wider than the ring, a mesh that goes back, an
+// offset of 40 rows and a knot row read as zero. No code may come from a strip
+// outside its output row's window, which the model asserts in both paths, and
+// a table of the job's own poses keeps the planes of strips off.
+void test_strip_meshes(const std::string& scenes, const fdb::BuildParams& build) {
+  const Case c = scene_case(scenes, "general", "strip_meshes");
+  if (!c.loaded) return;
+  const double centre_x = c.width / 2.0;
+  const int zeroed_row = 4;
+  struct Kind {
+    const char* name;
+    KnotMap knot;
+  };
+  const Kind kinds[] = {
+      {"rolled", [&](int, int X, int Y, double& x, double& y) {
+         x = X;
+         y = Y + 60.0 / c.width * (X - centre_x);
+       }},
+      {"back", [&](int e, int X, int Y, double& x, double& y) {
+         x = X;
+         y = (e == 0 && Y >= 128) ? Y - 48 : Y;
+       }},
+      {"offset", [&](int, int X, int Y, double& x, double& y) {
+         x = X;
+         y = Y + 40;
+       }},
+      {"zeroed knot row", [&](int, int X, int Y, double& x, double& y) {
+         const bool zero = Y == zeroed_row * fdb::CELL;
+         x = zero ? 0 : X;
+         y = zero ? 0 : Y;
+       }},
+  };
+  int runs = 0, thrown = 0, differ = 0;
+  std::string failures;
+  for (const fdb::BuildParams& run_build : {build, layout_build(build)}) {
+    const int strip_rows = fdb::strip_min(run_build);
+    for (const Kind& kind : kinds) {
+      const fdb::Job mesh = mesh_job(c.job, c.width, c.height, kind.knot);
+      const fdb::Job moved = with_strips(mesh, strip_rows, [&](int r, int s) {
+        return turned_pose(mesh, r, 0.5 * (s % 3), 0.2 * (s % 2));
+      });
+      const fdb::Job own = with_strips(mesh, strip_rows, [&](int r, int) { return job_pose(mesh, r); });
+      fdb::Options options;
+      options.run_double = false;
+      try {
+        fdb::run_frame(moved, c.ref, run_build);
+        differ += !same_planes(fdb::run_frame(mesh, c.ref, run_build, options),
+                               fdb::run_frame(own, c.ref, run_build, options));
+      } catch (const std::logic_error& error) {
+        ++thrown;
+        failures += std::string(" ") + kind.name + ": " + error.what();
+      }
+      ++runs;
+    }
+  }
+  check(runs == 8 && thrown == 0 && differ == 0, "strip_meshes",
+        "%d meshes at STRIP_MIN of two builds, %d selections outside the window, %d tables of the "
+        "job's poses differ from strips off%s", runs, thrown, differ, failures.c_str());
+}
+
 // Pose flag of a strip whose bound exceeds the band, and of no other strip
 void test_strip_pose_flag(const std::string& scenes, const fdb::BuildParams& build) {
   const Case c = scene_case(scenes, "general", "strip_pose_flag");
@@ -1789,6 +1850,7 @@ int main(int argc, char** argv) {
   test_strip_positions(build);
   test_strip_scenes(scenes, build);
   test_strip_pose_flag(scenes, build);
+  test_strip_meshes(scenes, build);
   test_strip_select();
   test_strip_push(scenes, build);
   test_strip_files(scenes, build);
