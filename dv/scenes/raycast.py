@@ -550,7 +550,10 @@ def strip_frame(args, kind):
     """
     strip_rows = strip_motion.strip_min(args.band, args.mesh_rows)
     width = args.width or (256 if args.band >= 16 else 128)
-    height = args.height or (4 * strip_rows + (strip_rows // 2 if kind == "combined" else 0))
+
+    # Four strips, or two where four would make the frame over twice as tall as wide
+    strips = 4 if 4 * strip_rows <= 2 * width else 2
+    height = args.height or (strips * strip_rows + (strip_rows // 2 if kind == "combined" else 0))
     near, far = 700.0, 6000.0
     focal = max(FOCAL_MIN, 0.8 * width)
     centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
