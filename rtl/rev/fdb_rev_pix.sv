@@ -101,10 +101,29 @@ module fdb_rev_pix
   assign dx_cur = i_cell_first ? i_seed.dx : dx_r;
   assign dy_cur = i_cell_first ? i_seed.dy : dy_r;
 
-  assign px_seed_next = i_seed.x + i_seed.dx;
-  assign py_seed_next = i_seed.y + i_seed.dy;
-  assign px_walk_next = px_next_r + dx_r;
-  assign py_walk_next = py_next_r + dy_r;
+  // The sums are prefix adders because synthesis otherwise shares one ripple
+  // chain between the seed and the walk, behind the cell's first-pixel select.
+  logic [3:0][MPOS_BITS-1:0] sum_a;
+  logic [3:0][MPOS_BITS-1:0] sum_b;
+  logic [3:0][MPOS_BITS-1:0] sum;
+
+  assign sum_a = {py_next_r, px_next_r, i_seed.y, i_seed.x};
+  assign sum_b = {dy_r, dx_r, i_seed.dy, i_seed.dx};
+  assign px_seed_next = sum[0];
+  assign py_seed_next = sum[1];
+  assign px_walk_next = sum[2];
+  assign py_walk_next = sum[3];
+
+  for (genvar k = 0; k < 4; k++) begin : g_sum
+    fdb_add #(
+        .WIDTH(MPOS_BITS)
+    ) u_add (
+        .i_a  (sum_a[k]),
+        .i_b  (sum_b[k]),
+        .i_cin(1'b0),
+        .o_sum(sum[k])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
