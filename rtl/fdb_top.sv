@@ -232,7 +232,7 @@ module fdb_top
   logic    [1:0][ROW_BITS-1:0]   tex_cfree;
   logic    [1:0]                      knot_valid;
   logic    [1:0][AXI_DATA_BITS-1:0]   knot_data;
-  logic    [1:0][ROW_BITS-1:0]        knot_free;
+  logic    [1:0][KNOT_ROW_BITS-1:0]   knot_free;
 
   fdb_rd u_rd (
       .i_clk        (i_clk),
@@ -571,6 +571,17 @@ module fdb_top
   );
 
   assign o_frame_done = frame_done;
+
+  // ==========================================================================
+  // Running row widths
+  // ==========================================================================
+  if ((1 << (ROW_BITS - 1)) <= ROW_SPAN) begin : g_row_bits_short
+    $error("ROW_BITS %0d cannot hold running row distances up to %0d", ROW_BITS, ROW_SPAN);
+  end
+
+  if ((1 << (KNOT_ROW_BITS - 1)) <= KNOT_SLOTS) begin : g_knot_row_bits_short
+    $error("KNOT_ROW_BITS %0d cannot hold knot row distances up to %0d", KNOT_ROW_BITS, KNOT_SLOTS);
+  end
 
   // ==========================================================================
   // Assertions

@@ -296,6 +296,11 @@ module fdb_rev_rel_fv
         && (!u_dut.qvalid_r[0] || u_dut.qrow_r[0] > watch_r || dim_t'(u_dut.qlo_r[0]) <= tag_lo_r)
         && (!u_dut.qvalid_r[1] || u_dut.qrow_r[1] > watch_r || dim_t'(u_dut.qlo_r[1]) <= tag_lo_r)));
 
+  // The watched row lies in its frame, so its offset from the frame base
+  // also fits a running row number.
+  l_tag_range :
+  assert property (@(posedge i_clk) !i_rst_n || !tagged_r || tag_lo_r < height_r);
+
   p_moved_forward :
   assert property (@(posedge i_clk) !i_rst_n || moved_forward);
   p_in_frame :

@@ -33,7 +33,6 @@ package fdb_pkg;
   localparam int X_BITS         = $clog2(MAX_WIDTH);
   localparam int Y_BITS         = $clog2(MAX_HEIGHT);
   localparam int DIM_BITS       = 16;
-  localparam int ROW_BITS       = 32;
   localparam int SEQ_BITS       = 16;
   localparam int CODE_MAX       = (1 << DEPTH_BITS) - 1;
 
@@ -41,6 +40,20 @@ package fdb_pkg;
   localparam int TEX_ROWS       = ((3 * BAND > 2 * BAND + 16) ? 3 * BAND : 2 * BAND + 16) + MESH_ROWS;
   localparam int TEX_CROWS      = TEX_ROWS / 2;
   localparam int ZROWS          = MESH_ROWS + 4;
+
+  // ==========================================================================
+  // Running row numbers
+  // ==========================================================================
+  // Running rows, releases and knot rows wrap, and two of them are compared
+  // only through their difference at this width. No distance exceeds two
+  // frames of MAX_HEIGHT rows plus the texture ring (ROW_SPAN), or the knot
+  // rows that a mesh unit holds (KNOT_SLOTS), and the top level checks both
+  // literals against these bounds. Testbenches read the literals from this
+  // file.
+  localparam int ROW_BITS       = 14;
+  localparam int KNOT_ROW_BITS  = 3;
+  localparam int ROW_SPAN       = 2 * MAX_HEIGHT + TEX_ROWS;
+  localparam int KNOT_SLOTS     = 3;
   localparam int DBAND_SLOT_BITS = $clog2(DBAND_ROWS);
   localparam int TEX_SLOT_BITS  = $clog2(TEX_ROWS);
   localparam int TEX_CSLOT_BITS = $clog2(TEX_CROWS);

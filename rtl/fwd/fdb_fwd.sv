@@ -757,6 +757,13 @@ module fdb_fwd
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
+
+  // Rows are announced at most two bands past the cleared rows, and never
+  // fall behind them.
+  a_margin_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !slot_margin[ROW_BITS-1] && (slot_margin <= ROW_BITS'(2 * BAND)))
+  else $error("fwd %0d: cleared rows %0d too far from row %0d", INDEX, clr_rows_r, ann_run_r);
 `endif
 
 endmodule

@@ -74,10 +74,10 @@ module fdb_median
   logic   [         1:0] clr_pulse_r;
   logic   [ WQ_BITS-1:0] wq_used_r;
   logic                  frame_start;
-  logic   [DIM_BITS-1:0] final_src;
+  logic   [ROW_BITS-1:0] final_src;
   logic   [ROW_BITS-1:0] final_margin;
   logic   [ROW_BITS-1:0] done_rows_r;
-  logic   [DIM_BITS-1:0] final_src_r;
+  logic   [ROW_BITS-1:0] final_src_r;
   logic   [ROW_BITS-1:0] final_need_r;
   logic   [         1:0] row_moved_r;
   logic                  row_final;
@@ -96,8 +96,8 @@ module fdb_median
   // which is safe because the count only grows. The test is registered too,
   // and it is cleared for three cycles whenever the row or the frame changes,
   // while the needed row catches up.
-  assign final_src    = (row_r + DIM_BITS'(BAND) >= height_r) ? height_r - 1'b1
-                                                              : row_r + DIM_BITS'(BAND);
+  assign final_src    = ROW_BITS'((row_r + DIM_BITS'(BAND) >= height_r) ? height_r - 1'b1
+                                                                       : row_r + DIM_BITS'(BAND));
   assign final_margin = done_rows_r - final_need_r;
   assign row_final = !final_margin[ROW_BITS-1] && final_margin != '0;
   assign word_last = (word_r == word_t'((width_r >> LANE_BITS) - 1'b1));
@@ -134,7 +134,7 @@ module fdb_median
       row_final_r  <= row_final && !frame_start && !(i_pf_gnt && word_last) && (row_moved_r == '0);
       done_rows_r  <= i_done_rows;
       final_src_r  <= final_src;
-      final_need_r <= base_r + ROW_BITS'(final_src_r);
+      final_need_r <= base_r + final_src_r;
       row_moved_r  <= {row_moved_r[0], frame_start || (i_pf_gnt && word_last)};
 
       if (frame_start) begin
@@ -601,6 +601,17 @@ module fdb_median
       height_r
   ))
   else $error("median %0d: frame base stepped from a stale sum", INDEX);
+
+  // The warper finishes the frame before the post-filter leaves it, and runs
+  // at most the band ahead of the row being read.
+  logic signed [ROW_BITS-1:0] final_distance;
+
+  assign final_distance = final_margin;
+
+  a_final_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(final_distance) >= -MAX_HEIGHT) && (int'(final_distance) <= DBAND_ROWS))
+  else $error("median %0d: done rows %0d too far from %0d", INDEX, done_rows_r, final_need_r);
 `endif
 
 endmodule

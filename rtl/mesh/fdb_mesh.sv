@@ -15,7 +15,7 @@ module fdb_mesh
 
     input  logic                     i_knot_valid,
     input  logic [AXI_DATA_BITS-1:0] i_knot_data,
-    output logic [     ROW_BITS-1:0] o_knot_free,
+    output logic [KNOT_ROW_BITS-1:0] o_knot_free,
 
     output logic   [1:0] o_seed_valid,
     input  logic   [1:0] i_seed_ready,
@@ -39,37 +39,37 @@ module fdb_mesh
     ST_END
   } state_e;
 
-  state_e                    state_r;
-  logic   [    SEQ_BITS-1:0] frame_r;
-  logic                      mesh_en_r;
-  logic   [    DIM_BITS-1:0] width_r;
-  logic   [    DIM_BITS-1:0] height_r;
-  logic   [    DIM_BITS-1:0] out_width_r;
-  logic   [    DIM_BITS-1:0] out_height_r;
-  logic   [    COL_BITS-1:0] last_col_r;
-  logic   [   PASS_BITS-1:0] row_r;
-  logic   [    COL_BITS-1:0] col_r;
-  logic                      phase_r;
-  logic                      cell_r;
-  logic                      final_r;
-  logic                      last_cell_r;
-  rnd_t                      last_row_r;
-  logic   [  KADDR_BITS-1:0] base_r;
-  logic   [  KADDR_BITS-1:0] up_addr_r;
-  logic   [  KADDR_BITS-1:0] low_addr_r;
-  logic   [    ROW_BITS-1:0] knot_free_r;
-  logic   [  AVAIL_BITS-1:0] avail_r;
-  logic   [MCREDIT_BITS-1:0] credit_r         [2];
+  state_e                     state_r;
+  logic   [     SEQ_BITS-1:0] frame_r;
+  logic                       mesh_en_r;
+  logic   [     DIM_BITS-1:0] width_r;
+  logic   [     DIM_BITS-1:0] height_r;
+  logic   [     DIM_BITS-1:0] out_width_r;
+  logic   [     DIM_BITS-1:0] out_height_r;
+  logic   [     COL_BITS-1:0] last_col_r;
+  logic   [    PASS_BITS-1:0] row_r;
+  logic   [     COL_BITS-1:0] col_r;
+  logic                       phase_r;
+  logic                       cell_r;
+  logic                       final_r;
+  logic                       last_cell_r;
+  rnd_t                       last_row_r;
+  logic   [   KADDR_BITS-1:0] base_r;
+  logic   [   KADDR_BITS-1:0] up_addr_r;
+  logic   [   KADDR_BITS-1:0] low_addr_r;
+  logic   [KNOT_ROW_BITS-1:0] knot_free_r;
+  logic   [   AVAIL_BITS-1:0] avail_r;
+  logic   [ MCREDIT_BITS-1:0] credit_r         [2];
 
   // ==========================================================================
   // Frame start
   // ==========================================================================
-  logic                      start;
-  logic                      start_mesh;
-  logic   [    DIM_BITS-1:0] start_width;
-  logic   [    DIM_BITS-1:0] start_height;
-  logic   [    DIM_BITS-1:0] start_out_width;
-  logic   [    DIM_BITS-1:0] start_out_height;
+  logic                       start;
+  logic                       start_mesh;
+  logic   [     DIM_BITS-1:0] start_width;
+  logic   [     DIM_BITS-1:0] start_height;
+  logic   [     DIM_BITS-1:0] start_out_width;
+  logic   [     DIM_BITS-1:0] start_out_height;
 
   assign start_mesh = i_bank[frame_r[0]].job.mesh_en;
   assign start_width = i_bank[frame_r[0]].job.width;
@@ -273,18 +273,18 @@ module fdb_mesh
   // ==========================================================================
   // Both advanced counts are formed a cycle ahead, so the late consume only
   // selects one. This holds because a consume leaves the drain state.
-  logic [ROW_BITS-1:0] knot_free_one_r;
-  logic [ROW_BITS-1:0] knot_free_two_r;
+  logic [KNOT_ROW_BITS-1:0] knot_free_one_r;
+  logic [KNOT_ROW_BITS-1:0] knot_free_two_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      knot_free_r     <= ROW_BITS'(KNOT_SLOTS);
-      knot_free_one_r <= ROW_BITS'(KNOT_SLOTS + 1);
-      knot_free_two_r <= ROW_BITS'(KNOT_SLOTS + 2);
+      knot_free_r     <= KNOT_ROW_BITS'(KNOT_SLOTS);
+      knot_free_one_r <= KNOT_ROW_BITS'(KNOT_SLOTS + 1);
+      knot_free_two_r <= KNOT_ROW_BITS'(KNOT_SLOTS + 2);
       avail_r         <= '0;
     end else begin
-      knot_free_one_r <= knot_free_r + ROW_BITS'(1);
-      knot_free_two_r <= knot_free_r + ROW_BITS'(2);
+      knot_free_one_r <= knot_free_r + KNOT_ROW_BITS'(1);
+      knot_free_two_r <= knot_free_r + KNOT_ROW_BITS'(2);
       case (consumed)
         2'd1:    knot_free_r <= knot_free_one_r;
         2'd2:    knot_free_r <= knot_free_two_r;

@@ -13,7 +13,7 @@ module fdb_mesh_load
 
     input logic                     i_knot_valid,
     input logic [AXI_DATA_BITS-1:0] i_knot_data,
-    input logic [     ROW_BITS-1:0] i_knot_free,
+    input logic [KNOT_ROW_BITS-1:0] i_knot_free,
 
     output logic                    o_wen,
     output logic   [KADDR_BITS-1:0] o_waddr,
@@ -33,7 +33,7 @@ module fdb_mesh_load
   logic   [   KADDR_BITS-1:0] beat_r;
   logic   [   KADDR_BITS-1:0] row_base_r;
   logic   [   KADDR_BITS-1:0] waddr_r;
-  logic   [     ROW_BITS-1:0] row_r;
+  logic   [KNOT_ROW_BITS-1:0] row_r;
   logic                       beat_valid_r;
   logic   [AXI_DATA_BITS-1:0] beat_data_r;
 
@@ -150,7 +150,7 @@ module fdb_mesh_load
   else $error("knot beat outside a frame with the mesh enabled");
   a_row_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_valid_r |-> ((i_knot_free - row_r - 1'b1) < ROW_BITS'(KNOT_SLOTS)))
+    beat_valid_r |-> ((i_knot_free - row_r - 1'b1) < KNOT_ROW_BITS'(KNOT_SLOTS)))
   else $error("knot row %0d written over a row still in use (free %0d)", row_r, i_knot_free);
   a_row_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

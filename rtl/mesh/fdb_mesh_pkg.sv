@@ -13,7 +13,6 @@ package fdb_mesh_pkg;
   // ==========================================================================
   localparam int KNOTS_PER_BEAT = AXI_DATA_BITS / (8 * KNOT_BYTES);
   localparam int KNOT_WORDS = (MESH_KNOTS_MAX + KNOTS_PER_BEAT - 1) / KNOTS_PER_BEAT;
-  localparam int KNOT_SLOTS = 3;
   localparam int KNOT_DEPTH = KNOT_SLOTS * KNOT_WORDS;
   localparam int KADDR_BITS = $clog2(KNOT_DEPTH);
   localparam int LANE_BITS = $clog2(KNOTS_PER_BEAT);

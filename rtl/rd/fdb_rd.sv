@@ -40,7 +40,7 @@ module fdb_rd
     // Knot rows, per eye, into space reserved by the mesh unit
     output logic    [              1:0]                    o_mesh_valid,
     output logic    [              1:0][AXI_DATA_BITS-1:0] o_mesh_data,
-    input  logic    [              1:0][     ROW_BITS-1:0] i_mesh_free,
+    input  logic    [              1:0][KNOT_ROW_BITS-1:0] i_mesh_free,
     // Status
     output logic                                           o_rd_err,
     output logic                                           o_rd_err_bank,
@@ -87,8 +87,9 @@ module fdb_rd
     localparam int REF = MESH ? 0 : k / 3;
     localparam int KIND = k % 3;
     localparam int PLANE = MESH ? int'(PLANE_E0_M) + EYE : k;
+    localparam int RUN_BITS = MESH ? KNOT_ROW_BITS : ROW_BITS;
 
-    logic [ROW_BITS-1:0] free_limit;
+    logic [RUN_BITS-1:0] free_limit;
 
     if (MESH) begin : g_mesh
       assign free_limit = i_mesh_free[EYE];

@@ -7,7 +7,9 @@ module fdb_rd_stream
 #(
     parameter  int PLANE          = 0,
     localparam int BURST_IDX_BITS = $clog2(BURST_BEATS),
-    localparam int BLOCK_BITS     = WORD_IDX_BITS - BURST_IDX_BITS
+    localparam int BLOCK_BITS     = WORD_IDX_BITS - BURST_IDX_BITS,
+    localparam bit MESH           = (PLANE == int'(PLANE_E0_M)) || (PLANE == int'(PLANE_E1_M)),
+    localparam int RUN_BITS       = MESH ? KNOT_ROW_BITS : ROW_BITS
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -15,7 +17,7 @@ module fdb_rd_stream
     input  logic                       i_isp_started,
     input  logic  [      SEQ_BITS-1:0] i_isp_frame,
     input  logic  [              15:0] i_isp_rows,
-    input  logic  [      ROW_BITS-1:0] i_free,
+    input  logic  [      RUN_BITS-1:0] i_free,
     input  logic                       i_grant,
     output logic                       o_request,
     output logic                       o_active,
@@ -30,7 +32,6 @@ module fdb_rd_stream
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
   localparam int KIND_MESH = 3;
-  localparam bit MESH = (PLANE == int'(PLANE_E0_M)) || (PLANE == int'(PLANE_E1_M));
   localparam int KIND = MESH ? KIND_MESH : PLANE % 3;
   localparam int REF = MESH ? 0 : PLANE / 3;
 
@@ -65,15 +66,15 @@ module fdb_rd_stream
   logic   [     DIM_BITS-1:0] rows_left_nxt;
   logic   [             15:0] need_r;
   logic   [             15:0] need_nxt;
-  logic   [     ROW_BITS-1:0] run_row_r;
-  logic   [     ROW_BITS-1:0] run_row_nxt;
-  logic   [     ROW_BITS-1:0] run_row_up_r;
+  logic   [     RUN_BITS-1:0] run_row_r;
+  logic   [     RUN_BITS-1:0] run_row_nxt;
+  logic   [     RUN_BITS-1:0] run_row_up_r;
   logic   [TEX_SLOT_BITS-1:0] ring_r;
   logic   [TEX_SLOT_BITS-1:0] ring_nxt;
   logic                       request_r;
   logic                       request_nxt;
   logic                       grant_r;
-  logic   [     ROW_BITS-1:0] free_r;
+  logic   [     RUN_BITS-1:0] free_r;
   logic   [    LINE_BITS-1:0] next_row;
 
   // Only the job fields of this plane are read from the selected bank.
@@ -85,7 +86,7 @@ module fdb_rd_stream
   logic                       row_end;
   logic                       frame_end;
   logic   [     SEQ_BITS-1:0] isp_ahead;
-  logic   [     ROW_BITS-1:0] free_ahead;
+  logic   [     RUN_BITS-1:0] free_ahead;
   logic                       isp_ok;
   logic                       free_ok;
 
@@ -107,7 +108,7 @@ module fdb_rd_stream
   // and strides are multiples of 256 bytes, so they are kept in lines of
   // 256 bytes. The running row count is incremented a cycle ahead in a
   // register without reset, because synthesis otherwise folds the reset into
-  // its 32-bit carry chain.
+  // its carry chain.
   assign next_row  = row_line_r + LINE_BITS'(stride_r);
 
   always_comb begin
@@ -188,7 +189,7 @@ module fdb_rd_stream
                       ((!isp_ahead[SEQ_BITS-1] && (isp_ahead != '0)) ||
                        ((isp_ahead == '0) && (i_isp_rows >= need_r))));
   assign free_ahead = free_r - run_row_r;
-  assign free_ok = (KIND == KIND_DEPTH) || (!free_ahead[ROW_BITS-1] && (free_ahead != '0));
+  assign free_ok = (KIND == KIND_DEPTH) || (!free_ahead[RUN_BITS-1] && (free_ahead != '0));
 
   assign request_nxt = active_r && !i_grant && !grant_r && isp_ok && free_ok;
 
@@ -279,6 +280,18 @@ module fdb_rd_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> (((KIND == KIND_MESH) || (remain_r[1:0] == '0)) && (remain_r != '0)))
   else $error("beats left in the row not a multiple of four");
+
+  // Running rows stay at or below the free limit, which leads them by at
+  // most two frames and the ring, or by the knot buffer.
+  if (KIND != KIND_DEPTH) begin : g_free_check
+    localparam int FREE_LEAD = MESH ? KNOT_SLOTS : (KIND == KIND_CHROMA) ? MAX_HEIGHT + TEX_CROWS
+                                                                         : ROW_SPAN;
+
+    a_free_distance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !free_ahead[RUN_BITS-1] && (int'(free_ahead) <= FREE_LEAD))
+    else $error("plane %0d: free limit %0d too far from row %0d", PLANE, free_r, run_row_r);
+  end
 `endif
 
 endmodule

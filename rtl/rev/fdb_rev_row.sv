@@ -159,14 +159,12 @@ module fdb_rev_row
     return (reach < limit) ? reach[DIM_BITS-1:0] : limit[DIM_BITS-1:0];
   endfunction
 
-  // Rows complete, relative to the frame and saturated
+  // Rows complete, relative to the frame, none while the count is behind it
   function automatic logic [DIM_BITS-1:0] avail(input logic [ROW_BITS-1:0] diff);
     if (diff[ROW_BITS-1]) begin
       return '0;
-    end else if (|diff[ROW_BITS-2:DIM_BITS]) begin
-      return '1;
     end
-    return diff[DIM_BITS-1:0];
+    return DIM_BITS'(diff[ROW_BITS-2:0]);
   endfunction
 
   logic [ROW_BITS-1:0] zr_rows_r;
@@ -721,6 +719,8 @@ module fdb_rev_row
     else $error("seed setup too long for one pixel a clock");
     assert (PROJ_ROW_SETUP <= SEED_GAP + PROJ_CELL_SETUP)
     else $error("row setup longer than the seed setup");
+    assert (ROW_BITS - 1 <= DIM_BITS)
+    else $error("running row distance wider than a frame row");
   end
 
   a_item_hold :
@@ -796,6 +796,21 @@ module fdb_rev_row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && row_first) |-> (hdr_row_r == DIM_BITS'(y_r)))
   else $error("rev %0d: row walked with the header of another row", INDEX);
+
+  // The base steps at the end of a frame, so the counts can lag it by two
+  // frames. They lead it by at most the frame and the ring.
+  a_zdiff_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'($signed(zdiff)) >= -2 * MAX_HEIGHT) && (int'($signed(zdiff)) <= MAX_HEIGHT + ZROWS))
+  else $error("rev %0d: ring rows %0d too far from base %0d", INDEX, zr_rows_r, base);
+  a_ldiff_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'($signed(ldiff)) >= -2 * MAX_HEIGHT) && (int'($signed(ldiff)) <= MAX_HEIGHT + TEX_ROWS))
+  else $error("rev %0d: luma rows %0d too far from base %0d", INDEX, tex_rows_r, base);
+  a_cdiff_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'($signed(cdiff)) >= -MAX_HEIGHT) && (int'($signed(cdiff)) <= MAX_HEIGHT / 2 + TEX_CROWS))
+  else $error("rev %0d: CbCr rows %0d too far from base %0d", INDEX, tex_crows_r, cbase);
 `endif
 
 endmodule

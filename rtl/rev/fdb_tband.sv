@@ -283,6 +283,19 @@ module fdb_tband
       o_cfree - $past(o_cfree)
   ) >= 0))
   else $error("CbCr free limit moved backward");
+
+  // The two readers are at most two frames apart.
+  logic signed [ROW_BITS-1:0] ldistance;
+  logic signed [ROW_BITS-1:0] cdistance;
+
+  assign ldistance = ldiff;
+  assign cdistance = cdiff;
+
+  a_need_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(ldistance) >= -2 * MAX_HEIGHT) && (int'(ldistance) <= 2 * MAX_HEIGHT)
+    && (int'(cdistance) >= -MAX_HEIGHT) && (int'(cdistance) <= MAX_HEIGHT))
+  else $error("texture needs %0d and %0d too far apart", i_need[0].lrow, i_need[1].lrow);
 `endif
 
 endmodule

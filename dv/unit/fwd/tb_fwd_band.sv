@@ -164,9 +164,12 @@ module tb_fwd_band
   // ==========================================================================
   // Nothing is written outside the live part of the ring: every forward
   // write targets a row whose slot the post-filter has not released.
+  logic signed [ROW_BITS-1:0] ring_lead;
+
+  assign ring_lead = done_rows - clr_rows;
+
   a_ring_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (clr_rows - done_rows) < 32'h8000_0000 || (done_rows - clr_rows) <= ROW_BITS'(DBAND_ROWS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ring_lead) <= DBAND_ROWS)
   else $error("warper ran more than a ring ahead of the post-filter");
 
 endmodule

@@ -61,7 +61,7 @@ module tb_mesh;
   bank_t  [              1:0] bank;
   logic                       knot_valid;
   logic   [AXI_DATA_BITS-1:0] knot_data;
-  logic   [     ROW_BITS-1:0] knot_free;
+  logic   [KNOT_ROW_BITS-1:0] knot_free;
   logic   [              1:0] seed_valid;
   logic   [              1:0] seed_ready;
   mitem_t [              1:0] seed;
@@ -343,6 +343,25 @@ module tb_mesh;
   // ==========================================================================
   // Read engine: knot rows in running order, below the free limit only
   // ==========================================================================
+  // The free limit wraps at KNOT_ROW_BITS and moves by at most two rows a
+  // clock, so its unwrapped value follows from the step since the last clock.
+  logic   [KNOT_ROW_BITS-1:0] knot_free_seen;
+  longint                     knot_base;
+
+  function automatic longint knot_limit();
+    return knot_base + longint'(KNOT_ROW_BITS'(knot_free - knot_free_seen));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      knot_base      <= 0;
+      knot_free_seen <= '0;
+    end else begin
+      knot_base      <= knot_limit();
+      knot_free_seen <= knot_free;
+    end
+  end
+
   int unsigned read_row;
   int          read_frame;
   int          read_knot_row;
@@ -365,7 +384,7 @@ module tb_mesh;
       end
       knot_valid <= 1'b0;
       knot_data  <= {8{rand32()}};
-      if (f < next_load && read_row < knot_free && !chance(knot_gap_percent)) begin
+      if (f < next_load && longint'(read_row) < knot_limit() && !chance(knot_gap_percent)) begin
         logic [AXI_DATA_BITS-1:0] filler;
         int                       beat;
         int                       row;
@@ -517,12 +536,12 @@ module tb_mesh;
   // ==========================================================================
   // Event, handshake, free limit and busy monitors
   // ==========================================================================
-  logic                  rst_n_r;
-  mitem_t [         1:0] seed_r;
-  logic   [         1:0] held_r;
-  logic   [ROW_BITS-1:0] knot_free_r;
-  int                    idle_cycles;
-  int                    idle_checked;
+  logic                       rst_n_r;
+  mitem_t [              1:0] seed_r;
+  logic   [              1:0] held_r;
+  logic   [KNOT_ROW_BITS-1:0] knot_free_r;
+  int                         idle_cycles;
+  int                         idle_checked;
 
   function automatic int event_frame(logic event_bank);
     for (int f = next_release; f < next_load; f++) begin
@@ -571,11 +590,11 @@ module tb_mesh;
       held_r <= seed_valid & ~seed_ready;
       seed_r <= seed;
 
-      if (knot_valid && beat_row >= knot_free) begin
-        fail($sformatf("knot row %0d delivered at free limit %0d", beat_row, knot_free));
+      if (knot_valid && longint'(beat_row) >= knot_limit()) begin
+        fail($sformatf("knot row %0d delivered at free limit %0d", beat_row, knot_limit()));
       end
-      if (rst_n_r && knot_free < knot_free_r) begin
-        fail($sformatf("knot free limit fell from %0d to %0d", knot_free_r, knot_free));
+      if (rst_n_r && KNOT_ROW_BITS'(knot_free - knot_free_r) > KNOT_ROW_BITS'(2)) begin
+        fail($sformatf("knot free limit moved from %0d to %0d", knot_free_r, knot_free));
       end
       knot_free_r <= knot_free;
 
@@ -639,7 +658,7 @@ module tb_mesh;
              take_row[1],
              take_index[1]
              ));
-        fail($sformatf("%0d knot rows sent, free limit %0d", read_row, knot_free));
+        fail($sformatf("%0d knot rows sent, free limit %0d", read_row, knot_limit()));
         return;
       end
     end

@@ -83,7 +83,12 @@ module tb_fdb_rd;
   logic    [              1:0][     ROW_BITS-1:0] tex_cfree;
   logic    [              1:0]                    mesh_valid;
   logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
-  logic    [              1:0][     ROW_BITS-1:0] mesh_free;
+  logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
+
+  // Free limits as unwrapped counts, for the checks
+  longint                                         tex_llimit  [2];
+  longint                                         tex_climit  [2];
+  longint                                         mesh_limit  [2];
   logic                                           rd_err;
   logic                                           rd_err_bank;
   logic                                           busy;
@@ -366,9 +371,9 @@ module tb_fdb_rd;
           for (int j = 0; j < job; j++) begin
             run += longint'(plane_rows(j, plane));
           end
-          check(run < longint'(mesh_free[plane-REF_PLANES]), $sformatf(
-                "AR %h knot row %0d at free limit %0d", araddr, run, mesh_free[plane-REF_PLANES]));
-          if (run == longint'(mesh_free[plane-REF_PLANES]) - 1) begin
+          check(run < mesh_limit[plane-REF_PLANES], $sformatf(
+                "AR %h knot row %0d at free limit %0d", araddr, run, mesh_limit[plane-REF_PLANES]));
+          if (run == mesh_limit[plane-REF_PLANES] - 1) begin
             at_mesh_limit++;
           end
         end else if (plane % 3 != 2) begin
@@ -378,7 +383,7 @@ module tb_fdb_rd;
           for (int j = 0; j < job; j++) begin
             run += longint'(plane_rows(j, plane));
           end
-          free_row = (plane % 3 == 1) ? longint'(tex_cfree[plane/3]) : longint'(tex_lfree[plane/3]);
+          free_row = (plane % 3 == 1) ? tex_climit[plane/3] : tex_llimit[plane/3];
           check(run < free_row, $sformatf(
                 "AR %h texture row %0d at free limit %0d", araddr, run, free_row));
           if (run == free_row - 1) begin
@@ -436,14 +441,19 @@ module tb_fdb_rd;
           tex_expect[r][kind] = 0;
           tex_freed[r][kind]  = 0;
         end
-        tex_lfree[r] <= ROW_BITS'(TEX_ROWS);
-        tex_cfree[r] <= ROW_BITS'(TEX_CROWS);
+        tex_lfree[r]  <= ROW_BITS'(TEX_ROWS);
+        tex_cfree[r]  <= ROW_BITS'(TEX_CROWS);
+        tex_llimit[r] <= TEX_ROWS;
+        tex_climit[r] <= TEX_CROWS;
       end
     end else begin
       for (int r = 0; r < 2; r++) begin
+        longint done_before[2];
+
         // Row counts
         for (int kind = 0; kind < 2; kind++) begin
-          check(done_rows(r, kind) == tex_expect[r][kind], $sformatf(
+          done_before[kind] = tex_expect[r][kind];
+          check(done_rows(r, kind) == tex_expect[r][kind] % (longint'(1) << ROW_BITS), $sformatf(
                 "ref %0d %s rows %0d, expected %0d",
                 r,
                 (kind != 0) ? "CbCr" : "luma",
@@ -465,7 +475,7 @@ module tb_fdb_rd;
           plane    = 3 * r + kind;
           job      = tex_job[r][kind];
           ring     = (kind != 0) ? TEX_CROWS : TEX_ROWS;
-          free_row = (kind != 0) ? longint'(tex_cfree[r]) : longint'(tex_lfree[r]);
+          free_row = (kind != 0) ? tex_climit[r] : tex_llimit[r];
           check(job < job_count, $sformatf("ref %0d texture write beyond the last job", r));
           if (job < job_count) begin
             check(int'(tex_wr[r].slot) == int'(tex_run[r][kind] % longint'(ring)), $sformatf(
@@ -515,12 +525,14 @@ module tb_fdb_rd;
 
         // Consumer releases complete rows at its own pace
         for (int kind = 0; kind < 2; kind++) begin
-          if (tex_freed[r][kind] < done_rows(r, kind) && pick(0, 99) < tex_free_pct) begin
+          if (tex_freed[r][kind] < done_before[kind] && pick(0, 99) < tex_free_pct) begin
             tex_freed[r][kind]++;
           end
         end
-        tex_lfree[r] <= ROW_BITS'(tex_freed[r][0] + TEX_ROWS);
-        tex_cfree[r] <= ROW_BITS'(tex_freed[r][1] + TEX_CROWS);
+        tex_lfree[r]  <= ROW_BITS'(tex_freed[r][0] + TEX_ROWS);
+        tex_cfree[r]  <= ROW_BITS'(tex_freed[r][1] + TEX_CROWS);
+        tex_llimit[r] <= tex_freed[r][0] + TEX_ROWS;
+        tex_climit[r] <= tex_freed[r][1] + TEX_CROWS;
       end
     end
   end
@@ -592,7 +604,8 @@ module tb_fdb_rd;
         mesh_beat[e]  = 0;
         mesh_rows[e]  = 0;
         mesh_freed[e] = 0;
-        mesh_free[e] <= ROW_BITS'(mesh_slack);
+        mesh_free[e]  <= KNOT_ROW_BITS'(mesh_slack);
+        mesh_limit[e] <= mesh_slack;
       end
       mesh_beats_seen = 0;
     end else begin
@@ -616,7 +629,7 @@ module tb_fdb_rd;
                   mesh_row[e],
                   mesh_beat[e]
                   ));
-            check(mesh_rows[e] < longint'(mesh_free[e]), $sformatf(
+            check(mesh_rows[e] < mesh_limit[e], $sformatf(
                   "eye %0d knot row %0d delivered beyond the free limit", e, mesh_rows[e]));
             mesh_beat[e]++;
             if (mesh_beat[e] == mesh_beats(job)) begin
@@ -634,7 +647,8 @@ module tb_fdb_rd;
         if (mesh_freed[e] < mesh_rows[e] && pick(0, 99) < mesh_free_pct) begin
           mesh_freed[e]++;
         end
-        mesh_free[e] <= ROW_BITS'(mesh_freed[e] + longint'(mesh_slack));
+        mesh_free[e]  <= KNOT_ROW_BITS'(mesh_freed[e] + longint'(mesh_slack));
+        mesh_limit[e] <= mesh_freed[e] + longint'(mesh_slack);
       end
     end
   end

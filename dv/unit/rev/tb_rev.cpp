@@ -40,6 +40,19 @@ constexpr int clog2(int n) { return n <= 1 ? 0 : 1 + clog2((n + 1) / 2); }
 constexpr int X_BITS     = clog2(MAX_WIDTH);
 constexpr int ZSLOT_BITS = clog2(ZROWS);
 
+// Running rows wrap at ROW_BITS, which the makefile reads from the package
+#ifndef ROW_BITS
+#error "ROW_BITS is not defined"
+#endif
+constexpr uint64_t ROW_MASK = (uint64_t(1) << ROW_BITS) - 1;
+
+// The running row nearest to near whose low ROW_BITS bits are value
+static long unwrap_row(uint64_t value, long near) {
+  int64_t step = int64_t((value - uint64_t(near)) & ROW_MASK);
+  if (step >= (int64_t(1) << (ROW_BITS - 1))) step -= int64_t(1) << ROW_BITS;
+  return near + step;
+}
+
 // Reference whose readers are under test
 #ifndef REF
 #define REF 0
@@ -517,7 +530,15 @@ class Bench {
   uint64_t field(uint64_t packed, int e, int bits) const {
     return (packed >> (e * bits)) & ((uint64_t(1) << bits) - 1);
   }
-  uint64_t release(int e) const { return field(top_->o_zr_release, e, 32); }
+  uint64_t release(int e) const {
+    return uint64_t(unwrap_row(field(top_->o_zr_release, e, ROW_BITS), long(last_release_[e])));
+  }
+  long lneed(int e) const {
+    return unwrap_row(field(top_->o_lneed, e, ROW_BITS), long(last_lneed_[e]));
+  }
+  long cneed(int e) const {
+    return unwrap_row(field(top_->o_cneed, e, ROW_BITS), long(last_cneed_[e]));
+  }
 
   void start_run() {
     lrow_next_ = crow_next_ = 0;
@@ -668,8 +689,8 @@ class Bench {
       return;
     }
     if (!busy_) {
-      bool lok = lrow_next_ < lrows_total_ && int32_t(uint32_t(lrow_next_) - top_->o_lfree) < 0;
-      bool cok = crow_next_ < crows_total_ && int32_t(uint32_t(crow_next_) - top_->o_cfree) < 0;
+      bool lok = lrow_next_ < lrows_total_ && unwrap_row(top_->o_lfree, lrow_next_) > lrow_next_;
+      bool cok = crow_next_ < crows_total_ && unwrap_row(top_->o_cfree, crow_next_) > crow_next_;
       if (!lok && !cok) return;
       busy_chroma_ = cok && (!lok || chance(0.5));
       busy_row_    = busy_chroma_ ? crow_next_ : lrow_next_;
@@ -701,9 +722,9 @@ class Bench {
     if (++busy_word_ == words) {
       busy_ = false;
       if (busy_chroma_) {
-        top_->i_tex_crows = uint32_t(++crow_next_);
+        top_->i_tex_crows = uint32_t(++crow_next_ & ROW_MASK);
       } else {
-        top_->i_tex_rows = uint32_t(++lrow_next_);
+        top_->i_tex_rows = uint32_t(++lrow_next_ & ROW_MASK);
       }
       if (opt_.tex_late > 0 && chance(opt_.tex_late)) gap_ = irand(200, 3000);
     }
@@ -750,7 +771,7 @@ class Bench {
           if (opt_.ring_late > 0 && chance(opt_.ring_late)) r.gap += irand(200, 3000);
         }
       }
-      rows |= uint64_t(uint32_t(r.next_row)) << (32 * e);
+      rows |= (uint64_t(r.next_row) & ROW_MASK) << (ROW_BITS * e);
       cols |= uint32_t(r.cols) << (16 * e);
     }
     top_->i_zr_rows = rows;
@@ -762,7 +783,7 @@ class Bench {
     Ring &r = ring_[e];
     int slot = int(field(top_->o_zr_slot, e, ZSLOT_BITS));
     int x = int(field(top_->o_zr_x, e, X_BITS));
-    long rows = long(field(top_->i_zr_rows, e, 32));
+    long rows = unwrap_row(field(top_->i_zr_rows, e, ROW_BITS), r.next_row);
     int cols = int(field(top_->i_zr_cols, e, 16));
     bool written = slot < ZROWS && r.slot_row[slot] >= 0 &&
                    (r.slot_row[slot] < rows || (r.slot_row[slot] == rows && x < cols));
@@ -780,7 +801,7 @@ class Bench {
   // header, and never pass the end of its frame.
   void check_releases(int e) {
     uint64_t rel = release(e);
-    uint64_t lneed = field(top_->o_lneed, e, 32), cneed = field(top_->o_cneed, e, 32);
+    uint64_t lneed = uint64_t(this->lneed(e)), cneed = uint64_t(this->cneed(e));
     if (int32_t(rel - last_release_[e]) < 0 || int32_t(lneed - last_lneed_[e]) < 0 ||
         int32_t(cneed - last_cneed_[e]) < 0) {
       std::printf("rev: eye %d release moved backward at cycle %ld\n", e, cycle);
@@ -817,8 +838,7 @@ class Bench {
       bool all = true;
       for (int e = 0; e < 2; ++e) {
         all = all && long(release(e)) == lrows_total_ &&
-              long(field(top_->o_lneed, e, 32)) == lrows_total_ &&
-              long(field(top_->o_cneed, e, 32)) == crows_total_;
+              lneed(e) == lrows_total_ && cneed(e) == crows_total_;
       }
       if (all) {
         ++result.passed;
