@@ -267,8 +267,8 @@ module fdb_zring_fv
     end
   end
 
-  // Reverse warper: the release starts at 0, never goes back and stays
-  // within a quarter of the row space of the rows written
+  // Reverse warper: the release starts at 0, never goes back and leads the
+  // rows written by at most two frames
   always_comb begin
     if (i_rst_n && after_reset_r) begin
       assume (i_release == '0);
@@ -277,7 +277,8 @@ module fdb_zring_fv
       assume (!release_step[ROW_BITS-1]);
     end
     if (i_rst_n) begin
-      assume (release_far[ROW_BITS-1:ROW_BITS-2] == 2'b00 || release_far[ROW_BITS-1:ROW_BITS-2] == 2'b11);
+      assume ((int'($signed(release_far)) >= -ZROWS)
+              && (int'($signed(release_far)) <= 2 * MAX_HEIGHT));
     end
   end
 

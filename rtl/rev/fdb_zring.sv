@@ -43,24 +43,6 @@ module fdb_zring
     return (int'(slot) == ZROWS - 1) ? '0 : slot + 1'b1;
   endfunction
 
-  // Row distances over two cycles
-  localparam int HALF_BITS = ROW_BITS / 2;
-
-  typedef logic [HALF_BITS-1:0] half_t;
-  typedef logic [HALF_BITS:0] diff_t;
-
-  function automatic half_t high_half(input row_t value);
-    return half_t'(value >> HALF_BITS);
-  endfunction
-
-  function automatic diff_t low_half(input half_t minuend, input half_t subtrahend);
-    return {1'b0, minuend} - {1'b0, subtrahend};
-  endfunction
-
-  function automatic row_t join_halves(input half_t minuend, input half_t subtrahend, input diff_t low);
-    return {minuend - subtrahend - half_t'(low[HALF_BITS]), low[HALF_BITS-1:0]};
-  endfunction
-
   // ==========================================================================
   // Write position
   // ==========================================================================
@@ -134,34 +116,22 @@ module fdb_zring
   // Both tests are formed from registers and the release only grows, so a
   // stale value only delays the writer. Right after a row ends, the test
   // made for the row after it stands in for one cycle.
-  //
-  // The lower half of the distance is taken a cycle early from the release
-  // at the port, for the row and for the row after it, and the upper half
-  // follows with its borrow. No carry then runs through all 32 bits in one
-  // cycle, and the distance is still that of the registers.
-  row_t  release_r;
-  diff_t ahead_low_r;
-  diff_t ahead_low_inc_r;
-  row_t  ahead;
-  logic  room_r;
-  logic  room_next_r;
-  logic  moved_r;
+  row_t release_r;
+  row_t ahead;
+  logic room_r;
+  logic room_next_r;
+  logic moved_r;
 
-  assign ahead = join_halves(high_half(wr_row_r), high_half(release_r),
-                             moved_r ? ahead_low_inc_r : ahead_low_r);
+  assign ahead = wr_row_r - release_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       release_r   <= '0;
-      ahead_low_r     <= '0;
-      ahead_low_inc_r <= '0;
       room_r      <= 1'b0;
       room_next_r <= 1'b0;
       moved_r     <= 1'b0;
     end else begin
       release_r   <= i_release;
-      ahead_low_r     <= low_half(half_t'(wr_row_r), half_t'(i_release));
-      ahead_low_inc_r <= low_half(half_t'(wr_row_inc_r), half_t'(i_release));
       room_r      <= ahead[ROW_BITS-1] || ahead < row_t'(ZROWS);
       room_next_r <= ahead[ROW_BITS-1] || ahead < row_t'(ZROWS - 1);
       moved_r     <= row_done;
@@ -224,22 +194,10 @@ module fdb_zring
   // ==========================================================================
   // Status
   // ==========================================================================
-  // The held count is formed like the distance of the writer.
-  half_t rows_next;
-  diff_t held_low_r;
-  row_t  held;
-  logic  busy_r;
+  row_t held;
+  logic busy_r;
 
-  assign rows_next = half_t'((wen_r && wlast_r) ? rows_inc_r : rows_r);
-  assign held      = join_halves(high_half(rows_r), high_half(release_r), held_low_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_low_r <= '0;
-    end else begin
-      held_low_r <= low_half(rows_next, half_t'(i_release));
-    end
-  end
+  assign held = rows_r - release_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -256,18 +214,14 @@ module fdb_zring
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  localparam int DRIFT_BITS = 2;
-
   row_t  write_ahead;
   row_t  release_step;
-  logic  [DRIFT_BITS-1:0] release_drift;
   slot_t rows_slot_r;
   int    read_back;
   row_t  read_held;
 
   assign write_ahead = wr_row_r - i_release;
   assign release_step = i_release - release_r;
-  assign release_drift = DRIFT_BITS'((i_release - wr_row_r) >> (ROW_BITS - DRIFT_BITS));
   assign read_held = rows_r - i_release;
   assign read_back     = (int'(rows_slot_r) > int'(i_rd_slot)) ? int'(rows_slot_r) - int'(i_rd_slot)
                                                                 : int'(rows_slot_r) + ZROWS - int'(i_rd_slot);
@@ -290,11 +244,6 @@ module fdb_zring
       i_rst_n
   ) |-> !release_step[ROW_BITS-1])
   else $error("zring %0d: release went back from %0d to %0d", INDEX, release_r, i_release);
-  // The signed distances above hold while release and rows stay this close.
-  a_release_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_drift == '0 || release_drift == '1)
-  else $error("zring %0d: release %0d far from row %0d", INDEX, i_release, wr_row_r);
   // A read is of a complete held row, or of a written column of the row in
   // progress while the ring still has room for it.
   logic read_partial;
@@ -323,13 +272,20 @@ module fdb_zring
   a_rows_written_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_done |=> !row_done)
   else $error("zring %0d: rows ended in consecutive cycles", INDEX);
-  a_distance_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (held == row_t'(rows_r - release_r)) && (ahead == row_t'(wr_row_r - release_r)))
-  else $error("zring %0d: split row distance differs", INDEX);
   a_rows_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_row_r - rows_r) <= row_t'(1))
   else $error("zring %0d: more than one row waiting for its last word", INDEX);
+
+  // The writer stays within ZROWS rows past the release, and the release
+  // leads it by at most two frames.
+  a_ahead_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'($signed(ahead)) <= ZROWS) && (int'($signed(ahead)) >= -2 * MAX_HEIGHT))
+  else $error("zring %0d: row %0d too far from release %0d", INDEX, wr_row_r, release_r);
+  a_held_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'($signed(held)) <= ZROWS) && (int'($signed(held)) >= -2 * MAX_HEIGHT))
+  else $error("zring %0d: rows %0d too far from release %0d", INDEX, rows_r, release_r);
 `endif
 
 endmodule
