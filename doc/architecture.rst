@@ -590,6 +590,117 @@ region vertically, such as a zoom or a guard band, falls behind. It runs
 correctly but slower, its eye holds the forward path and through it the other
 eye, and the pace event reports it.
 
+3.9 Running row numbers
+-----------------------
+
+The rings are addressed by running numbers, which count the rows that have
+passed through a ring since reset and continue across frames. Running luma
+rows, CbCr rows, filtered depth rows, band rows, the releases and texture
+needs of the reverse warpers, the frame bases and the free limits are
+ROW_BITS (14) bits wide. Running knot rows and the knot free limit of a mesh
+unit are KNOT_ROW_BITS (3) bits wide. Both widths are plain literals in
+``fdb_pkg``, and ``fdb_top`` refuses to elaborate if either is too narrow for
+the bounds below. Frame-relative numbers are not running numbers: the ISP row
+counts and the rows of a frame (y_lo, y_hi, lo_eff, y_top and the relative
+releases) are compared by magnitude within their frame, and frame sequence
+numbers, the ISP's among them, through their 16-bit difference.
+
+No unit compares two running numbers by magnitude. It takes their difference
+at the width of the numbers and tests its sign or its range, which gives the
+true order while the true distance d between them lies in
+−2^(w − 1) ≤ d < 2^(w − 1) for width w.
+
+Each unit works on one frame at a time, and a table bank is loaded with job
+n + 2 only after the write engine has completed frame n (section 3.4), so no
+unit starts frame n + 2 before the others have finished frame n. Two running
+numbers of one ring therefore lie in frames n and n + 1, which hold at most
+MAX_HEIGHT rows each. A number of a unit at the start of frame n is at least
+the base of frame n. A number of a unit at the end of frame n + 1 is at most
+two frames later, and this is reached by a release that jumps to the end of
+its frame and by a frame base that steps there. A free limit adds the ring
+size to a release, and the texture band is the largest ring at every build
+(TEX_ROWS is above 3 · BAND and ZROWS). The largest distance between two
+compared numbers is therefore
+
+    ROW_SPAN = 2 · MAX_HEIGHT + TEX_ROWS
+
+which is 4,224 rows at the default build, so ROW_BITS must satisfy
+2^(ROW_BITS − 1) > ROW_SPAN. MAX_HEIGHT is 2048 at every build, so ROW_BITS
+is 14, and the numbers wrap every 16,384 rows (8 frames of 2048 rows). At 13
+bits a texture stream two frames behind the reverse warpers of its reference,
+which happens when both eyes' meshes leave two frames unlit while the ISP is
+late, would see its free limit as behind it and stop.
+
+The bank rule assumes that the write engine completes a frame only after the
+forward path has finished it. A frame whose output rows are all unlit needs
+no reference row, so the write engine can complete it while the read engine
+and the forward warpers still wait for the ISP (known issues). Running
+numbers up to 2^13 − 1 rows apart still compare correctly, which covers three
+frames and the ring, and the range assertions below stop a simulation that
+goes further than the bound.
+
+A mesh stream fetches a knot row only below the free limit of its mesh unit,
+which is the number of knot rows the unit has consumed plus KNOT_SLOTS (3).
+The unit consumes only rows it has loaded, and it loads only rows the stream
+has fetched. The stream's next knot row, the row being loaded and the free
+limit therefore lie within KNOT_SLOTS of each other in every frame, and
+KNOT_ROW_BITS must satisfy 2^(KNOT_ROW_BITS − 1) > KNOT_SLOTS, which 3 bits
+do. A frame has ⌈OUT_H / 32⌉ + 1 knot rows, so the knot rows wrap every 8
+knot rows, within the first frame of every mesh of 224 output rows or more,
+and any test with a mesh exercises the wrap.
+
+The distances formed by the units are listed below. Each unit asserts the
+range of its own distances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 30 14
+
+   * - Unit
+     - Distance
+     - Range in rows
+     - Assertion
+   * - ``fdb_rd_stream``
+     - Luma free limit minus the stream's next row
+     - 0 to ROW_SPAN
+     - ``a_free_distance``
+   * - ``fdb_rd_stream``
+     - CbCr free limit minus the stream's next CbCr row
+     - 0 to MAX_HEIGHT + TEX_CROWS
+     - ``a_free_distance``
+   * - ``fdb_rd_stream``
+     - Knot free limit minus the stream's next knot row
+     - 0 to KNOT_SLOTS
+     - ``a_free_distance``
+   * - ``fdb_tband``
+     - Texture need of one reverse warper minus that of the other
+     - ±2 · MAX_HEIGHT luma, ±MAX_HEIGHT CbCr
+     - ``a_need_distance``
+   * - ``fdb_zring``
+     - Row being written, and rows complete, minus the release
+     - −2 · MAX_HEIGHT to ZROWS
+     - ``a_ahead_range``, ``a_held_range``
+   * - ``fdb_rev_row``
+     - Ring rows complete minus the frame base
+     - −2 · MAX_HEIGHT to MAX_HEIGHT + ZROWS
+     - ``a_zdiff_range``
+   * - ``fdb_rev_row``
+     - Texture rows complete minus the frame base
+     - −2 · MAX_HEIGHT to MAX_HEIGHT + TEX_ROWS, half of each for CbCr
+     - ``a_ldiff_range``, ``a_cdiff_range``
+   * - ``fdb_fwd``
+     - Rows cleared by the post-filter plus 2 · BAND, minus the next row announced
+     - 0 to 2 · BAND
+     - ``a_margin_range``
+   * - ``fdb_median``
+     - Source rows finished minus the source row that makes the band row final
+     - −MAX_HEIGHT to 3 · BAND
+     - ``a_final_distance``
+   * - ``fdb_mesh_load``
+     - Knot free limit minus one, minus the knot row being loaded
+     - 0 to KNOT_SLOTS − 1
+     - ``a_row_free``
+
 4 Units
 =======
 

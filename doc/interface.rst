@@ -248,6 +248,12 @@ TEX_ROWS is max(3 · BAND, 2 · BAND + 16) + MESH_ROWS and TEX_CROWS is half of
 it. A slow forward warper therefore holds back only the depth plane of its own
 reference, and a mesh is never held back by the ISP.
 
+Running row numbers and free limits are internal and are not seen at any port
+or register. They are 14 bits wide and wrap every 16,384 rows, and running
+knot rows are 3 bits wide and wrap every 8 knot rows. A row lies below its
+free limit when their difference at that width is positive (architecture
+document, section 3.9).
+
 ``o_rd_rready`` is high from the second cycle after reset on, because space for
 every burst is reserved before it is requested. A beat with RRESP other than
 OKAY marks its burst: the block replaces the whole burst's data with zeros,

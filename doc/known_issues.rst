@@ -55,8 +55,8 @@ verification.
 
    * - Item
      - Reason
-   * - Timing margin below release 1.0
-     - The whole layout build meets 2222 ps with +14.1 ps and the whole default build with +26.2 ps (``make synth SYN_BUILD=layout`` as run by ``make pnr``, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build). The worst paths of both builds lie in the reverse warper's pixel walk.
+   * - Unit timing margin below release 1.0
+     - Unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build, ``make synth-unit``). With 14-bit running rows the whole layout build meets 2222 ps with +114.5 ps and the whole default build with +78.9 ps (``make synth SYN_BUILD=layout`` and ``make synth``), above the +63.5 and +41.0 ps of release 1.0. ``make pnr`` was not run again on this RTL.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
@@ -69,6 +69,8 @@ verification.
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
+   * - A frame with no lit output row can complete ahead of the forward path
+     - Found by reading the RTL while the running row widths were derived, and not run by any test. A frame whose output rows are all unlit needs no reference row, so the write engine can complete it and release its table bank while the read engine and the forward warpers still wait for the ISP rows of that frame. Job n + 2 can then be loaded into the bank that the forward path still reads for frame n, and after two such frames the read engine can find a later job in the bank of its next frame and wait for ever. Running row numbers stay correct up to 8,191 rows apart, and the range assertions of the architecture document (section 3.9) stop a simulation whose distances leave the two-frame bound.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation
