@@ -140,8 +140,8 @@ the test suite, each by the make target it names.
 | Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units) | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
 | Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,025,693 cells, 341,997 um2, worst slack +14.1 ps (the synthesis that `make pnr` runs) | `synth SYN_BUILD=layout` |
+| Synthesis of the default build at 2222 ps | no negative slack | 864,328 cells, 1,165,538 um2, worst slack +78.9 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,019,535 cells, 341,004 um2, worst slack +114.5 ps (`make pnr` not run again on this RTL) | `synth SYN_BUILD=layout` |
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
@@ -169,6 +169,10 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
 | `fdb_wr` | +316.1, 24,345, 4,624 | +344.4, 26,943, 5,779 |
+
+The table is of the RTL before the running row numbers were narrowed to 14
+bits. The units that the narrowing changed were synthesized again, and their
+figures are in `syn/README.rst`, section 5.
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
