@@ -443,8 +443,8 @@ module tb_fdb_rd;
         end
         tex_lfree[r]  <= ROW_BITS'(TEX_ROWS);
         tex_cfree[r]  <= ROW_BITS'(TEX_CROWS);
-        tex_llimit[r] <= TEX_ROWS;
-        tex_climit[r] <= TEX_CROWS;
+        tex_llimit[r] <= longint'(TEX_ROWS);
+        tex_climit[r] <= longint'(TEX_CROWS);
       end
     end else begin
       for (int r = 0; r < 2; r++) begin
@@ -531,8 +531,8 @@ module tb_fdb_rd;
         end
         tex_lfree[r]  <= ROW_BITS'(tex_freed[r][0] + TEX_ROWS);
         tex_cfree[r]  <= ROW_BITS'(tex_freed[r][1] + TEX_CROWS);
-        tex_llimit[r] <= tex_freed[r][0] + TEX_ROWS;
-        tex_climit[r] <= tex_freed[r][1] + TEX_CROWS;
+        tex_llimit[r] <= tex_freed[r][0] + longint'(TEX_ROWS);
+        tex_climit[r] <= tex_freed[r][1] + longint'(TEX_CROWS);
       end
     end
   end
@@ -605,7 +605,7 @@ module tb_fdb_rd;
         mesh_rows[e]  = 0;
         mesh_freed[e] = 0;
         mesh_free[e]  <= KNOT_ROW_BITS'(mesh_slack);
-        mesh_limit[e] <= mesh_slack;
+        mesh_limit[e] <= longint'(mesh_slack);
       end
       mesh_beats_seen = 0;
     end else begin
