@@ -627,9 +627,11 @@ compared numbers is therefore
 which is 4,224 rows at the default build, so ROW_BITS must satisfy
 2^(ROW_BITS − 1) > ROW_SPAN. MAX_HEIGHT is 2048 at every build, so ROW_BITS
 is 14, and the numbers wrap every 16,384 rows (8 frames of 2048 rows). At 13
-bits a texture stream two frames behind the reverse warpers of its reference,
-which happens when both eyes' meshes leave two frames unlit while the ISP is
-late, would see its free limit as behind it and stop.
+bits the bound is already missed by the texture needs alone. An eye whose mesh
+leaves two frames unlit can finish both while the other eye of the reference
+waits for the ISP at the first row of the first frame. Their needs are then
+2 · MAX_HEIGHT rows apart, which 13 bits read as the opposite order, so the
+texture band would free rows that the waiting eye still needs.
 
 The bank rule assumes that the write engine completes a frame only after the
 forward path has finished it. A frame whose output rows are all unlit needs
