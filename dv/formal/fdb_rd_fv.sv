@@ -64,6 +64,24 @@ module fdb_rd_fv
   tex_wr_t [              1:0]                    tex_wr;
   logic    [              1:0]                    mesh_valid;
   logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
+  logic    [              1:0][     ROW_BITS-1:0] tex_lfree;
+  logic    [              1:0][     ROW_BITS-1:0] tex_cfree;
+  logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
+
+  // Free limits a whole ring ahead of each stream's next row, so that no
+  // texture or knot row waits for space. The proof cuts the streams free and
+  // does not read them.
+`ifdef FORMAL
+  assign tex_lfree = '0;
+  assign tex_cfree = '0;
+  assign mesh_free = '0;
+`else
+  for (genvar r = 0; r < 2; r++) begin : g_free
+    assign tex_lfree[r] = u_dut.g_stream[3*r].u_stream.run_row_r + ROW_BITS'(TEX_ROWS);
+    assign tex_cfree[r] = u_dut.g_stream[3*r+1].u_stream.run_row_r + ROW_BITS'(TEX_CROWS);
+    assign mesh_free[r] = u_dut.g_stream[6+r].u_stream.run_row_r + KNOT_ROW_BITS'(KNOT_SLOTS);
+  end
+`endif
 
   /* verilator lint_off PINCONNECTEMPTY */
   fdb_rd u_dut (
@@ -93,11 +111,11 @@ module fdb_rd_fv
       .o_tex_wr     (tex_wr),
       .o_tex_rows   (),
       .o_tex_crows  (),
-      .i_tex_lfree  ('1),
-      .i_tex_cfree  ('1),
+      .i_tex_lfree  (tex_lfree),
+      .i_tex_cfree  (tex_cfree),
       .o_mesh_valid (mesh_valid),
       .o_mesh_data  (mesh_data),
-      .i_mesh_free  ('1),
+      .i_mesh_free  (mesh_free),
       .o_rd_err     (),
       .o_rd_err_bank(),
       .o_busy       ()

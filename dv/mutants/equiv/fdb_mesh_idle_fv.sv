@@ -21,14 +21,14 @@ module fdb_mesh_idle_fv
 
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [ROW_BITS-1:0] knot_free;
-  logic   [         1:0] seed_valid;
-  mitem_t [         1:0] seed;
-  logic                  mesh_flag;
-  logic                  mesh_flag_bank;
-  logic                  pace;
-  logic                  pace_bank;
-  logic                  busy;
+  logic   [KNOT_ROW_BITS-1:0] knot_free;
+  logic   [              1:0] seed_valid;
+  mitem_t [              1:0] seed;
+  logic                       mesh_flag;
+  logic                       mesh_flag_bank;
+  logic                       pace;
+  logic                       pace_bank;
+  logic                       busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_fv_start u_start (
