@@ -49,7 +49,7 @@ endif
 # longest runs first, so that on a few cores none of them is left to run
 # alone at the end
 TEST_TARGETS := test-top $(TEST_TARGETS)
-TOP_FIRST    := wrap-default wrap8 wrap8-mesh default-latency default-throughput default-fullpose mesh-offset512-default mesh-radial-default \
+TOP_FIRST    := wrap-default wrap8 default-latency default-throughput default-fullpose mesh-offset512-default mesh-radial-default \
                 mesh-minify-default layout-tall layout-latency layout-throughput random204 random214 \
                 default-bandedge middle-general
 test-top: $(addprefix test-top-,$(TOP_FIRST))

@@ -11,8 +11,7 @@
 WRAP_PKG           := $(ROOT)/rtl/common/fdb_pkg.sv
 WRAP_ROW_PARAM     := ROW_BITS
 
-# The knot rows share ROW_BITS until the package gives them a width of their own
-WRAP_KNOT_PARAM    := ROW_BITS
+WRAP_KNOT_PARAM    := KNOT_ROW_BITS
 
 WRAP_BITS_MAX      := 14
 WRAP_KNOT_BITS_MAX := 10
@@ -73,11 +72,11 @@ endef
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# The narrowest build runs the three poses of the multiframe scene and an
-# identity mesh on the same poses, each with a reset in mid-frame between the
-# wraps. The default build runs the multiframe scene back to back.
-WRAP_MESH          := --mesh identity$(comma)identity$(comma)identity $(WRAP_SIZE)
+# The narrowest build alternates jobs with an identity mesh and jobs with the
+# mesh disabled, so that one run passes both wraps of the rows with the mesh on
+# and off and the knot rows wrap too, with a reset in mid-frame between the
+# row wraps. The default build runs the multiframe scene back to back.
+WRAP_MESH          := --mesh identity$(comma)off$(comma)identity$(comma)off $(WRAP_SIZE)
 
-$(eval $(call wrap_test,wrap8,b8d8,multiframe,$(WRAP_SIZE) --frames 3,,reset,--isp $(WRAP_PACE)))
-$(eval $(call wrap_test,wrap8-mesh,b8d8,mesh,$(WRAP_MESH),mesh,reset,--isp $(WRAP_PACE)))
+$(eval $(call wrap_test,wrap8,b8d8,mesh,$(WRAP_MESH),mesh,reset,--isp $(WRAP_PACE)))
 $(eval $(call wrap_test,wrap-default,default,multiframe,$(WRAP_SIZE) --frames 3,,,--isp burst))
