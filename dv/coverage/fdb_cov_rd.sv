@@ -29,13 +29,15 @@ module fdb_cov_rd (
 
 endmodule
 
-// A burst completes early when its last beat arrives while the oldest burst
-// still waits for data.
+// The engine is full when every ID is out or the order table is full. A burst
+// completes early when its last beat arrives while the oldest burst still
+// waits for data.
 bind fdb_rd fdb_cov_rd u_cov_rd (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_full      (int'(count_r) == RD_OUTSTANDING),
-    .i_early_last(beat_valid_r && beat_last_r && beat_id_r != retire_ptr_r && !done_r[retire_ptr_r]),
+    .i_full      ((id_free_r == '0) || (int'(count_r) == ENTRIES)),
+    .i_early_last(beat_valid_r && beat_last_r && id_lower_r[beat_id_r] != retire_ptr_r &&
+                  !done_r[retire_ptr_r]),
     .i_err_first (out_valid_r && out_first_r && out_err_r),
     .i_err_depth (int'(out_kind) == KIND_DEPTH),
     .i_err_mesh  (out_mesh)

@@ -56,13 +56,17 @@ module fdb_rd
   localparam int KIND_LUMA = 0;
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
-  localparam int SLOT_BITS = RD_ID_BITS;
-  localparam int COUNT_BITS = SLOT_BITS + 1;
+  localparam int IDS = RD_OUTSTANDING;
+  localparam int ID_BITS = RD_ID_BITS;
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
+  localparam int HALF_BITS = BEAT_BITS - 1;
+  localparam int ENTRIES = 2 * RD_OUTSTANDING;
+  localparam int ENTRY_BITS = $clog2(ENTRIES);
+  localparam int COUNT_BITS = ENTRY_BITS + 1;
   localparam int CONTAINER_BITS = 16;
   localparam int ROB_WIDTH = AXI_DATA_BITS;
-  localparam int ROB_DEPTH = RD_OUTSTANDING * BURST_BEATS;
+  localparam int ROB_DEPTH = ENTRIES * BURST_BEATS / 2;
   localparam int DEP_FIFO_BEATS = 64;
   localparam int DEP_USED_BITS = $clog2(DEP_FIFO_BEATS + 1);
   localparam int DEP_FIFOS = 4;
@@ -129,14 +133,24 @@ module fdb_rd
   logic [            1:0]                    dep_space;
   logic [    STREAMS-1:0]                    eligible;
   logic [    STREAMS-1:0]                    after_last_r;
-  logic [    STREAMS-1:0]                    eligible_after;
+  logic [    STREAMS-1:0]                    stream_upper;
+  logic [    STREAMS-1:0]                    fits;
+  logic                                      one_free;
+  logic                                      two_free;
+  logic [    STREAMS-1:0]                    candidate;
+  logic [    STREAMS-1:0]                    candidate_after;
   logic [    STREAMS-1:0]                    grant_pick;
   logic [STREAM_BITS-1:0]                    grant_index;
   logic                                      grant_any;
+  logic [  BEAT_BITS-1:0]                    grant_last;
+  logic                                      grant_upper;
   logic                                      issue_open;
   logic                                      arvalid_r;
   logic [ COUNT_BITS-1:0]                    count_r;
-  logic [  SLOT_BITS-1:0]                    alloc_ptr_r;
+  logic [ ENTRY_BITS-1:0]                    alloc_ptr_r;
+  logic [ ENTRY_BITS-1:0]                    alloc_next;
+  logic [        IDS-1:0]                    id_free_r;
+  logic [    ID_BITS-1:0]                    id_index;
 
   // The two warpers of a reference drain at their own pace, so a depth burst
   // waits until the fuller of its two FIFOs can take a whole burst.
@@ -153,11 +167,21 @@ module fdb_rd
     end
   end
 
-  assign issue_open = (int'(count_r) < RD_OUTSTANDING) && (!arvalid_r || i_rd_arready);
+  // A burst of more than half the beats takes two order entries.
+  always_comb begin
+    for (int k = 0; k < STREAMS; k++) begin
+      stream_upper[k] = stream_last_beat[k][BEAT_BITS-1];
+    end
+  end
+
+  assign fits = ~stream_upper | {STREAMS{two_free}};
+
+  assign candidate  = eligible & fits;
+  assign issue_open = one_free && (id_free_r != '0) && (!arvalid_r || i_rd_arready);
 
   // Round robin, starting after the last stream granted. The streams after
-  // it are kept as a mask, so the lowest eligible stream above the mask, or
-  // else the lowest eligible one, is found without a rotation.
+  // it are kept as a mask, so the lowest candidate above the mask, or else
+  // the lowest candidate, is found without a rotation.
   function automatic logic [STREAMS-1:0] lowest_one(input logic [STREAMS-1:0] value);
     return value & ~(value - 1'b1);
   endfunction
@@ -171,9 +195,10 @@ module fdb_rd
     return after;
   endfunction
 
-  assign eligible_after = eligible & after_last_r;
-  assign grant_pick     = (eligible_after != '0) ? lowest_one(eligible_after) : lowest_one(eligible);
-  assign grant_any      = (eligible != '0) && issue_open;
+  assign candidate_after = candidate & after_last_r;
+  assign grant_pick      = (candidate_after != '0) ? lowest_one(candidate_after) :
+                                                     lowest_one(candidate);
+  assign grant_any       = (candidate != '0) && issue_open;
 
   always_comb begin
     grant_index = '0;
@@ -189,10 +214,26 @@ module fdb_rd
     stream_grant[grant_index] = grant_any;
   end
 
+  // The upper flag is taken from the one-hot pick, which is sooner than the
+  // encoded index.
+  assign grant_last  = stream_last_beat[grant_index];
+  assign grant_upper = |(grant_pick & stream_upper);
+  assign alloc_next  = alloc_ptr_r + 1'b1;
+
+  // Lowest free ID
+  always_comb begin
+    id_index = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (id_free_r[i]) begin
+        id_index = ID_BITS'(i);
+      end
+    end
+  end
+
   // ==========================================================================
   // Read address channel
   // ==========================================================================
-  logic [    SLOT_BITS-1:0] arid_r;
+  logic [      ID_BITS-1:0] arid_r;
   logic [AXI_ADDR_BITS-1:0] araddr_r;
   logic [    BEAT_BITS-1:0] arlast_r;
   logic                     armesh_r;
@@ -213,9 +254,9 @@ module fdb_rd
 
   always_ff @(posedge i_clk) begin
     if (grant_any) begin
-      arid_r   <= alloc_ptr_r;
+      arid_r   <= id_index;
       araddr_r <= stream_addr[grant_index];
-      arlast_r <= stream_last_beat[grant_index];
+      arlast_r <= grant_last;
       armesh_r <= int'(grant_index) >= REF_STREAMS;
     end
   end
@@ -228,38 +269,58 @@ module fdb_rd
   assign o_rd_arburst = AXI_BURST_INCR;
 
   // ==========================================================================
-  // Slot table
+  // Order table
   // ==========================================================================
-  logic [  STREAM_BITS-1:0] meta_stream_r [RD_OUTSTANDING];
-  logic [    BEAT_BITS-1:0] meta_last_r   [RD_OUTSTANDING];
-  logic [   BLOCK_BITS-1:0] meta_block_r  [RD_OUTSTANDING];
-  logic [TEX_SLOT_BITS-1:0] meta_ring_r   [RD_OUTSTANDING];
-  logic                     meta_row_end_r[RD_OUTSTANDING];
-  logic                     meta_bank_r   [RD_OUTSTANDING];
+  // Entry e owns beats 4e to 4e + 3 of the reorder RAM. A burst of five to
+  // eight beats takes the next two entries, and its row end goes with the
+  // upper one. The free entries at the allocation pointer are written in
+  // every cycle and a grant keeps them by moving the pointer, so the write
+  // enables wait neither for ARREADY nor for the burst length.
+  logic [  STREAM_BITS-1:0] meta_stream_r [ENTRIES];
+  logic [    HALF_BITS-1:0] meta_last_r   [ENTRIES];
+  logic                     meta_upper_r  [ENTRIES];
+  logic [   BLOCK_BITS-1:0] meta_block_r  [ENTRIES];
+  logic [TEX_SLOT_BITS-1:0] meta_ring_r   [ENTRIES];
+  logic                     meta_row_end_r[ENTRIES];
+  logic                     meta_bank_r   [ENTRIES];
 
   always_ff @(posedge i_clk) begin
-    if (grant_any) begin
+    if (one_free) begin
       meta_stream_r [alloc_ptr_r] <= grant_index;
-      meta_last_r   [alloc_ptr_r] <= stream_last_beat[grant_index];
+      meta_last_r   [alloc_ptr_r] <= grant_upper ? '1 : grant_last[HALF_BITS-1:0];
+      meta_upper_r  [alloc_ptr_r] <= 1'b0;
       meta_block_r  [alloc_ptr_r] <= stream_block[grant_index];
       meta_ring_r   [alloc_ptr_r] <= stream_ring[grant_index];
-      meta_row_end_r[alloc_ptr_r] <= stream_row_end[grant_index];
+      meta_row_end_r[alloc_ptr_r] <= stream_row_end[grant_index] && !grant_upper;
       meta_bank_r   [alloc_ptr_r] <= stream_bank[grant_index];
+    end
+    if (two_free) begin
+      meta_stream_r [alloc_next] <= grant_index;
+      meta_last_r   [alloc_next] <= grant_last[HALF_BITS-1:0];
+      meta_upper_r  [alloc_next] <= 1'b1;
+      meta_block_r  [alloc_next] <= stream_block[grant_index];
+      meta_ring_r   [alloc_next] <= stream_ring[grant_index];
+      meta_row_end_r[alloc_next] <= stream_row_end[grant_index];
+      meta_bank_r   [alloc_next] <= stream_bank[grant_index];
     end
   end
 
   // ==========================================================================
   // Read data channel
   // ==========================================================================
-  logic                      rready_r;
-  logic                      beat_valid_r;
-  logic [     SLOT_BITS-1:0] beat_id_r;
-  logic                      beat_last_r;
-  logic                      beat_err_r;
-  logic [     ROB_WIDTH-1:0] beat_data_r;
-  logic [     BEAT_BITS-1:0] fill_beat_r  [RD_OUTSTANDING];
-  logic [RD_OUTSTANDING-1:0] done_r;
-  logic [RD_OUTSTANDING-1:0] err_r;
+  logic                  rready_r;
+  logic                  beat_valid_r;
+  logic [   ID_BITS-1:0] beat_id_r;
+  logic                  beat_last_r;
+  logic                  beat_err_r;
+  logic [ ROB_WIDTH-1:0] beat_data_r;
+  logic [ENTRY_BITS-1:0] id_lower_r[IDS];
+  logic [ENTRY_BITS-1:0] id_upper_r[IDS];
+  logic [ BEAT_BITS-1:0] fill_beat_r[IDS];
+  logic [       IDS-1:0] id_err_r;
+  logic [ BEAT_BITS-1:0] beat_fill;
+  logic [ENTRY_BITS-1:0] beat_entry;
+  logic                  beat_err_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -278,20 +339,31 @@ module fdb_rd
     beat_data_r <= i_rd_rdata;
   end
 
-  assign o_rd_rready = rready_r;
+  // Written for the lowest free ID in every cycle, like the order table
+  always_ff @(posedge i_clk) begin
+    if (id_free_r != '0) begin
+      id_lower_r[id_index] <= alloc_ptr_r;
+      id_upper_r[id_index] <= alloc_next;
+    end
+  end
+
+  assign o_rd_rready  = rready_r;
+  assign beat_fill    = fill_beat_r[beat_id_r];
+  assign beat_entry   = beat_fill[BEAT_BITS-1] ? id_upper_r[beat_id_r] : id_lower_r[beat_id_r];
+  assign beat_err_any = id_err_r[beat_id_r] || beat_err_r;
 
   // ==========================================================================
   // Reorder RAM
   // ==========================================================================
-  logic [SLOT_BITS-1:0] retire_ptr_r;
-  logic [BEAT_BITS-1:0] retire_beat_r;
+  logic [ENTRY_BITS-1:0] retire_ptr_r;
+  logic [ HALF_BITS-1:0] retire_beat_r;
 
   // A kept copy of the retire pointer selects the retire test alone, so the
-  // slot count is not held up by the pointer's output selects.
-  (* keep *)logic [SLOT_BITS-1:0] retire_test_r;
-  logic                 retire_fire;
-  logic                 retire_last;
-  logic [ROB_WIDTH-1:0] rob_rdata;
+  // entry count is not held up by the pointer's output selects.
+  (* keep *)logic [ENTRY_BITS-1:0] retire_test_r;
+  logic                  retire_fire;
+  logic                  retire_last;
+  logic [ ROB_WIDTH-1:0] rob_rdata;
 
   fdb_ram_1r1w #(
       .WIDTH(ROB_WIDTH),
@@ -299,7 +371,7 @@ module fdb_rd
   ) u_rob (
       .i_clk  (i_clk),
       .i_wen  (beat_valid_r),
-      .i_waddr({beat_id_r, fill_beat_r[beat_id_r]}),
+      .i_waddr({beat_entry, beat_fill[HALF_BITS-1:0]}),
       .i_wdata(beat_data_r),
       .i_ren  (retire_fire),
       .i_raddr({retire_ptr_r, retire_beat_r}),
@@ -307,8 +379,34 @@ module fdb_rd
   );
 
   // ==========================================================================
-  // Slot state
+  // ID and entry state
   // ==========================================================================
+  // An ID is free again in the cycle after its RLAST beat is registered. Its
+  // entries are marked done together, with the error flag of the whole burst,
+  // and retire in allocation order.
+  logic [    ENTRIES-1:0] done_r;
+  logic [    ENTRIES-1:0] err_r;
+  logic [ COUNT_BITS-1:0] count_keep;
+  logic [ COUNT_BITS-1:0] count_one;
+  logic [ COUNT_BITS-1:0] count_two;
+  logic [            1:0] room_r;
+  logic [            1:0] room_nxt;
+
+  // Room for one and for two entries
+  function automatic logic [1:0] room_of(input logic [COUNT_BITS-1:0] count);
+    return {int'(count) <= ENTRIES - 2, int'(count) < ENTRIES};
+  endfunction
+
+  // The entry count and its room flags are formed for each outcome of the
+  // grant before the pick selects one, to keep the adder off the arbiter.
+  assign count_keep = count_r - COUNT_BITS'(retire_fire && retire_last);
+  assign count_one  = count_keep + COUNT_BITS'(1);
+  assign count_two  = count_keep + COUNT_BITS'(2);
+  assign room_nxt   = !grant_any ? room_of(count_keep) :
+                      grant_upper ? room_of(count_two) : room_of(count_one);
+  assign one_free   = room_r[0];
+  assign two_free   = room_r[1];
+
   assign retire_fire = done_r[retire_test_r];
   assign retire_last = (retire_beat_r == meta_last_r[retire_test_r]);
 
@@ -319,24 +417,32 @@ module fdb_rd
       retire_test_r <= '0;
       retire_beat_r <= '0;
       count_r       <= '0;
+      room_r        <= '1;
+      id_free_r     <= '1;
+      id_err_r      <= '0;
       done_r        <= '0;
       err_r         <= '0;
-      for (int s = 0; s < RD_OUTSTANDING; s++) begin
-        fill_beat_r[s] <= '0;
+      for (int i = 0; i < IDS; i++) begin
+        fill_beat_r[i] <= '0;
       end
     end else begin
       if (grant_any) begin
-        alloc_ptr_r        <= alloc_ptr_r + 1'b1;
-        err_r[alloc_ptr_r] <= 1'b0;
+        alloc_ptr_r         <= grant_upper ? alloc_next + 1'b1 : alloc_next;
+        id_free_r[id_index] <= 1'b0;
+        id_err_r[id_index]  <= 1'b0;
       end
 
       if (beat_valid_r) begin
-        fill_beat_r[beat_id_r] <= beat_last_r ? '0 : fill_beat_r[beat_id_r] + 1'b1;
-        if (beat_err_r) begin
-          err_r[beat_id_r] <= 1'b1;
-        end
+        fill_beat_r[beat_id_r] <= beat_last_r ? '0 : beat_fill + 1'b1;
+        id_err_r[beat_id_r]    <= beat_err_any;
         if (beat_last_r) begin
-          done_r[beat_id_r] <= 1'b1;
+          id_free_r[beat_id_r]        <= 1'b1;
+          done_r[id_lower_r[beat_id_r]] <= 1'b1;
+          err_r[id_lower_r[beat_id_r]]  <= beat_err_any;
+          if (beat_fill[BEAT_BITS-1]) begin
+            done_r[id_upper_r[beat_id_r]] <= 1'b1;
+            err_r[id_upper_r[beat_id_r]]  <= beat_err_any;
+          end
         end
       end
 
@@ -349,7 +455,8 @@ module fdb_rd
         end
       end
 
-      count_r <= count_r + COUNT_BITS'(grant_any) - COUNT_BITS'(retire_fire && retire_last);
+      count_r <= !grant_any ? count_keep : grant_upper ? count_two : count_one;
+      room_r  <= room_nxt;
     end
   end
 
@@ -379,12 +486,12 @@ module fdb_rd
 
   always_ff @(posedge i_clk) begin
     out_stream_r   <= meta_stream_r[retire_ptr_r];
-    out_word_r     <= {meta_block_r[retire_ptr_r], retire_beat_r};
+    out_word_r     <= {meta_block_r[retire_ptr_r], meta_upper_r[retire_ptr_r], retire_beat_r};
     out_ring_r     <= meta_ring_r[retire_ptr_r];
     out_row_last_r <= meta_row_end_r[retire_ptr_r] && retire_last;
     out_bank_r     <= meta_bank_r[retire_ptr_r];
     out_err_r      <= err_r[retire_ptr_r];
-    out_first_r    <= (retire_beat_r == '0);
+    out_first_r    <= (retire_beat_r == '0) && !meta_upper_r[retire_ptr_r];
   end
 
   // A burst with any error response is delivered as zeros from its first beat.
@@ -573,9 +680,16 @@ module fdb_rd
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [SLOT_BITS-1:0] beat_age;
+  logic [ENTRY_BITS-1:0] beat_age;
+  logic [ BEAT_BITS-1:0] id_last_r[IDS];
 
-  assign beat_age = beat_id_r - retire_ptr_r;
+  assign beat_age = beat_entry - retire_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      id_last_r[id_index] <= grant_last;
+    end
+  end
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -595,16 +709,23 @@ module fdb_rd
                        (o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS / 2 - 1)) ||
                        (armesh_r && o_rd_arlen < AXI_LEN_BITS'(BURST_BEATS)))))
   else $error("burst not aligned to 256 bytes or of an unexpected length");
-  a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= RD_OUTSTANDING)
-  else $error("more bursts outstanding than slots");
-  a_beat_slot :
+  a_ar_id_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_arvalid |-> !id_free_r[o_rd_arid])
+  else $error("read address issued with a free ID");
+  a_entry_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= ENTRIES)
+  else $error("more order entries held than the table has");
+  a_entry_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r == room_of(count_r))
+  else $error("room flags differ from the entry count");
+  a_beat_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_valid_r |-> ((COUNT_BITS'(beat_age) < count_r) && !done_r[beat_id_r]))
-  else $error("read beat for a slot with no burst outstanding");
+    beat_valid_r |-> (!id_free_r[beat_id_r] && (COUNT_BITS'(beat_age) < count_r) &&
+                      !done_r[beat_entry]))
+  else $error("read beat for an ID with no burst outstanding");
   a_beat_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_valid_r |-> (beat_last_r == (fill_beat_r[beat_id_r] == meta_last_r[beat_id_r])))
+    beat_valid_r |-> (beat_last_r == (beat_fill == id_last_r[beat_id_r])))
   else $error("RLAST does not match the burst length");
   a_dep_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -624,25 +745,25 @@ module fdb_rd
   end
 
   always_comb begin
-    int  candidate;
+    int  position;
     logic found;
     found         = 1'b0;
     rotated_index = '0;
     for (int offset = 1; offset <= STREAMS; offset++) begin
-      candidate = int'(last_grant_r) + offset;
-      if (candidate >= STREAMS) begin
-        candidate = candidate - STREAMS;
+      position = int'(last_grant_r) + offset;
+      if (position >= STREAMS) begin
+        position = position - STREAMS;
       end
-      if (!found && eligible[candidate]) begin
+      if (!found && candidate[position]) begin
         found         = 1'b1;
-        rotated_index = STREAM_BITS'(candidate);
+        rotated_index = STREAM_BITS'(position);
       end
     end
   end
 
   a_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (eligible != '0) |-> (grant_index == rotated_index) && $onehot(grant_pick))
+    (candidate != '0) |-> (grant_index == rotated_index) && $onehot(grant_pick))
   else $error("round robin picked stream %0d, not %0d", grant_index, rotated_index);
   a_retire_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_test_r == retire_ptr_r)
