@@ -94,7 +94,7 @@ The units and their instance counts are listed below.
    * - Read engine
      - fdb_rd
      - 1
-     - AXI4 read master for eight streams (six reference planes, two meshes), 32-slot reorder buffer, depth FIFOs
+     - AXI4 read master for eight streams (six reference planes, two meshes), 32 IDs, 64-entry reorder buffer, depth FIFOs
    * - Projective evaluator
      - fdb_proj
      - 8
@@ -483,8 +483,8 @@ every frame passes all H rows of its frame through each ring.
      - A free knot row
      - Mesh unit e has finished with an older knot row
    * - Read engine, any stream
-     - A reorder slot
-     - The data of an earlier burst has arrived, which waits on nothing in the block
+     - A free ID and reorder entry
+     - The slave returns the RLAST of an outstanding burst, or the data of an earlier burst has arrived, which waits on nothing in the block
 
 Releases never wait on admission. A reverse warper moves its releases when it
 takes a row's range, before it checks the row for admission. The new values
@@ -524,7 +524,7 @@ release is at least m.
   luma rows, while the row needs rows through y_top + BAND + 1 ≤
   m + ZROWS + BAND. Since TEX_ROWS ≥ ZROWS + 2 · BAND + 12, every needed row
   lies below the limit, and the CbCr rows likewise. The texture streams then
-  wait only for the ISP and for reorder slots.
+  wait only for the ISP, for IDs and for reorder entries.
 * Partner. If warper (e, r) waits for seeds or credits instead, it waits for
   the other warper of its eye, whose release is at most m and so equal to m.
   The two points above apply to that warper with its own reference.
@@ -698,13 +698,14 @@ crosses the frame.
 ---------------
 
 Eight streams are read: luma, CbCr and depth of each reference, and the mesh
-of each eye. Each request is a 256-byte INCR burst, shorter at a row end, whose ARID is its slot in a
-32-entry reorder buffer. A round-robin arbiter picks among streams whose next
-row is ready, whose destination space is reserved and for which a slot is free.
-Beats land in the reorder RAM and slots retire in allocation order at one beat
-per clock. Depth beats go to one FIFO per forward warper. Texture beats are
-written into the texture band of their reference. An error response replaces
-the burst's data with zeros, which reads as invalid depth or black texture.
+of each eye. Each request is a 256-byte INCR burst, shorter at a row end,
+with one of 32 IDs. A round-robin arbiter picks among streams whose next row
+is ready and whose destination space is reserved, while an ID and room in the
+reorder buffer are free. Beats land in the reorder RAM, and bursts retire in
+allocation order at one beat per clock. Depth beats go to one FIFO per
+forward warper. Texture beats are written into the texture band of their
+reference. An error response replaces the burst's data with zeros, which
+reads as invalid depth or black texture.
 
 The six streams are numbered 3r + p, with p = 0 for luma, 1 for CbCr and 2
 for depth of reference r. Each stream keeps its own frame counter, starts
@@ -720,14 +721,26 @@ because the free limit is registered first. A stream that was granted does not
 request in the next two cycles. Addresses and strides are kept in 256-byte
 lines, so the row step adds 32 bits.
 
-The reorder RAM holds 32 slots of eight whole 256-bit beats, because a knot
-beat uses every bit, and the texture and depth samples are taken from a beat
-as it leaves. A slot retires only after its
-RLAST beat has arrived, and its beats then leave at one per clock in slot
-order, with no gap between complete slots. When the slot is the oldest, its
-first beat reaches the texture band 4 cycles after RLAST is accepted and the
-depth FIFO output 6 cycles after it. Each of the four depth FIFOs holds 64
-beats in RAM plus three in its output stage. Space for a whole burst is
+The reorder RAM holds 256 whole 256-bit beats, because a knot beat uses every
+bit, and the texture and depth samples are taken from a beat as it leaves. It
+is divided among the 64 entries of an order table, and entry e owns beats 4e
+to 4e + 3. A grant takes the next entry in allocation order, or the next two
+for a burst of five to eight beats, and the lowest free ID. The ID records its
+entries and counts its beats, and each beat is written at its entry and beat
+number. The fixed four-beat entries keep the write address a select rather
+than an add, and they hold 64 bursts of four beats (a 64-pixel row) or 32 of
+eight. An ID held until its burst retires would allow only 32 bursts, 128
+beats at a 64-pixel row, which is too few to cover reads of 600 cycles. The
+table holds the stream, word block, ring slot, row end and bank of each
+entry.
+
+When the RLAST beat of a burst is registered its ID is free again, and its
+entries are marked complete with the error flag of the whole burst. The
+oldest entry retires once complete, and its beats leave at one per clock in
+allocation order, with no gap between complete entries. When the burst is
+the oldest, its first beat reaches the texture band 4 cycles after RLAST is
+accepted and the depth FIFO output 6 cycles after it. Each of the four depth
+FIFOs holds 64 beats in RAM plus three in its output stage. Space for a whole burst is
 reserved in both FIFOs of the reference when the burst is granted and freed as
 the warper takes each beat. Texture beats are written as 160-bit words of
 sixteen 10-bit samples (Cb at even and Cr at odd samples for CbCr), and the

@@ -166,9 +166,9 @@ every three cycles, and the two can overlap.
 ---------------
 
 The read master fetches the three planes of both references and, with the
-mesh enabled, the mesh of each eye. ARID is the slot of the block's reorder
-buffer, so any burst may complete in any order relative
-to bursts of other IDs. Beats of one ID must return in order.
+mesh enabled, the mesh of each eye. No two outstanding bursts share an ARID,
+so any burst may complete in any order relative to bursts of other IDs. Beats
+of one ID must return in order.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +185,7 @@ to bursts of other IDs. Beats of one ID must return in order.
    * - ``o_rd_arid``
      - out
      - 5
-     - Reorder slot, 0 to 31
+     - Burst ID, 0 to 31
    * - ``o_rd_araddr``
      - out
      - 40
@@ -219,8 +219,19 @@ rounded up to whole beats, so the last burst of a knot row has 1 to 8 beats
 and may read up to 24 bytes past the last knot, which always lie inside the
 stride. A frame with the mesh disabled reads no mesh.
 
-ARID takes the reorder slots in increasing order modulo 32, so at most 32
-bursts are outstanding. ARVALID stays high with stable fields until ARREADY.
+A burst takes an ARID that has no burst outstanding, and the ID is free again
+once the RLAST beat of its burst has been accepted. At most 32 bursts are
+therefore outstanding, and an ID is never issued twice before its RLAST. The
+block takes the lowest free ID, which the slave must not rely on. An ID can be
+issued again from the third cycle after its RLAST handshake. ARVALID stays
+high with stable fields until ARREADY.
+
+Data is delivered to the block's consumers in the order the bursts were
+requested, so the data of a burst that completes early is held until every
+earlier burst has been delivered. The reorder buffer holds 256 beats in 64
+entries of four, and a burst of five to eight beats takes two entries. Up to
+64 bursts of four beats or fewer, or 32 of eight beats, can be requested and
+not yet delivered.
 
 A plane issues its next burst only when all of the conditions below hold. The
 order between planes is free. One burst is chosen per cycle, round robin among
@@ -234,7 +245,7 @@ the next cycle.
    * - Plane
      - Condition
    * - Every plane
-     - A reorder slot is free
+     - An ARID is free and the reorder buffer has an entry free for the burst, or two for a burst of more than four beats
    * - Luma, CbCr, depth
      - The row is ready under the rules of section 5
    * - Luma, CbCr
