@@ -4,7 +4,9 @@
 
 module fdb_rd
   import fdb_pkg::*;
-(
+#(
+    parameter int IDS = RD_OUTSTANDING
+) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     input  bank_t   [              1:0]                    i_bank,
@@ -56,12 +58,11 @@ module fdb_rd
   localparam int KIND_LUMA = 0;
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
-  localparam int IDS = RD_OUTSTANDING;
-  localparam int ID_BITS = RD_ID_BITS;
+  localparam int ID_BITS = $clog2(IDS);
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
   localparam int HALF_BITS = BEAT_BITS - 1;
-  localparam int ENTRIES = 2 * RD_OUTSTANDING;
+  localparam int ENTRIES = 2 * IDS;
   localparam int ENTRY_BITS = $clog2(ENTRIES);
   localparam int COUNT_BITS = ENTRY_BITS + 1;
   localparam int CONTAINER_BITS = 16;
@@ -262,7 +263,7 @@ module fdb_rd
   end
 
   assign o_rd_arvalid = arvalid_r;
-  assign o_rd_arid    = arid_r;
+  assign o_rd_arid    = RD_ID_BITS'(arid_r);
   assign o_rd_araddr  = araddr_r;
   assign o_rd_arlen   = AXI_LEN_BITS'(arlast_r);
   assign o_rd_arsize  = AXI_SIZE_32B;
@@ -314,9 +315,9 @@ module fdb_rd
   logic                  beat_last_r;
   logic                  beat_err_r;
   logic [ ROB_WIDTH-1:0] beat_data_r;
-  logic [ENTRY_BITS-1:0] id_lower_r[IDS];
-  logic [ENTRY_BITS-1:0] id_upper_r[IDS];
-  logic [ BEAT_BITS-1:0] fill_beat_r[IDS];
+  logic [ENTRY_BITS-1:0] id_lower_r   [IDS];
+  logic [ENTRY_BITS-1:0] id_upper_r   [IDS];
+  logic [ BEAT_BITS-1:0] fill_beat_r  [IDS];
   logic [       IDS-1:0] id_err_r;
   logic [ BEAT_BITS-1:0] beat_fill;
   logic [ENTRY_BITS-1:0] beat_entry;
@@ -333,7 +334,7 @@ module fdb_rd
   end
 
   always_ff @(posedge i_clk) begin
-    beat_id_r   <= i_rd_rid;
+    beat_id_r   <= ID_BITS'(i_rd_rid);
     beat_last_r <= i_rd_rlast;
     beat_err_r  <= (i_rd_rresp != AXI_RESP_OKAY);
     beat_data_r <= i_rd_rdata;
@@ -384,13 +385,13 @@ module fdb_rd
   // An ID is free again in the cycle after its RLAST beat is registered. Its
   // entries are marked done together, with the error flag of the whole burst,
   // and retire in allocation order.
-  logic [    ENTRIES-1:0] done_r;
-  logic [    ENTRIES-1:0] err_r;
-  logic [ COUNT_BITS-1:0] count_keep;
-  logic [ COUNT_BITS-1:0] count_one;
-  logic [ COUNT_BITS-1:0] count_two;
-  logic [            1:0] room_r;
-  logic [            1:0] room_nxt;
+  logic [   ENTRIES-1:0] done_r;
+  logic [   ENTRIES-1:0] err_r;
+  logic [COUNT_BITS-1:0] count_keep;
+  logic [COUNT_BITS-1:0] count_one;
+  logic [COUNT_BITS-1:0] count_two;
+  logic [           1:0] room_r;
+  logic [           1:0] room_nxt;
 
   // Room for one and for two entries
   function automatic logic [1:0] room_of(input logic [COUNT_BITS-1:0] count);
@@ -436,7 +437,7 @@ module fdb_rd
         fill_beat_r[beat_id_r] <= beat_last_r ? '0 : beat_fill + 1'b1;
         id_err_r[beat_id_r]    <= beat_err_any;
         if (beat_last_r) begin
-          id_free_r[beat_id_r]        <= 1'b1;
+          id_free_r[beat_id_r]          <= 1'b1;
           done_r[id_lower_r[beat_id_r]] <= 1'b1;
           err_r[id_lower_r[beat_id_r]]  <= beat_err_any;
           if (beat_fill[BEAT_BITS-1]) begin
