@@ -8,13 +8,14 @@ FORMAL_OUT     := $(BUILD)/formal
 
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 tband:row64 tband:row128 \
-                  queue:job queue:done queue:refuse queue:held rd:prove wr:prove wr:pack \
+                  queue:job queue:done queue:refuse queue:held rd:ids4 rd:ids8 wr:prove wr:pack \
                   hold:ring hold:release
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
 
-# Simulations: testbench:size, where a size is name:MAX_WIDTH:BAND:DEPTH_BITS
+# Simulations: testbench:size, where a size is name:MAX_WIDTH:BAND:DEPTH_BITS,
+# then MESH_ROWS and the read IDs of the read engine bench where given
 FORMAL_SEED    ?= 1
 FORMAL_COMMON  := $(addprefix $(ROOT)/,rtl/common/fdb_pkg.sv rtl/common/fdb_ram_1r1w.sv rtl/common/fdb_fifo.sv) \
                   $(FORMAL_DV)/fdb_fv_pkg.sv $(FORMAL_DV)/fdb_fv_start.sv
@@ -65,7 +66,7 @@ FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   $(addprefix dband:,row128:128:2:2 row256:256:4:2 $(BUILDS)) \
                   $(addprefix tband:,row64:64:2:2 row128:128:8:2 $(BUILDS)) \
                   queue:$(firstword $(BUILDS)) done:$(firstword $(BUILDS)) ctrl:$(firstword $(BUILDS)) held:$(firstword $(BUILDS)) \
-                  $(addprefix rd:,row256:256:1:2 $(BUILDS)) \
+                  $(addprefix rd:,row256:256:1:2 ids4:256:1:2:8:4 ids8:256:1:2:8:8 $(BUILDS)) \
                   $(addprefix wr:,row128:128:2:2 $(BUILDS)) \
                   $(addprefix pack:,row128:128:2:2 $(BUILDS)) \
                   $(addprefix ring:,row64:64:1:2 $(BUILDS)) \
@@ -103,7 +104,7 @@ formal-sim:
 	@mkdir -p $(FORMAL_OUT)/sim
 	@$(foreach bench,$(FORMAL_BENCHES),printf '%s\n' $(FORMAL_SRC_$(bench)) > $(FORMAL_OUT)/sim/$(bench).f;)
 	@set -e; for run in $(FORMAL_SIM); do \
-	  IFS=: read -r bench name width band depth mesh <<< "$$run"; \
+	  IFS=: read -r bench name width band depth mesh ids <<< "$$run"; \
 	  log=$(FORMAL_OUT)/sim/$${bench}_$$name.log; \
 	  case $$bench in \
 	    ztest) top=$(FORMAL_TOP_ztest) ;; dband) top=$(FORMAL_TOP_dband) ;; \
@@ -114,7 +115,7 @@ formal-sim:
 	    ring) top=$(FORMAL_TOP_ring) ;; release) top=$(FORMAL_TOP_release) ;; \
 	  esac; \
 	  status=0; \
-	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth -D FDB_MESH_ROWS=$${mesh:-8}) \
+	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth -D FDB_MESH_ROWS=$${mesh:-8} $${ids:+-D FDB_FV_RD_IDS=$$ids}) \
 	    > $$log 2>&1 || status=$$?; \
 	  if [ $$status -ne 0 ] || ! grep -q "^$$bench sim:" $$log; then \
 	    grep -m 5 -iE "error|fail" $$log || tail -n 5 $$log; \

@@ -1,9 +1,10 @@
 # ============================================================================
-# rd.sby : read engine reorder buffer, proof by k-induction
+# rd.sby : read engine IDs and reorder buffer at 4 and 8 IDs
 # ============================================================================
 
 [tasks]
-prove
+ids4
+ids8
 
 [options]
 mode prove
@@ -13,7 +14,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
+ids4: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=4 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
+ids8: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=8 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
 prep -top fdb_rd_fv
 flatten
 
@@ -22,6 +24,10 @@ flatten
 cutpoint fdb_rd_fv/w:u_dut.eligible fdb_rd_fv/w:u_dut.stream_last_beat fdb_rd_fv/w:u_dut.stream_block
 cutpoint fdb_rd_fv/w:u_dut.stream_addr fdb_rd_fv/w:u_dut.stream_ring fdb_rd_fv/w:u_dut.stream_row_end fdb_rd_fv/w:u_dut.stream_bank
 opt_clean
+
+# Map the ID tables to registers, because the SMT-LIB writer reports a logic
+# loop through their memories otherwise
+memory_map fdb_rd_fv/u_dut.id_lower_r fdb_rd_fv/u_dut.id_upper_r
 
 techmap t:$shiftx
 setundef -anyseq

@@ -6,7 +6,11 @@ module tb_fdb_rd_fv;
   import fdb_pkg::*;
 
   localparam int CYCLES = 200_000;
-  localparam int SLOTS = RD_OUTSTANDING;
+`ifdef FDB_FV_RD_IDS
+  localparam int IDS = `FDB_FV_RD_IDS;
+`else
+  localparam int IDS = RD_OUTSTANDING;
+`endif
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
 
@@ -27,7 +31,9 @@ module tb_fdb_rd_fv;
   logic  [              5:0][   BLOCK_BITS-1:0] block;
   logic  [              5:0][AXI_ADDR_BITS-1:0] address;
 
-  fdb_rd_fv u_fv (
+  fdb_rd_fv #(
+      .IDS(IDS)
+  ) u_fv (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_bank      (bank),
@@ -65,14 +71,14 @@ module tb_fdb_rd_fv;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  // Each cycle a beat is sent for a random outstanding ID, so responses come
+  // Each cycle a beat is sent for a random issued ID, so responses come
   // back in any order and interleave.
   function automatic logic [RD_ID_BITS-1:0] pick_issued();
     int start;
-    start = $urandom_range(0, SLOTS - 1);
-    for (int offset = 0; offset < SLOTS; offset++) begin
-      if (u_fv.issued_r[(start+offset)%SLOTS]) begin
-        return RD_ID_BITS'((start + offset) % SLOTS);
+    start = $urandom_range(0, IDS - 1);
+    for (int offset = 0; offset < IDS; offset++) begin
+      if (u_fv.issued_r[(start+offset)%IDS]) begin
+        return RD_ID_BITS'((start + offset) % IDS);
       end
     end
     return '0;
@@ -82,9 +88,11 @@ module tb_fdb_rd_fv;
   int grants;
   int beats_out;
   int most_outstanding;
+  int most_ids;
   int tag_retires;
   int data_checks;
   int grant_weight;
+  int grant_gap[6];
   int beat_weight;
 
   initial begin
@@ -92,6 +100,7 @@ module tb_fdb_rd_fv;
     grants           = 0;
     beats_out        = 0;
     most_outstanding = 0;
+    most_ids         = 0;
     tag_retires      = 0;
     data_checks      = 0;
     grant_weight     = 50;
@@ -122,8 +131,11 @@ module tb_fdb_rd_fv;
       end
 
       for (int k = 0; k < 6; k++) begin
-        // Depth bursts still wait for room in both FIFOs of their reference
-        eligible[k] = $urandom_range(0, 99) < grant_weight &&
+        // Depth bursts still wait for room in both FIFOs of their reference.
+        // A stream does not request in the two cycles after its grant, which
+        // the depth reservation relies on, because it is counted one cycle
+        // late.
+        eligible[k] = $urandom_range(0, 99) < grant_weight && grant_gap[k] == 0 &&
             (k % 3 != 2 || u_fv.u_dut.dep_space[k/3]);
         address[k] = {AXI_ADDR_BITS'($urandom), 8'h00};
         last_beat[k] = $urandom_range(0, 1) ? BEAT_BITS'(BURST_BEATS - 1) :
@@ -142,9 +154,21 @@ module tb_fdb_rd_fv;
     end
 
     $display(
-        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, %0d data checks, at most %0d outstanding",
-        CYCLES, resets, grants, beats_out, tag_retires, data_checks, most_outstanding);
+        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, %0d data checks, at most %0d entries held and %0d IDs out",
+        CYCLES, resets, grants, beats_out, tag_retires, data_checks, most_outstanding, most_ids);
     $finish;
+  end
+
+  always @(posedge clk) begin
+    for (int k = 0; k < 6; k++) begin
+      if (!rst_n) begin
+        grant_gap[k] <= 0;
+      end else if (u_fv.u_dut.stream_grant[k]) begin
+        grant_gap[k] <= 2;
+      end else if (grant_gap[k] > 0) begin
+        grant_gap[k] <= grant_gap[k] - 1;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -162,6 +186,9 @@ module tb_fdb_rd_fv;
     end
     if (rst_n && int'(u_fv.u_dut.count_r) > most_outstanding) begin
       most_outstanding <= int'(u_fv.u_dut.count_r);
+    end
+    if (rst_n && IDS - $countones(u_fv.u_dut.id_free_r) > most_ids) begin
+      most_ids <= IDS - $countones(u_fv.u_dut.id_free_r);
     end
   end
 
