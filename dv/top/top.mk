@@ -339,8 +339,8 @@ $(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-late
 # latency tests push the job as its ISP frame starts.
 TOP_NARROW   := --width 64 --height 128
 
-# Known failures: the latency and frame time of 64-pixel frames miss their targets
-TOP_KNOWN_FAIL += narrow-latency narrow-latency8 narrow-throughput
+# Known failures: the eye-row latency of 64-pixel frames misses its target
+TOP_KNOWN_FAIL += narrow-latency narrow-latency8
 
 $(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
 $(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
