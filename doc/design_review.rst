@@ -128,8 +128,8 @@ The findings and their resolution are listed below.
    * - L6
      - On 64-pixel frames a frame takes 1.33 × W × H cycles and the eye rows miss 48 row times. A trace of the stage handoffs later showed 2 cycles of turnaround per row after the read engine, not the 21 first estimated, and the read engine's ID retirement in grant order as the limit: 32 IDs cover only 128 beats of four-beat bursts.
      - Medium
-     - None in the RTL (known issue). A read engine that returns IDs at the last beat met the frame time in simulation and is not taken, because its proof has not closed.
-     - ``test-top-narrow-throughput`` and ``test-top-narrow-latency``, listed as known failures
+     - The read engine frees each ID at the RLAST beat of its burst and retires bursts from a 64-entry order table, so 64 four-beat bursts can be in its reorder buffer. The frame time is met (1.019 × W × H) and the eye rows still miss 48 row times (known issue).
+     - ``test-top-narrow-throughput``, and ``test-top-narrow-latency`` listed as a known failure
    * - L7
      - Random seeds 109 and 201 missed the Y-PSNR margin (by 0.007 and 0.105 dB). The forward target pixel was rounded from the 8-bit position, which is itself rounded, so a source within 1/512 px below a half-pixel boundary landed one pixel over in the fixed-point path only. A wide hole at the frame edge then started one pixel apart in the two paths and copied a different border.
      - Low

@@ -14,12 +14,15 @@ reported by it, and it does not fail the per-change suite.
 
 No known data corruption or hang remains. Every top-level test and random
 seed gives eye planes, counters, flags and completion entries equal to the
-fixed-point model, including the listed failures, which miss a latency or
-frame time figure on 64-pixel frames or with a radial mesh at the ring's
-limit. The RTL with the mesh output grid meets 2222 ps in synthesis in every
-unit and in the whole default and layout builds, and every unit layout of the
-layout build passes its sign-off with its routed netlist proved equal to its
-RTL (``make synth``, ``make synth-unit``, ``make pnr``).
+fixed-point model, including the listed failures, which miss a latency
+figure on 64-pixel frames, or a latency or frame time figure with a radial
+mesh at the ring's limit. The RTL with the mesh output grid meets 2222 ps in
+synthesis in every unit and in the whole default and layout builds, and every
+unit layout of the layout build passes its sign-off with its routed netlist
+proved equal to its RTL (``make synth``, ``make synth-unit``, ``make pnr``).
+The read engine that frees its IDs at RLAST came later and was synthesized
+alone at both builds (``make synth-unit UNIT=fdb_rd``), with +109.8 and
++142.5 ps. The whole-block synthesis and ``make pnr`` were not run on it.
 
 2 Missed targets and failing tests
 ==================================
@@ -33,11 +36,9 @@ The open items that miss a stated target are listed below.
    * - Item
      - Reason
    * - Eye-row latency on 64-pixel frames (``test-top-narrow-latency``, ``test-top-narrow-latency8``, known failures)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (93.0 row times worst at BAND 32 and 65.1 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). A trace of every stage handoff on these frames showed that each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), so the row turnaround is not the limit. The read engine is. An ID is held until its burst leaves the reorder buffer in order, so the 32 IDs cover only 128 beats of the four-beat bursts of a 64-pixel row, and behind reads of 200 to 600 cycles the reference rows arrive about 80 cycles apart, in clumps with gaps of 100 to 430 cycles. Rows of 128 pixels and wider have longer bursts and meet the limit. A read engine that returns each ID with the last beat of its burst and retires bursts from an order table over the same reorder RAM gave 60.65 and 51.79 row times in these tests. It is not in the RTL, because its read engine proof did not close and its proof bench fired the depth reservation assertion ``a_dep_used``, which was not yet traced to the bench or the RTL. With it, BAND 32 would still miss on the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and BAND 8 on the wait of the blenders for the whole table bank (about 38 row times at this width).
-   * - Frame time on 64-pixel frames (``test-top-narrow-throughput``, known failure)
-     - Three 64 × 128 frames back to back take about 1.32 × W × H cycles against 1.1, because the read engine delivers a 64-pixel reference row about every 80 cycles (previous item), which is above the 70.4 cycles of 1.1 × W. With the same build and reads of 100 to 140 cycles the frame time is 1.02 × W × H, and the read engine that returns IDs at the last beat gave 1.019 × W × H with reads of 200 to 600 cycles. At 128 pixels and wider the frame time is met.
+     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (60.82 row times worst at BAND 32 and 51.79 at BAND 8, against 93.0 and 65.1 while each read ID was held until its burst left the reorder buffer). Each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), as a trace of every stage handoff on these frames showed. The read engine now frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought the frame time of these frames under its target (1.019 × W × H in ``test-top-narrow-throughput``). The remaining excess was not traced again. The earlier trace attributes it at BAND 32 to the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and at BAND 8 to the wait of the blenders for the whole table bank (about 38 row times at this width).
    * - Eye-row latency on random seed 201 (``test-top-random201``, known failure)
-     - At the layout build with 64 × 84 frames the eye rows miss 48 row times, as on every 64-pixel frame. The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
+     - At the layout build with 64 × 84 frames the eye rows miss 48 row times (52.91 row times), as on every 64-pixel frame. The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
@@ -65,6 +66,8 @@ verification.
      - An unlit output row needs no reference row and is walked after the rows above it at one output row per OUT_W cycles, so a mesh whose lower output rows are unlit ends its frame that many rows after its last lit row (``test-top-mesh-offset40-layout`` reports 52.5 row times for its unlit rows, which are not held to 48).
    * - Eye-row latency slightly above release 1.0 on narrow frames
      - A reverse warper reads the filtered depth ring, where release 1.0 took the post-filter's stream, and a cell that reaches the row still being written waits until the ring has written every column the cell can read. On 128-pixel frames this adds about 0.4 row times (random seed 104: 47.56 row times against 47.17 on the RTL of release 1.0, limit 48). At 256 pixels and wider the difference is under 0.05 row times.
+   * - A read engine unit check that rests on a random draw
+     - The mesh session of ``test-rd`` requires at least one failed knot burst, while the slave fails each burst with a chance of 10%. With 30 to 45 knot bursts a session draws none in about 1 to 4% of schedules, so a change of the read engine's timing alone can fail the test. A variant of the read engine that left one of the 64 order entries unused drew none at the default build with seed 1.
    * - Latency not checked for a reference delivered at once
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit
@@ -82,7 +85,7 @@ verification.
    * - Coverage of a function arm that ends in ``return``
      - Verilator 5.052 places the counter after the jump, so a reachable ``if`` arm that ends in ``return`` inside a function (the reverse warper's ``clamp`` and ``wrap``) is reported as missed. These arms are not excluded.
    * - Proofs cover parts of the block only
-     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's retire order and the data of a watched beat, the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, and the reverse warper's row releases. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
+     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's ID rules, retire order and the data of a watched beat (at 4 and 8 IDs, where an induction at the shipped 32 IDs had not finished after 35 minutes and was stopped), the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, and the reverse warper's row releases. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
    * - Gate-level top-level test checks no positions

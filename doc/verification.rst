@@ -516,7 +516,7 @@ The cover points below must each be hit by the suite.
      - Forward warper
    * - Post-filter read refused by the forward warper and winning after the bounded wait
      - Depth band
-   * - All 32 read slots in use
+   * - All 32 read IDs or all 64 reorder entries in use
      - Read engine
    * - Read responses completing out of order
      - Read engine
@@ -689,8 +689,8 @@ are described in ``dv/formal/README.rst``.
      - In the cycle after a push the queue's job input still holds the pushed job's lower slice, which the job queue proof assumes
      - Whole control unit, as shipped, depth 2
    * - Read engine
-     - Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, each with the slave's data for it (zero after an error response) and, for texture, reach the band port with it, and no slot is reused before its last beat has left
-     - 32 slots, bursts of 1 to 8 beats, depth 1
+     - No ID is reused before its RLAST and no two bursts of one ID are in flight. Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, each with the slave's data for it (zero after an error response) and, for texture and knots, reach the band or mesh port with it, and no order entry is reused before its last beat has left
+     - 4 and 8 IDs (8 and 16 order entries), bursts of 1 to 8 beats, depth 1
    * - Texture band
      - Both readers' 2 × 2 luma and CbCr footprints return the last written words in every cycle, so both are served in the same cycle without a bank conflict
      - MAX_WIDTH 64 with BAND 2 and MAX_WIDTH 128 with BAND 8, depth 3

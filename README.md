@@ -119,7 +119,7 @@ the test suite, each by the make target it names.
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
 | Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0067 x W x H | `test-top-backtoback` |
 | Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0039 and 1.0046 x W x H | `test-top-mesh-minify-default`, `-layout` |
-| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.3356 x W x H (known issue) | `test-top-narrow-throughput` |
+| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0193 x W x H | `test-top-narrow-throughput` |
 | Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
 | Frame time, guard-band mesh magnifying eye 0 | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
 | Eye-row latency, 2048 x 128, default build | 48 row times | 40.85 row times | `test-top-default-latency` |
@@ -128,7 +128,7 @@ the test suite, each by the make target it names.
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
 | Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
 | Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
-| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 92.78 (BAND 32) and 64.82 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 60.82 (BAND 32) and 51.79 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
 | Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
