@@ -277,15 +277,27 @@ module fdb_top
   logic  [3:0] med_valid;
   logic  [3:0] med_ready;
   code_t [3:0] med_code;
+  logic  [3:0] med_tag;
   logic  [3:0] med_last;
 
   logic  [3:0]                 zr_en;
   logic  [3:0][ZSLOT_BITS-1:0] zr_slot;
   logic  [3:0][X_BITS-1:0]     zr_x;
   code_t [3:0]                 zr_code;
+  // The reverse warpers take no tag until they select strip maps
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [3:0]                 zr_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [3:0][ROW_BITS-1:0]   zr_rows;
   logic  [3:0][DIM_BITS-1:0]   zr_cols;
   logic  [3:0][ROW_BITS-1:0]   zr_release;
+
+  // Strip tags of the source rows
+  // The generator's strip ring is to drive these with the row's strip
+  // parity. Until it exists a frame is one strip, and strip 0 has tag 0.
+  logic  [3:0]                 strip_tag;
+
+  assign strip_tag = '0;
 
   for (genvar i = 0; i < 4; i++) begin : g_fwd
     logic                       band_init_done;
@@ -294,11 +306,11 @@ module fdb_top
     logic                       band_ren;
     logic [DBAND_SLOT_BITS-1:0] band_rslot;
     logic [WORD_IDX_BITS-1:0]   band_rword;
-    logic [DWORD_BITS-1:0]      band_rdata;
+    logic [EWORD_BITS-1:0]      band_rdata;
     logic                       band_wen;
     logic [DBAND_SLOT_BITS-1:0] band_wslot;
     logic [WORD_IDX_BITS-1:0]   band_wword;
-    logic [DWORD_BITS-1:0]      band_wdata;
+    logic [EWORD_BITS-1:0]      band_wdata;
     logic                       band_wnext;
     logic [WORD_IDX_BITS-1:0]   band_wnext_word;
     logic                       band_hold;
@@ -307,7 +319,7 @@ module fdb_top
     logic [WORD_IDX_BITS-1:0]   pf_word;
     logic                       pf_gnt;
     logic                       pf_rvalid;
-    logic [DWORD_BITS-1:0]      pf_rdata;
+    logic [EWORD_BITS-1:0]      pf_rdata;
 
     fdb_fwd #(
         .INDEX(i)
@@ -315,6 +327,7 @@ module fdb_top
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_bank           (fwd_bank),
+        .i_strip_tag      (strip_tag[i]),
         .i_dep_valid      (dep_valid[i]),
         .o_dep_ready      (dep_ready[i]),
         .i_dep_data       (dep_data[i]),
@@ -379,6 +392,7 @@ module fdb_top
         .o_med_valid(med_valid[i]),
         .i_med_ready(med_ready[i]),
         .o_med_code (med_code[i]),
+        .o_med_tag  (med_tag[i]),
         .o_med_last (med_last[i]),
         .o_busy     (median_busy[i])
     );
@@ -391,6 +405,7 @@ module fdb_top
         .i_wr_valid(med_valid[i]),
         .o_wr_ready(med_ready[i]),
         .i_wr_code (med_code[i]),
+        .i_wr_tag  (med_tag[i]),
         .i_wr_last (med_last[i]),
         .o_rows    (zr_rows[i]),
         .o_cols    (zr_cols[i]),
@@ -399,6 +414,7 @@ module fdb_top
         .i_rd_slot (zr_slot[i]),
         .i_rd_x    (zr_x[i]),
         .o_rd_code (zr_code[i]),
+        .o_rd_tag  (zr_tag[i]),
         .o_busy    (zring_busy[i])
     );
 

@@ -52,6 +52,8 @@ package fdb_pkg;
   localparam int PIX_BITS       = 10;
   localparam int WORD_PIX       = 16;
   localparam int DWORD_BITS     = WORD_PIX * DEPTH_BITS;
+  localparam int ENTRY_BITS     = DEPTH_BITS + 1;
+  localparam int EWORD_BITS     = WORD_PIX * ENTRY_BITS;
   localparam int TWORD_BITS     = WORD_PIX * PIX_BITS;
   localparam int WORDS_PER_ROW  = MAX_WIDTH / WORD_PIX;
   localparam int WORD_IDX_BITS  = $clog2(WORDS_PER_ROW);
@@ -246,6 +248,24 @@ package fdb_pkg;
   typedef logic [DEPTH_BITS-1:0] code_t;
   typedef logic [PIX_BITS-1:0]   pix_t;
   typedef logic [QDEPTH_BITS-1:0] qdepth_t;
+
+  // Warped depth entry: a code and the strip tag of its source row. Entries
+  // are ordered by the key {code, inverted tag}, so that an empty entry (all
+  // zero) lies below every valid one and tag 0 wins a tie.
+  typedef struct packed {
+    code_t code;
+    logic  tag;
+  } entry_t;
+
+  typedef logic [ENTRY_BITS-1:0] key_t;
+
+  function automatic key_t depth_key(input entry_t entry);
+    return {entry.code, !entry.tag};
+  endfunction
+
+  function automatic entry_t key_entry(input key_t key);
+    return '{code: key[ENTRY_BITS-1:1], tag: !key[0]};
+  endfunction
 
   typedef struct packed {
     logic                     chroma;     // 0 luma plane, 1 CbCr plane

@@ -17,11 +17,11 @@ module fdb_dband
     input  logic                       i_fwd_ren,
     input  logic [DBAND_SLOT_BITS-1:0] i_fwd_rslot,
     input  logic [  WORD_IDX_BITS-1:0] i_fwd_rword,
-    output logic [     DWORD_BITS-1:0] o_fwd_rdata,
+    output logic [     EWORD_BITS-1:0] o_fwd_rdata,
     input  logic                       i_fwd_wen,
     input  logic [DBAND_SLOT_BITS-1:0] i_fwd_wslot,
     input  logic [  WORD_IDX_BITS-1:0] i_fwd_wword,
-    input  logic [     DWORD_BITS-1:0] i_fwd_wdata,
+    input  logic [     EWORD_BITS-1:0] i_fwd_wdata,
     input  logic                       i_fwd_wnext,
     input  logic [  WORD_IDX_BITS-1:0] i_fwd_wnext_word,
     output logic                       o_fwd_hold,
@@ -32,7 +32,7 @@ module fdb_dband
     input  logic [  WORD_IDX_BITS-1:0] i_pf_word,
     output logic                       o_pf_gnt,
     output logic                       o_pf_rvalid,
-    output logic [     DWORD_BITS-1:0] o_pf_rdata
+    output logic [     EWORD_BITS-1:0] o_pf_rdata
 );
 
   // ==========================================================================
@@ -96,7 +96,7 @@ module fdb_dband
   bank_addr_t                 clear_addr_r;
   // The read selects are kept in one copy per 64 data bits, to bound their
   // fan-out into the read data multiplexers.
-  localparam int SEL_COPIES = (DWORD_BITS + 63) / 64;
+  localparam int SEL_COPIES = (EWORD_BITS + 63) / 64;
 
   (* keep *)bank_idx_t [SEL_COPIES-1:0] pf_bank_r;
   (* keep *)bank_idx_t [SEL_COPIES-1:0] fwd_bank_r;
@@ -143,14 +143,14 @@ module fdb_dband
   // ==========================================================================
   // Banks
   // ==========================================================================
-  logic [DWORD_BITS-1:0] rdata[BANKS];
+  logic [EWORD_BITS-1:0] rdata[BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic                        ren;
     logic                        wen;
     bank_addr_t                  raddr;
     bank_addr_t                  waddr;
-    logic       [DWORD_BITS-1:0] wdata;
+    logic       [EWORD_BITS-1:0] wdata;
     logic                        fwd_read;
     logic                        pf_read;
     logic                        fwd_write;
@@ -178,7 +178,7 @@ module fdb_dband
     end
 
     fdb_ram_1r1w #(
-        .WIDTH(DWORD_BITS),
+        .WIDTH(EWORD_BITS),
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
@@ -201,7 +201,7 @@ module fdb_dband
   end
 
   always_comb begin
-    for (int i = 0; i < DWORD_BITS; i++) begin
+    for (int i = 0; i < EWORD_BITS; i++) begin
       o_fwd_rdata[i] = rdata[fwd_bank_r[i/64]][i];
       o_pf_rdata[i]  = rdata[pf_bank_r[i/64]][i];
     end
@@ -231,6 +231,22 @@ module fdb_dband
       i_fwd_wnext_word
   ))
   else $error("band %0d: announced write did not happen", INDEX);
+  // Only the warper writes entries other than zero, and it writes none with
+  // code 0, so a hole always carries tag 0.
+  logic hole_tag_set;
+
+  always_comb begin
+    hole_tag_set = 1'b0;
+    for (int l = 0; l < WORD_PIX; l++) begin
+      if (i_fwd_wdata[l*ENTRY_BITS+:ENTRY_BITS] == ENTRY_BITS'(1)) begin
+        hole_tag_set = 1'b1;
+      end
+    end
+  end
+
+  a_hole_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_wen |-> !hole_tag_set)
+  else $error("band %0d: hole written with tag 1", INDEX);
   a_write_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_wen |-> $past(i_fwd_wnext))
   else $error("band %0d: unannounced write", INDEX);

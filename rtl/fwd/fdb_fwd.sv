@@ -11,6 +11,9 @@ module fdb_fwd
     input logic        i_rst_n,
     input bank_t [1:0] i_bank,
 
+    // Strip tag of the next source row, taken when the row is announced
+    input logic i_strip_tag,
+
     // Depth stream
     input  logic                  i_dep_valid,
     output logic                  o_dep_ready,
@@ -26,11 +29,11 @@ module fdb_fwd
     output logic                       o_band_ren,
     output logic [DBAND_SLOT_BITS-1:0] o_band_rslot,
     output logic [  WORD_IDX_BITS-1:0] o_band_rword,
-    input  logic [     DWORD_BITS-1:0] i_band_rdata,
+    input  logic [     EWORD_BITS-1:0] i_band_rdata,
     output logic                       o_band_wen,
     output logic [DBAND_SLOT_BITS-1:0] o_band_wslot,
     output logic [  WORD_IDX_BITS-1:0] o_band_wword,
-    output logic [     DWORD_BITS-1:0] o_band_wdata,
+    output logic [     EWORD_BITS-1:0] o_band_wdata,
     output logic                       o_band_wnext,
     output logic [  WORD_IDX_BITS-1:0] o_band_wnext_word,
     input  logic                       i_band_hold,
@@ -41,7 +44,7 @@ module fdb_fwd
 );
 
   localparam int LANE_BITS = $clog2(WORD_PIX);
-  localparam int TAG_BITS = 2;
+  localparam int TAG_BITS = 3;
   localparam int ZQ_DEPTH = PROJ_LAT + 4;
   localparam int ZQ_BITS = $clog2(ZQ_DEPTH + 1);
   localparam int ROUND_BITS = POS_BITS + 1;
@@ -215,6 +218,19 @@ module fdb_fwd
     end
   end
 
+  // Strip tag of the announced and the fed row
+  logic nxt_strip_r;
+  logic cur_strip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (announce) begin
+      nxt_strip_r <= i_strip_tag;
+    end
+    if (promote) begin
+      cur_strip_r <= nxt_strip_r;
+    end
+  end
+
   // ==========================================================================
   // Depth beats and credits
   // ==========================================================================
@@ -283,7 +299,7 @@ module fdb_fwd
       .i_valid     (feed),
       .i_x         (cur_x_r),
       .i_code      (feed_code),
-      .i_tag       ({frame_bank_r, feed_last}),
+      .i_tag       ({frame_bank_r, cur_strip_r, feed_last}),
       .i_seed_valid(1'b0),
       .i_seed      ('0),
       .i_cell_first(1'b0),
@@ -305,6 +321,7 @@ module fdb_fwd
   // ==========================================================================
   typedef struct packed {
     logic              bank;
+    logic              strip;
     logic              last;
     logic              live;
     pos_t              u;
@@ -324,7 +341,8 @@ module fdb_fwd
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign zq_in = '{
-          bank: pr_tag[1],
+          bank: pr_tag[2],
+          strip: pr_tag[1],
           last: pr_tag[0],
           live: pr_ok && pr_code != '0,
           u: pr_u,
@@ -358,6 +376,7 @@ module fdb_fwd
   logic               a_advance;
   logic               a_valid_r;
   logic               a_bank_r;
+  logic               a_strip_r;
   logic               a_last_r;
   logic               a_live_r;
   tpos_t              a_tx_r;
@@ -388,13 +407,14 @@ module fdb_fwd
 
   always_ff @(posedge i_clk) begin
     if (a_advance) begin
-      a_bank_r <= zq_out.bank;
-      a_last_r <= zq_out.last;
-      a_live_r <= zq_out.live;
-      a_tx_r   <= target_pixel(zq_out.u, zq_out.u_guard);
-      a_ty_r   <= target_pixel(zq_out.v, zq_out.v_guard);
-      a_code_r <= zq_out.code;
-      a_row_r  <= zq_out.row;
+      a_bank_r  <= zq_out.bank;
+      a_strip_r <= zq_out.strip;
+      a_last_r  <= zq_out.last;
+      a_live_r  <= zq_out.live;
+      a_tx_r    <= target_pixel(zq_out.u, zq_out.u_guard);
+      a_ty_r    <= target_pixel(zq_out.v, zq_out.v_guard);
+      a_code_r  <= zq_out.code;
+      a_row_r   <= zq_out.row;
     end
   end
 
@@ -412,7 +432,7 @@ module fdb_fwd
     slot_t                slot;
     word_t                word;
     logic [LANE_BITS-1:0] lane;
-    code_t                code;
+    entry_t               entry;
   } op_t;
 
   logic                        in_frame;
@@ -452,7 +472,7 @@ module fdb_fwd
       op_b.slot = slot_wrapped;
       op_b.word = word_t'(a_tx_r >>> LANE_BITS);
       op_b.lane = a_tx_r[LANE_BITS-1:0];
-      op_b.code = a_code_r;
+      op_b.entry = '{code: a_code_r, tag: a_strip_r};
     end
   end
 
@@ -483,7 +503,7 @@ module fdb_fwd
       op_r.slot <= op_b.slot;
       op_r.word <= op_b.word;
       op_r.lane <= op_b.lane;
-      op_r.code <= op_b.code;
+      op_r.entry <= op_b.entry;
     end
   end
 
@@ -500,7 +520,7 @@ module fdb_fwd
   // once per pair of lanes. m_hit_r itself only steers the write-back.
   localparam int HIT_LANES = 2;
   localparam int HIT_COPIES = WORD_PIX / HIT_LANES;
-  localparam int HIT_SLICE = HIT_LANES * DEPTH_BITS;
+  localparam int HIT_SLICE = HIT_LANES * ENTRY_BITS;
 
   op_t                    m_r;
   logic                   m_pix_r;
@@ -510,7 +530,7 @@ module fdb_fwd
   logic                   wb_valid_r;
   slot_t                  wb_slot_r;
   word_t                  wb_word_r;
-  logic  [DWORD_BITS-1:0] wb_data_r;
+  logic  [EWORD_BITS-1:0] wb_data_r;
   logic                   wb_valid_nxt;
   word_t                  wb_word_nxt;
   logic                   issue;
@@ -557,7 +577,7 @@ module fdb_fwd
     m_r.slot <= op_r.slot;
     m_r.word <= op_r.word;
     m_r.lane <= op_r.lane;
-    m_r.code <= op_r.code;
+    m_r.entry <= op_r.entry;
     m_hit_r  <= hit_nxt;
   end
 
@@ -573,10 +593,10 @@ module fdb_fwd
   logic                   ev_valid_r;
   slot_t                  ev_slot_r;
   word_t                  ev_word_r;
-  logic  [DWORD_BITS-1:0] ev_data_r;
+  logic  [EWORD_BITS-1:0] ev_data_r;
   (* keep *)logic  [HIT_COPIES-1:0] ev_hit_copy_r;
-  logic  [DWORD_BITS-1:0] base;
-  logic  [DWORD_BITS-1:0] merged;
+  logic  [EWORD_BITS-1:0] base;
+  logic  [EWORD_BITS-1:0] merged;
   logic  [  WORD_PIX-1:0] wb_nearer;
   logic  [  WORD_PIX-1:0] ev_nearer;
   logic  [  WORD_PIX-1:0] rd_nearer;
@@ -600,14 +620,18 @@ module fdb_fwd
   end
 
   // Lane merge
-  // The op's code is compared with every lane of all three candidate words
+  // The op's key is compared with every lane of all three candidate words
   // at once, and the hit selects only the result. This keeps the lane
   // select and the forwarding select off the compare.
+  key_t m_key;
+
+  assign m_key = depth_key(m_r.entry);
+
   always_comb begin
     for (int l = 0; l < WORD_PIX; l++) begin
-      wb_nearer[l] = m_r.code > wb_data_r[l*DEPTH_BITS+:DEPTH_BITS];
-      ev_nearer[l] = m_r.code > ev_data_r[l*DEPTH_BITS+:DEPTH_BITS];
-      rd_nearer[l] = m_r.code > i_band_rdata[l*DEPTH_BITS+:DEPTH_BITS];
+      wb_nearer[l] = m_key > depth_key(wb_data_r[l*ENTRY_BITS+:ENTRY_BITS]);
+      ev_nearer[l] = m_key > depth_key(ev_data_r[l*ENTRY_BITS+:ENTRY_BITS]);
+      rd_nearer[l] = m_key > depth_key(i_band_rdata[l*ENTRY_BITS+:ENTRY_BITS]);
     end
   end
 
@@ -626,9 +650,9 @@ module fdb_fwd
     end
     for (int l = 0; l < WORD_PIX; l++) begin
       if (lane_write[l] && m_r.lane == LANE_BITS'(l)) begin
-        merged[l*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+        merged[l*ENTRY_BITS+:ENTRY_BITS] = m_r.entry;
       end else begin
-        merged[l*DEPTH_BITS+:DEPTH_BITS] = base[l*DEPTH_BITS+:DEPTH_BITS];
+        merged[l*ENTRY_BITS+:ENTRY_BITS] = base[l*ENTRY_BITS+:ENTRY_BITS];
       end
     end
   end
@@ -676,8 +700,8 @@ module fdb_fwd
   // Merge reference
   // The merge as one compare of the selected lane, after the band word, the
   // write-back and the evicted word are chosen by address.
-  logic [DWORD_BITS-1:0] base_ref;
-  logic [DWORD_BITS-1:0] merge_ref;
+  logic [EWORD_BITS-1:0] base_ref;
+  logic [EWORD_BITS-1:0] merge_ref;
 
   always_comb begin
     if (m_hit_r) begin
@@ -688,8 +712,8 @@ module fdb_fwd
       base_ref = i_band_rdata;
     end
     merge_ref = base_ref;
-    if (m_r.code > base_ref[m_r.lane*DEPTH_BITS+:DEPTH_BITS]) begin
-      merge_ref[m_r.lane*DEPTH_BITS+:DEPTH_BITS] = m_r.code;
+    if (depth_key(m_r.entry) > depth_key(base_ref[m_r.lane*ENTRY_BITS+:ENTRY_BITS])) begin
+      merge_ref[m_r.lane*ENTRY_BITS+:ENTRY_BITS] = m_r.entry;
     end
   end
 

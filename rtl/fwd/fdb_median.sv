@@ -21,12 +21,13 @@ module fdb_median
     output logic [  WORD_IDX_BITS-1:0] o_pf_word,
     input  logic                       i_pf_gnt,
     input  logic                       i_pf_rvalid,
-    input  logic [     DWORD_BITS-1:0] i_pf_rdata,
+    input  logic [     EWORD_BITS-1:0] i_pf_rdata,
 
     // Filtered codes in eye row order
     output logic  o_med_valid,
     input  logic  i_med_ready,
     output code_t o_med_code,
+    output logic  o_med_tag,
     output logic  o_med_last,
     output logic  o_busy
 );
@@ -41,7 +42,7 @@ module fdb_median
 
   typedef logic [DBAND_SLOT_BITS-1:0] slot_t;
   typedef logic [WORD_IDX_BITS-1:0] word_t;
-  typedef logic [DWORD_BITS-1:0] dword_t;
+  typedef logic [EWORD_BITS-1:0] dword_t;
 
   // Pass j of a frame reads band row j and emits the filtered row j - 1.
   typedef enum logic [1:0] {
@@ -193,7 +194,7 @@ module fdb_median
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_fifo #(
-      .WIDTH($bits(wmeta_t) + DWORD_BITS),
+      .WIDTH($bits(wmeta_t) + EWORD_BITS),
       .DEPTH(WQ_DEPTH)
   ) u_wq (
       .i_clk  (i_clk),
@@ -231,7 +232,7 @@ module fdb_median
 
   // The row selects of the triple are kept in one copy per 16 data bits, to
   // bound their fan-out into the word multiplexers.
-  localparam int SEL_COPIES = (DWORD_BITS + 15) / 16;
+  localparam int SEL_COPIES = (EWORD_BITS + 15) / 16;
 
   (* keep *)logic [SEL_COPIES-1:0] t_top_is_center_r;
   (* keep *)logic [SEL_COPIES-1:0] t_bottom_is_center_r;
@@ -248,7 +249,7 @@ module fdb_median
 
   for (genvar k = 0; k < 2; k++) begin : g_line
     fdb_ram_1r1w #(
-        .WIDTH(DWORD_BITS),
+        .WIDTH(EWORD_BITS),
         .DEPTH(WORDS_PER_ROW)
     ) u_line (
         .i_clk  (i_clk),
@@ -314,7 +315,7 @@ module fdb_median
   always_comb begin
     t_in.first_word = t_first_word_r;
     t_in.last_word  = t_last_word_r;
-    for (int i = 0; i < DWORD_BITS; i++) begin
+    for (int i = 0; i < EWORD_BITS; i++) begin
       t_in.center[i] = t_odd_r[i/16] ? lb_rdata[0][i] : lb_rdata[1][i];
       t_in.top[i]    = t_top_is_center_r[i/16] ? t_in.center[i]
                      : (t_odd_r[i/16] ? lb_rdata[1][i] : lb_rdata[0][i]);
@@ -396,15 +397,17 @@ module fdb_median
   // ==========================================================================
   // Column sort
   // ==========================================================================
+  // Keys are sorted, so the median is one of the nine entries and a filled
+  // crack takes the tag of the entry it copies.
   typedef struct packed {
-    code_t lo;
-    code_t mid;
-    code_t hi;
+    key_t lo;
+    key_t mid;
+    key_t hi;
   } sorted_t;
 
-  function automatic sorted_t sort3(input code_t a, input code_t b, input code_t c);
-    code_t   lo_ab;
-    code_t   hi_ab;
+  function automatic sorted_t sort3(input key_t a, input key_t b, input key_t c);
+    key_t    lo_ab;
+    key_t    hi_ab;
     sorted_t out;
     lo_ab   = (a < b) ? a : b;
     hi_ab   = (a < b) ? b : a;
@@ -417,9 +420,9 @@ module fdb_median
   logic    c1_valid_r;
   logic    c1_first_r;
   logic    c1_last_r;
-  code_t   c1_top_r;
-  code_t   c1_center_r;
-  code_t   c1_bottom_r;
+  key_t    c1_top_r;
+  key_t    c1_center_r;
+  key_t    c1_bottom_r;
   logic    c2_valid_r;
   logic    c2_right_r;
   logic    c2_first_r;
@@ -441,9 +444,9 @@ module fdb_median
   always_ff @(posedge i_clk) begin
     c1_first_r  <= col_first;
     c1_last_r   <= col_last;
-    c1_top_r    <= ser_r.top[lane_r*DEPTH_BITS+:DEPTH_BITS];
-    c1_center_r <= ser_r.center[lane_r*DEPTH_BITS+:DEPTH_BITS];
-    c1_bottom_r <= ser_r.bottom[lane_r*DEPTH_BITS+:DEPTH_BITS];
+    c1_top_r    <= depth_key(ser_r.top[lane_r*ENTRY_BITS+:ENTRY_BITS]);
+    c1_center_r <= depth_key(ser_r.center[lane_r*ENTRY_BITS+:ENTRY_BITS]);
+    c1_bottom_r <= depth_key(ser_r.bottom[lane_r*ENTRY_BITS+:ENTRY_BITS]);
     c2_first_r  <= c1_first_r;
     c2_last_r   <= c1_last_r;
     c2_col_r    <= sort3(c1_top_r, c1_center_r, c1_bottom_r);
@@ -461,28 +464,28 @@ module fdb_median
   logic    emit;
   logic    c3_valid_r;
   logic    c3_last_r;
-  code_t   c3_lo_r;
-  code_t   c3_mid_r;
-  code_t   c3_hi_r;
+  key_t    c3_lo_r;
+  key_t    c3_mid_r;
+  key_t    c3_hi_r;
   logic    c4_valid_r;
   logic    c4_last_r;
-  code_t   c4_code_r;
+  key_t    c4_key_r;
 
-  function automatic code_t max3(input code_t a, input code_t b, input code_t c);
-    code_t m;
+  function automatic key_t max3(input key_t a, input key_t b, input key_t c);
+    key_t m;
     m = (a > b) ? a : b;
     return (m > c) ? m : c;
   endfunction
 
-  function automatic code_t min3(input code_t a, input code_t b, input code_t c);
-    code_t m;
+  function automatic key_t min3(input key_t a, input key_t b, input key_t c);
+    key_t m;
     m = (a < b) ? a : b;
     return (m < c) ? m : c;
   endfunction
 
-  function automatic code_t med3(input code_t a, input code_t b, input code_t c);
-    code_t lo_ab;
-    code_t hi_ab;
+  function automatic key_t med3(input key_t a, input key_t b, input key_t c);
+    key_t lo_ab;
+    key_t hi_ab;
     lo_ab = (a < b) ? a : b;
     hi_ab = (a < b) ? b : a;
     return (hi_ab < c) ? hi_ab : ((lo_ab > c) ? lo_ab : c);
@@ -524,7 +527,7 @@ module fdb_median
     c3_mid_r  <= med3(win_left_r.mid, win_center_r.mid, win_right.mid);
     c3_hi_r   <= min3(win_left_r.hi, win_center_r.hi, win_right.hi);
     c3_last_r <= pend_r;
-    c4_code_r <= med3(c3_lo_r, c3_mid_r, c3_hi_r);
+    c4_key_r  <= med3(c3_lo_r, c3_mid_r, c3_hi_r);
     c4_last_r <= c3_last_r;
   end
 
@@ -537,17 +540,17 @@ module fdb_median
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_fifo #(
-      .WIDTH(DEPTH_BITS + 1),
+      .WIDTH(ENTRY_BITS + 1),
       .DEPTH(OQ_DEPTH)
   ) u_oq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(c4_valid_r),
       .o_ready(oq_ready),
-      .i_data ({c4_last_r, c4_code_r}),
+      .i_data ({c4_last_r, key_entry(c4_key_r)}),
       .o_valid(o_med_valid),
       .i_ready(i_med_ready),
-      .o_data ({o_med_last, o_med_code}),
+      .o_data ({o_med_last, o_med_code, o_med_tag}),
       .o_level(oq_level)
   );
 
@@ -579,9 +582,15 @@ module fdb_median
     (o_med_valid && !i_med_ready) |=> o_med_valid && $stable(
       o_med_code
   ) && $stable(
+      o_med_tag
+  ) && $stable(
       o_med_last
   ))
   else $error("median %0d: output changed while stalled", INDEX);
+  a_hole_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_med_valid && o_med_code == '0) |-> !o_med_tag)
+  else $error("median %0d: hole with tag 1", INDEX);
   a_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_med_valid && !o_pf_req)
   else $error("median %0d: valid during reset", INDEX);

@@ -14,6 +14,7 @@ module fdb_zring
     input  logic  i_wr_valid,
     output logic  o_wr_ready,
     input  code_t i_wr_code,
+    input  logic  i_wr_tag,
     input  logic  i_wr_last,
 
     // Row counts against the reverse warper
@@ -26,6 +27,7 @@ module fdb_zring
     input  logic  [ZSLOT_BITS-1:0] i_rd_slot,
     input  logic  [    X_BITS-1:0] i_rd_x,
     output code_t                  o_rd_code,
+    output logic                   o_rd_tag,
     output logic                   o_busy
 );
 
@@ -37,7 +39,7 @@ module fdb_zring
   typedef logic [WORD_IDX_BITS-1:0] word_t;
   typedef logic [LANE_BITS-1:0] lane_t;
   typedef logic [ROW_BITS-1:0] row_t;
-  typedef logic [DWORD_BITS-1:0] dword_t;
+  typedef logic [EWORD_BITS-1:0] dword_t;
 
   function automatic slot_t next_slot(input slot_t slot);
     return (int'(slot) == ZROWS - 1) ? '0 : slot + 1'b1;
@@ -118,7 +120,7 @@ module fdb_zring
   // first one in lane 0.
   always_ff @(posedge i_clk) begin
     if (wr_fire) begin
-      pack_r <= {i_wr_code, pack_r[DWORD_BITS-1:DEPTH_BITS]};
+      pack_r <= {i_wr_code, i_wr_tag, pack_r[EWORD_BITS-1:ENTRY_BITS]};
     end
     if (wr_fire && lane_r == '1) begin
       waddr_r <= {wr_slot_r, word_r};
@@ -180,11 +182,11 @@ module fdb_zring
   row_t   rows_inc_r;
   logic   [DIM_BITS-1:0] cols_r;
   lane_t  rd_lane_r;
-  code_t  rd_code_r;
+  entry_t rd_entry_r;
   dword_t rdata;
 
   fdb_ram_1r1w #(
-      .WIDTH(DWORD_BITS),
+      .WIDTH(EWORD_BITS),
       .DEPTH(RING_WORDS)
   ) u_ring (
       .i_clk  (i_clk),
@@ -214,12 +216,13 @@ module fdb_zring
 
   always_ff @(posedge i_clk) begin
     rd_lane_r <= i_rd_x[LANE_BITS-1:0];
-    rd_code_r <= rdata[rd_lane_r*DEPTH_BITS+:DEPTH_BITS];
+    rd_entry_r <= rdata[rd_lane_r*ENTRY_BITS+:ENTRY_BITS];
   end
 
   assign o_rows    = rows_r;
   assign o_cols    = cols_r;
-  assign o_rd_code = rd_code_r;
+  assign o_rd_code = rd_entry_r.code;
+  assign o_rd_tag  = rd_entry_r.tag;
 
   // ==========================================================================
   // Status
