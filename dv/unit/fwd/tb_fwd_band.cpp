@@ -33,10 +33,13 @@ static const int PF_WAIT_MAX = 4;
 // ============================================================================
 struct Job {
   int width, height;
+  int strip_rows;   // rows per strip, 0 for one strip
   Map map;
   std::vector<int> depth;
-  std::vector<int> expect;
+  std::vector<int> expect;  // key of each filtered pixel
   long drops;
+  long median_ties;   // windows whose median code comes with both tags
+  long filled_tag1;   // holes filled from an entry of tag 1
   long half_below;  // sources at exactly half a pixel in u or v, rounded down
   int gap;          // idle cycles before its bank is loaded
   double dep_gap;   // probability of an idle cycle on the depth input
@@ -44,10 +47,23 @@ struct Job {
   const char* kind;
 };
 
+// Strip tag of a source row: the parity of its strip within the frame
+static int row_tag(const Job& job, int row) {
+  return job.strip_rows ? (row / job.strip_rows) & 1 : 0;
+}
+
+// The z-test and the median order entries by the key {code, inverted tag}.
+// An empty entry (code 0, tag 0) has key 1.
+static int key_of(int code, int tag) { return (code << 1) | (tag ^ 1); }
+static int code_of(int key) { return key >> 1; }
+static int tag_of(int key) { return (key & 1) ^ 1; }
+
 static void reference(Job& job) {
   const int w = job.width, h = job.height;
-  std::vector<int> band(w * h, 0);
+  std::vector<int> band(w * h, key_of(0, 0));
   job.drops = 0;
+  job.median_ties = 0;
+  job.filled_tag1 = 0;
   job.half_below = 0;
   for (int s = 0; s < h; s++)
     for (int x = 0; x < w; x++) {
@@ -65,7 +81,7 @@ static void reference(Job& job) {
       job.half_below += ((p.u & 255) == 128 && p.tx == p.u >> 8) ||
                         ((p.v & 255) == 128 && p.ty == p.v >> 8);
       int& entry = band[ty * w + tx];
-      entry = std::max(entry, d);
+      entry = std::max(entry, key_of(d, row_tag(job, s)));
     }
   job.expect.assign(w * h, 0);
   for (int t = 0; t < h; t++)
@@ -79,6 +95,14 @@ static void reference(Job& job) {
         }
       std::sort(window, window + 9);
       job.expect[t * w + x] = window[4];
+      bool tag0 = false, tag1 = false;
+      for (int k = 0; k < 9; k++)
+        if (code_of(window[k]) == code_of(window[4]) && window[4] != key_of(0, 0)) {
+          tag0 |= tag_of(window[k]) == 0;
+          tag1 |= tag_of(window[k]) == 1;
+        }
+      job.median_ties += tag0 && tag1;
+      job.filled_tag1 += band[t * w + x] == key_of(0, 0) && tag_of(window[4]) == 1;
     }
 }
 
@@ -180,6 +204,23 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
       job.map.h1[5] = (int64_t)1 << 24;
       break;
     }
+    case 11:
+      // pairs of source rows land on one target row, and every pixel sends
+      // its code alternately to words 0 and 2, so a word is read back while
+      // its write-back is still forwarded
+      job.kind = "strip fwd";
+      job.map = affine(0, 0, -1, 0, 0.5, 0.1, 1.0, 0);
+      break;
+    case 12:
+      job.kind = "strip median";
+      job.map = affine(1, 0, 0, 0, 1, 0, 0, 0);
+      break;
+    case 13:
+      // pairs of source rows land on one target row, and a row's pixels merge
+      // into the write-back word that holds the other row's codes
+      job.kind = "strip merge";
+      job.map = affine(1, 0, 0, 0, 0.5, 0.1, 0, 0);
+      break;
     case 6:
     default: {
       job.kind = "camera";
@@ -192,13 +233,19 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
   }
   job.depth.resize(width * height);
   const int dead_row = (rng() % 3 == 0) ? (int)(rng() % height) : -1;
+  const int low = 1 + (int)(rng() % ((1 << DEPTH_BITS) - 2));
   for (int s = 0; s < height; s++)
     for (int x = 0; x < width; x++) {
       int d = (rng() % 8 == 0) ? 0 : 1 + (int)(rng() % ((1 << DEPTH_BITS) - 1));
       if (s == dead_row) d = 0;
       if (kind == 9) d = (x % 2) ? (1 << DEPTH_BITS) - 1 : 1;
+      // codes that depend on the column only, so the rows of a pair tie
+      if (kind == 11) d = 1 + (x % 2) * 32 + (x / 2) % 16;
+      if (kind == 13) d = (x % 11 == 0) ? 0 : 1 + (x * 5) % ((1 << DEPTH_BITS) - 1);
+      if (kind == 12) d = (rng() % 4 == 0) ? 0 : low + (int)(rng() % 2);
       job.depth[s * width + x] = d;
     }
+  job.strip_rows = (kind == 11 || kind == 13) ? 2 : (kind == 12) ? 1 + (int)(rng() % 3) : 0;
   reference(job);
   return job;
 }
@@ -309,7 +356,30 @@ int main(int argc, char** argv) {
     sessions.push_back(s);
   }
 
+  {
+    // Strip tags: equal codes of two strips meet in the z-test through the
+    // band read, the write-back merge and the forwarded write-back, in both
+    // arrival orders, and in the median window. On a generator of its own.
+    std::mt19937_64 strip_rng(0x57a9ull);
+    Session s{"strip tags", {}, -1};
+    const int kinds[] = {11, 13, 12, 11, 13, 12, 6, 7, 9};
+    for (int k = 0; k < 9; k++) {
+      const int width = 64 * (1 + k % 2);
+      const int height = (kinds[k] == 11 || kinds[k] == 13) ? 2 * BAND : 2 * (2 + (int)(strip_rng() % BAND));
+      Job job = make_job(strip_rng, width, height, kinds[k]);
+      if (!job.strip_rows) {
+        job.strip_rows = 1 + (int)(strip_rng() % 8);
+        reference(job);
+      }
+      job.dep_gap = (k % 3) * 0.2;
+      job.out_stall = (k % 2) ? 0.3 : 0.05;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+
   double fwd_rate = 0, pf_rate = 0;
+  long ties[4][2] = {};
   long holds = 0, merges = 0, forwards = 0;
   long pf_streak = 0, pf_longest = 0, pf_won = 0;
 
@@ -330,6 +400,8 @@ int main(int argc, char** argv) {
     uint64_t last_progress = cycle;
     const uint64_t start = cycle;
     uint64_t first_feed = 0, last_feed = 0, first_out = 0, last_out = 0;
+    size_t ann_job = 0;
+    int ann_row = 0;
     long feeds = 0;
     bool cut = false;
     long session_won = 0;
@@ -403,11 +475,17 @@ int main(int argc, char** argv) {
       const double stall = (out_job < n) ? ses.jobs[out_job].out_stall : 0;
       dut->i_med_ready = unit(rng) >= stall;
 
+      // strip tag of the next row to be announced
+      dut->i_strip_tag = (ann_job < n) ? row_tag(ses.jobs[ann_job], ann_row) : 0;
+
       dut->i_clk = 0;
       dut->eval();
+      const bool announce = dut->o_announce;
+      if (dut->o_tie) ties[dut->o_tie_path][dut->o_tie_tag]++;
       const bool dep_take = dut->i_dep_valid && dut->o_dep_ready;
       const bool out_take = dut->o_med_valid && dut->i_med_ready;
       const int out_code = dut->o_med_code;
+      const int out_tag = dut->o_med_tag;
       const bool out_last = dut->o_med_last;
       const bool feed = dut->o_feed;
       const bool drop = dut->o_band_drop;
@@ -426,6 +504,10 @@ int main(int argc, char** argv) {
       dut->eval();
       cycle++;
 
+      if (announce && ann_job < n && ++ann_row == ses.jobs[ann_job].height) {
+        ann_row = 0;
+        ann_job++;
+      }
       if (feed) {
         if (!feeds) first_feed = cycle;
         last_feed = cycle;
@@ -452,11 +534,13 @@ int main(int argc, char** argv) {
         } else {
           passed++;
         }
-        if (out_code != job.expect[out_pixel]) {
+        const int want = job.expect[out_pixel];
+        if (out_code != code_of(want) || out_tag != tag_of(want)) {
           char text[200];
-          std::snprintf(text, sizeof text, "%s frame %zu (%s %dx%d) pixel (%zu, %zu): %d, expected %d",
+          std::snprintf(text, sizeof text,
+                        "%s frame %zu (%s %dx%d) pixel (%zu, %zu): code %d tag %d, expected %d tag %d",
                         ses.name, out_job, job.kind, job.width, job.height, out_pixel % job.width,
-                        out_pixel / job.width, out_code, job.expect[out_pixel]);
+                        out_pixel / job.width, out_code, out_tag, code_of(want), tag_of(want));
           fail(text);
         } else {
           passed++;
@@ -519,6 +603,16 @@ int main(int argc, char** argv) {
     if (std::string(ses.name) == "half pixel" && !half_below)
       fail("half pixel: no source at exactly half a pixel rounded down");
 
+    long median_ties = 0, filled_tag1 = 0;
+    for (const Job& job : ses.jobs) {
+      median_ties += job.median_ties;
+      filled_tag1 += job.filled_tag1;
+    }
+    std::printf("session %s: %ld median windows tied across tags, %ld holes filled with tag 1\n",
+                ses.name, median_ties, filled_tag1);
+    if (std::string(ses.name) == "strip tags" && (!median_ties || !filled_tag1))
+      fail("strip tags: no median tie across tags or no hole filled with tag 1");
+
     if (std::string(ses.name) == "throughput") {
       const Job& job = ses.jobs[0];
       const double pixels = (double)job.width * job.height;
@@ -554,6 +648,12 @@ int main(int argc, char** argv) {
 
   std::printf("z-test: %ld merged hits, %ld forwarded write-backs, %ld post-filter holds\n",
               merges, forwards, holds);
+  const char* paths[4] = {"", "band read", "merge", "forwarded"};
+  for (int path = 1; path < 4; path++) {
+    std::printf("z-test ties of two strips, %s: %ld with tag 0 arriving, %ld with tag 1 arriving\n",
+                paths[path], ties[path][0], ties[path][1]);
+    if (!ties[path][0] || !ties[path][1]) fail("a z-test tie of two strips was never exercised");
+  }
   if (!merges || !forwards || !holds) fail("a z-test or arbitration path was never exercised");
   std::printf("post-filter: %ld reads won after the wait, longest refusal %ld cycles\n", pf_won,
               pf_longest);

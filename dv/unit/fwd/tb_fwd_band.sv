@@ -12,6 +12,8 @@ module tb_fwd_band
     input  logic [           1:0][    DIM_BITS-1:0] i_bank_width,
     input  logic [           1:0][    DIM_BITS-1:0] i_bank_height,
     input  logic [           1:0][$bits(map_t)-1:0] i_bank_map,
+    input  logic                                    i_strip_tag,
+    output logic                                    o_announce,
     input  logic                                    i_dep_valid,
     output logic                                    o_dep_ready,
     input  logic [DWORD_BITS-1:0]                   i_dep_data,
@@ -20,6 +22,7 @@ module tb_fwd_band
     output logic                                    o_med_valid,
     input  logic                                    i_med_ready,
     output logic [DEPTH_BITS-1:0]                   o_med_code,
+    output logic                                    o_med_tag,
     output logic                                    o_med_last,
     output logic                                    o_feed,
     output logic                                    o_hold,
@@ -28,6 +31,9 @@ module tb_fwd_band
     output logic                                    o_busy,
     output logic                                    o_merge,
     output logic                                    o_forward,
+    output logic                                    o_tie,
+    output logic [           1:0]                   o_tie_path,
+    output logic                                    o_tie_tag,
     output logic                                    o_init_done,
     output logic [  ROW_BITS-1:0]                   o_done_rows,
     output logic [  ROW_BITS-1:0]                   o_clr_rows
@@ -51,11 +57,11 @@ module tb_fwd_band
   logic                        band_ren;
   logic  [DBAND_SLOT_BITS-1:0] band_rslot;
   logic  [  WORD_IDX_BITS-1:0] band_rword;
-  logic  [     DWORD_BITS-1:0] band_rdata;
+  logic  [     EWORD_BITS-1:0] band_rdata;
   logic                        band_wen;
   logic  [DBAND_SLOT_BITS-1:0] band_wslot;
   logic  [  WORD_IDX_BITS-1:0] band_wword;
-  logic  [     DWORD_BITS-1:0] band_wdata;
+  logic  [     EWORD_BITS-1:0] band_wdata;
   logic                        band_wnext;
   logic  [  WORD_IDX_BITS-1:0] band_wnext_word;
   logic                        band_hold;
@@ -67,7 +73,7 @@ module tb_fwd_band
   logic  [  WORD_IDX_BITS-1:0] pf_word;
   logic                        pf_gnt;
   logic                        pf_rvalid;
-  logic  [     DWORD_BITS-1:0] pf_rdata;
+  logic  [     EWORD_BITS-1:0] pf_rdata;
   code_t                       med_code;
   logic                        fwd_busy;
   logic                        med_busy;
@@ -78,6 +84,7 @@ module tb_fwd_band
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
+      .i_strip_tag      (i_strip_tag),
       .i_dep_valid      (i_dep_valid),
       .o_dep_ready      (o_dep_ready),
       .i_dep_data       (i_dep_data),
@@ -142,6 +149,7 @@ module tb_fwd_band
       .o_med_valid(o_med_valid),
       .i_med_ready(i_med_ready),
       .o_med_code (med_code),
+      .o_med_tag  (o_med_tag),
       .o_med_last (o_med_last),
       .o_busy     (med_busy)
   );
@@ -155,9 +163,20 @@ module tb_fwd_band
   assign o_merge = u_fwd.m_r.kind == 2'd1 && u_fwd.m_hit_r;
   assign o_forward   = u_fwd.m_r.kind == 2'd1 && !u_fwd.m_hit_r && u_fwd.ev_valid_r
                     && u_fwd.ev_slot_r == u_fwd.m_r.slot && u_fwd.ev_word_r == u_fwd.m_r.word;
+  assign o_announce = u_fwd.announce;
   assign o_init_done = init_done;
   assign o_done_rows = done_rows;
   assign o_clr_rows = clr_rows;
+
+  // Ties of equal codes with different tags at the merge, by the path of the
+  // entry already held: 1 band read, 2 write-back merge, 3 forwarded write-back
+  entry_t held;
+
+  assign held       = u_fwd.base_ref[u_fwd.m_r.lane*ENTRY_BITS+:ENTRY_BITS];
+  assign o_tie      = u_fwd.m_r.kind == 2'd1 && held.code == u_fwd.m_r.entry.code
+                   && held.tag != u_fwd.m_r.entry.tag;
+  assign o_tie_path = u_fwd.m_hit_r ? 2'd2 : (o_forward ? 2'd3 : 2'd1);
+  assign o_tie_tag  = u_fwd.m_r.entry.tag;
 
   // ==========================================================================
   // Invariants

@@ -40,13 +40,13 @@ module tb_fdb_zring;
     return lo + int'($urandom % 32'(hi - lo + 1));
   endfunction
 
-  // Code of pixel x of running row r, independent of the slot it lands in
-  function automatic code_t code_of(longint row, int x);
+  // Code and tag of pixel x of running row r, independent of the slot it lands in
+  function automatic entry_t entry_of(longint row, int x);
     logic [63:0] h;
     h = 64'(row) * 64'h9E37_79B9_7F4A_7C15 + 64'(x) * 64'hC2B2_AE3D_27D4_EB4F;
     h = h ^ (h >> 31);
     h = h * 64'hBF58_476D_1CE4_E5B9;
-    return code_t'(h >> 40);
+    return entry_t'(h >> 40);
   endfunction
 
   // ==========================================================================
@@ -55,6 +55,7 @@ module tb_fdb_zring;
   logic                   wr_valid;
   logic                   wr_ready;
   code_t                  wr_code;
+  logic                   wr_tag;
   logic                   wr_last;
   logic  [  ROW_BITS-1:0] rows;
   logic  [  DIM_BITS-1:0] cols;
@@ -63,6 +64,7 @@ module tb_fdb_zring;
   logic  [ZSLOT_BITS-1:0] rd_slot;
   logic  [    X_BITS-1:0] rd_x;
   code_t                  rd_code;
+  logic                   rd_tag;
   logic                   busy;
 
   fdb_zring #(
@@ -73,6 +75,7 @@ module tb_fdb_zring;
       .i_wr_valid(wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_code (wr_code),
+      .i_wr_tag  (wr_tag),
       .i_wr_last (wr_last),
       .o_rows    (rows),
       .o_cols    (cols),
@@ -81,6 +84,7 @@ module tb_fdb_zring;
       .i_rd_slot (rd_slot),
       .i_rd_x    (rd_x),
       .o_rd_code (rd_code),
+      .o_rd_tag  (rd_tag),
       .o_busy    (busy)
   );
 
@@ -116,7 +120,10 @@ module tb_fdb_zring;
   endfunction
 
   task automatic drive_code();
-    wr_code <= code_of(w_row, w_x);
+    entry_t entry;
+    entry = entry_of(w_row, w_x);
+    wr_code <= entry.code;
+    wr_tag  <= entry.tag;
     wr_last <= (w_x == w_width - 1);
   endtask
 
@@ -195,14 +202,16 @@ module tb_fdb_zring;
 
       // Read data
       if (rd_pending[READ_DELAY-1]) begin
-        check(rd_code == code_of(rd_row[READ_DELAY-1], rd_col[READ_DELAY-1]), $sformatf(
-              "row %0d x %0d read %0d, expected %0d",
+        entry_t written;
+        written = entry_of(rd_row[READ_DELAY-1], rd_col[READ_DELAY-1]);
+        check(rd_code == written.code && rd_tag == written.tag, $sformatf(
+              "row %0d x %0d read %0d tag %0d, expected %0d tag %0d",
               rd_row[READ_DELAY-1],
               rd_col[READ_DELAY-1],
               rd_code,
-              code_of(
-                  rd_row[READ_DELAY-1], rd_col[READ_DELAY-1]
-              )
+              rd_tag,
+              written.code,
+              written.tag
               ));
       end
       for (int i = READ_DELAY - 1; i > 0; i--) begin
