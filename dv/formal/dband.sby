@@ -20,9 +20,10 @@ prep -top fdb_dband_fv
 flatten
 
 # Free the pixel stage of the warper so that every target row, column and
-# code reaches the band checks
+# code and strip tag reach the band checks
 cutpoint fdb_dband_fv/w:u_fwd.a_valid_r fdb_dband_fv/w:u_fwd.a_bank_r fdb_dband_fv/w:u_fwd.a_last_r fdb_dband_fv/w:u_fwd.a_live_r
 cutpoint fdb_dband_fv/w:u_fwd.a_tx_r fdb_dband_fv/w:u_fwd.a_ty_r fdb_dband_fv/w:u_fwd.a_code_r fdb_dband_fv/w:u_fwd.a_row_r
+cutpoint fdb_dband_fv/w:u_fwd.a_strip_r
 opt_clean
 
 techmap t:$shiftx

@@ -40,11 +40,11 @@ module fdb_dband_fv
   logic                      band_ren;
   slot_t                     band_rslot;
   logic  [WORD_IDX_BITS-1:0] band_rword;
-  logic  [   DWORD_BITS-1:0] band_rdata;
+  logic  [   EWORD_BITS-1:0] band_rdata;
   logic                      band_wen;
   slot_t                     band_wslot;
   logic  [WORD_IDX_BITS-1:0] band_wword;
-  logic  [   DWORD_BITS-1:0] band_wdata;
+  logic  [   EWORD_BITS-1:0] band_wdata;
   logic                      band_wnext;
   logic  [WORD_IDX_BITS-1:0] band_wnext_word;
   logic                      band_hold;
@@ -53,7 +53,7 @@ module fdb_dband_fv
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      pf_rvalid;
-  logic  [   DWORD_BITS-1:0] pf_rdata;
+  logic  [   EWORD_BITS-1:0] pf_rdata;
   logic  [     ROW_BITS-1:0] done_rows;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -64,6 +64,7 @@ module fdb_dband_fv
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (i_bank),
+      .i_strip_tag      (1'b0),
       .i_dep_valid      (1'b0),
       .o_dep_ready      (),
       .i_dep_data       ('0),

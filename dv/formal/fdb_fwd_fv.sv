@@ -1,5 +1,5 @@
 // ============================================================================
-// fdb_fwd_fv.sv : z-test checks against a shadow maximum
+// fdb_fwd_fv.sv : z-test checks against a shadow maximum key
 // ============================================================================
 
 module fdb_fwd_fv
@@ -13,10 +13,10 @@ module fdb_fwd_fv
 
     // Watched band word and its contents, taken in reset
     input logic [DBAND_SLOT_BITS+WORD_IDX_BITS-1:0] i_watch_addr,
-    input logic [                   DWORD_BITS-1:0] i_fill,
+    input logic [                   EWORD_BITS-1:0] i_fill,
 
     // Read data of cycles that return no watched word
-    input logic [DWORD_BITS-1:0] i_noise,
+    input logic [EWORD_BITS-1:0] i_noise,
 
     // Time this flush if none is timed
     input logic i_watch_flush,
@@ -35,10 +35,11 @@ module fdb_fwd_fv
   localparam logic [1:0] KIND_FLUSH = 2'd2;
 
   typedef logic [ADDR_BITS-1:0] addr_t;
-  typedef logic [DWORD_BITS-1:0] data_t;
+  typedef logic [EWORD_BITS-1:0] data_t;
 
-  function automatic code_t lane_of(input data_t data, input int lane);
-    return data[lane*DEPTH_BITS+:DEPTH_BITS];
+  // Lanes are compared by key, and a key names exactly one entry
+  function automatic key_t lane_of(input data_t data, input int lane);
+    return depth_key(data[lane*ENTRY_BITS+:ENTRY_BITS]);
   endfunction
 
   // ==========================================================================
@@ -75,6 +76,7 @@ module fdb_fwd_fv
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
+      .i_strip_tag      (1'b0),
       .i_dep_valid      (1'b0),
       .o_dep_ready      (),
       .i_dep_data       ('0),
@@ -106,14 +108,14 @@ module fdb_fwd_fv
   logic  [          1:0] op_kind;
   addr_t                 op_addr;
   logic  [LANE_BITS-1:0] op_lane;
-  code_t                 op_code;
+  entry_t                op_entry;
   logic                  pix_take;
   logic                  flush_take;
 
   assign op_kind    = u_dut.op_b.kind;
   assign op_addr    = {u_dut.op_b.slot, u_dut.op_b.word};
   assign op_lane    = u_dut.op_b.lane;
-  assign op_code    = u_dut.op_b.code;
+  assign op_entry   = u_dut.op_b.entry;
   assign pix_take   = i_rst_n && !i_hold && op_kind == KIND_PIX;
   assign flush_take = i_rst_n && !i_hold && op_kind == KIND_FLUSH;
 
@@ -169,8 +171,8 @@ module fdb_fwd_fv
     end else if (pix_take && op_addr == watch_addr_r) begin
       for (int l = 0; l < WORD_PIX; l++) begin
         if (op_lane == LANE_BITS'(l)) begin
-          if (op_code > lane_of(shadow_r, l)) begin
-            shadow_r[l*DEPTH_BITS+:DEPTH_BITS] <= op_code;
+          if (depth_key(op_entry) > lane_of(shadow_r, l)) begin
+            shadow_r[l*ENTRY_BITS+:ENTRY_BITS] <= op_entry;
           end
           touched_r[l] <= 1'b1;
         end
@@ -302,16 +304,16 @@ module fdb_fwd_fv
     untouched_kept = 1'b1;
     for (int l = 0; l < WORD_PIX; l++) begin
       if (m_pix && m_addr == watch_addr_r && u_dut.m_r.lane == LANE_BITS'(l)
-          && u_dut.m_r.code > lane_of(
+          && depth_key(u_dut.m_r.entry) > lane_of(
               expect_max, l
           )) begin
-        expect_max[l*DEPTH_BITS+:DEPTH_BITS] = u_dut.m_r.code;
+        expect_max[l*ENTRY_BITS+:ENTRY_BITS] = u_dut.m_r.entry;
       end
       if (op_pix && op_r_addr == watch_addr_r && u_dut.op_r.lane == LANE_BITS'(l)
-          && u_dut.op_r.code > lane_of(
+          && depth_key(u_dut.op_r.entry) > lane_of(
               expect_max, l
           )) begin
-        expect_max[l*DEPTH_BITS+:DEPTH_BITS] = u_dut.op_r.code;
+        expect_max[l*ENTRY_BITS+:ENTRY_BITS] = u_dut.op_r.entry;
       end
       if (lane_of(u_dut.wb_data_r, l) < lane_of(band_r, l)) begin
         wb_above_band = 1'b0;
@@ -457,7 +459,7 @@ module fdb_fwd_fv
 
   p_flushed_max :
   assert property (@(posedge i_clk) o_flushed |-> band_r == shadow_r)
-  else $error("ztest: band word differs from the shadow maximum after a flush");
+  else $error("ztest: band word differs from the shadow maximum key after a flush");
   p_flushed_free :
   assert property (@(posedge i_clk) o_flushed |-> !owned_r)
   else $error("ztest: band word still owned after a flush");
@@ -466,7 +468,7 @@ module fdb_fwd_fv
   else $error("ztest: band access after a flush with no new pixel");
   p_never_above :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) at_most)
-  else $error("ztest: band lane above every code written to it");
+  else $error("ztest: band lane above every key written to it");
   p_write_keeps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_write |-> write_keeps)
   else $error("ztest: write-back lowers a band lane");

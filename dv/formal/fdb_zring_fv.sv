@@ -10,6 +10,7 @@ module fdb_zring_fv
 
     input logic  i_wr_valid,
     input code_t i_wr_code,
+    input logic  i_wr_tag,
     input logic  i_wr_last,
 
     input logic [ROW_BITS-1:0] i_release,
@@ -48,6 +49,7 @@ module fdb_zring_fv
   logic  [ROW_BITS-1:0] rows;
   logic  [DIM_BITS-1:0] cols;
   code_t                rd_code;
+  logic                 rd_tag;
   logic                 busy;
 
   fdb_zring u_dut (
@@ -56,6 +58,7 @@ module fdb_zring_fv
       .i_wr_valid(i_wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_code (i_wr_code),
+      .i_wr_tag  (i_wr_tag),
       .i_wr_last (i_wr_last),
       .o_rows    (rows),
       .o_cols    (cols),
@@ -64,6 +67,7 @@ module fdb_zring_fv
       .i_rd_slot (i_rd_slot),
       .i_rd_x    (i_rd_x),
       .o_rd_code (rd_code),
+      .o_rd_tag  (rd_tag),
       .o_busy    (busy)
   );
 
@@ -177,7 +181,7 @@ module fdb_zring_fv
   // ==========================================================================
   // Watched code
   // ==========================================================================
-  // The code accepted for the watched row and column, and the slot that the
+  // The code and tag accepted for the watched row and column, and the slot that the
   // row took. The code stays live until the row lies below the release, since
   // a released row is never held again. Running rows are 32 bits wide, so
   // the row number itself comes back after 2^32 rows.
@@ -188,7 +192,7 @@ module fdb_zring_fv
   logic    code_known_r;
   logic    code_live_r;
   slot_t   code_slot_r;
-  code_t   code_r;
+  entry_t  code_r;
   logic    code_accept;
   row_t    code_above;
 
@@ -208,7 +212,7 @@ module fdb_zring_fv
       if (code_accept) begin
         code_known_r <= 1'b1;
         code_slot_r  <= slot_r;
-        code_r       <= i_wr_code;
+        code_r       <= '{code: i_wr_code, tag: i_wr_tag};
       end
     end
   end
@@ -323,11 +327,14 @@ module fdb_zring_fv
   logic  code_pending;
   row_t  code_ahead;
   lane_t pack_lane;
-  code_t ring_code;
-  logic  read1_r;
-  logic  read2_r;
-  code_t expect1_r;
-  code_t expect2_r;
+  entry_t ring_code;
+  logic   read1_r;
+  logic   read2_r;
+  entry_t expect1_r;
+  entry_t expect2_r;
+  entry_t rd_entry;
+
+  assign rd_entry = '{code: rd_code, tag: rd_tag};
 
   assign code_packing = row_r == code_row_r && word_r == column_word && lane_r != '0
                         && column_lane < lane_r;
@@ -336,7 +343,7 @@ module fdb_zring_fv
   assign pack_lane = column_lane - lane_r;
   assign ring_code = u_dut.u_ring.g_flops.mem_r[{
     code_slot_r, column_word
-  }][column_lane*DEPTH_BITS+:DEPTH_BITS];
+  }][column_lane*ENTRY_BITS+:ENTRY_BITS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,10 +375,10 @@ module fdb_zring_fv
                             && !u_dut.wlast_r)));
   l_code_packing :
   assert property (@(posedge i_clk)
-    !i_rst_n || !code_packing || (code_known_r && u_dut.pack_r[pack_lane*DEPTH_BITS+:DEPTH_BITS] == code_r));
+    !i_rst_n || !code_packing || (code_known_r && entry_t'(u_dut.pack_r[pack_lane*ENTRY_BITS+:ENTRY_BITS]) == code_r));
   l_code_pending :
   assert property (@(posedge i_clk)
-    !i_rst_n || !code_pending || (code_known_r && u_dut.pack_r[column_lane*DEPTH_BITS+:DEPTH_BITS] == code_r));
+    !i_rst_n || !code_pending || (code_known_r && entry_t'(u_dut.pack_r[column_lane*ENTRY_BITS+:ENTRY_BITS]) == code_r));
   l_code_slot :
   assert property (@(posedge i_clk)
     !i_rst_n || !code_live_r || (code_known_r && int'(code_slot_r) < ZROWS && !code_ahead[ROW_BITS-1]
@@ -385,10 +392,10 @@ module fdb_zring_fv
   l_read :
   assert property (@(posedge i_clk)
     !i_rst_n || !read1_r || (u_dut.rd_lane_r == column_lane
-                             && u_dut.rdata[column_lane*DEPTH_BITS+:DEPTH_BITS] == expect1_r));
+                             && entry_t'(u_dut.rdata[column_lane*ENTRY_BITS+:ENTRY_BITS]) == expect1_r));
 
   p_read_code :
-  assert property (@(posedge i_clk) !i_rst_n || !read2_r || rd_code == expect2_r);
+  assert property (@(posedge i_clk) !i_rst_n || !read2_r || rd_entry == expect2_r);
 `else
   a_last_on_word :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_wr_last |-> lane_r == '1);
@@ -432,16 +439,16 @@ module fdb_zring_fv
     );
   p_read_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_watched |-> ##ZRING_LAT rd_code == $past(
+    read_watched |-> ##ZRING_LAT rd_entry == $past(
       code_r, ZRING_LAT
   ))
   else
     $error(
-        "zring: row %0d column %0d read %0d, written %0d",
+        "zring: row %0d column %0d read %0h, written %0h",
         code_row_r,
         column_r,
         $sampled(
-            rd_code
+            rd_entry
         ),
         $past(
             code_r, ZRING_LAT

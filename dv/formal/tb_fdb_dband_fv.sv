@@ -26,6 +26,7 @@ module tb_fdb_dband_fv;
   tpos_t                       a_tx;
   tpos_t                       a_ty;
   code_t                       a_code;
+  logic                        a_strip;
   logic  [         Y_BITS-1:0] a_row;
 
   fdb_dband_fv u_fv (
@@ -46,6 +47,7 @@ module tb_fdb_dband_fv;
     force u_fv.u_fwd.a_tx_r = a_tx;
     force u_fv.u_fwd.a_ty_r = a_ty;
     force u_fv.u_fwd.a_code_r = a_code;
+    force u_fv.u_fwd.a_strip_r = a_strip;
     force u_fv.u_fwd.a_row_r = a_row;
   end
 
@@ -86,6 +88,7 @@ module tb_fdb_dband_fv;
     a_tx           = '0;
     a_ty           = '0;
     a_code         = '0;
+    a_strip        = 1'b0;
     a_row          = '0;
     for (int b = 0; b < 2; b++) begin
       bank[b]            = '0;
@@ -111,6 +114,7 @@ module tb_fdb_dband_fv;
       a_ty    = tpos_t'(int'(a_row) + $urandom_range(0, 4 * BAND) - 2 * BAND);
       a_tx    = tpos_t'($urandom_range(0, MAX_WIDTH - 1));
       a_code  = code_t'($urandom);
+      a_strip = 1'($urandom);
 
       if (!rst_n) begin
         pf_req = 1'b0;

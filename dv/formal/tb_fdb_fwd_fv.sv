@@ -8,14 +8,14 @@ module tb_fdb_fwd_fv;
   localparam int CYCLES = 200_000;
   localparam int LANE_BITS = $clog2(WORD_PIX);
   localparam int ADDR_BITS = DBAND_SLOT_BITS + WORD_IDX_BITS;
-  localparam int OP_BITS = 2 + ADDR_BITS + LANE_BITS + DEPTH_BITS;
+  localparam int OP_BITS = 2 + ADDR_BITS + LANE_BITS + ENTRY_BITS;
 
   logic                  clk;
   logic                  rst_n;
   logic                  hold;
   logic [ ADDR_BITS-1:0] watch_addr;
-  logic [DWORD_BITS-1:0] fill;
-  logic [DWORD_BITS-1:0] noise;
+  logic [EWORD_BITS-1:0] fill;
+  logic [EWORD_BITS-1:0] noise;
   logic                  watch_flush;
   logic                  flushed;
   logic [   OP_BITS-1:0] op;
@@ -44,10 +44,10 @@ module tb_fdb_fwd_fv;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  function automatic logic [DWORD_BITS-1:0] random_word();
-    logic [DWORD_BITS-1:0] word;
+  function automatic logic [EWORD_BITS-1:0] random_word();
+    logic [EWORD_BITS-1:0] word;
     for (int l = 0; l < WORD_PIX; l++) begin
-      word[l*DEPTH_BITS+:DEPTH_BITS] = DEPTH_BITS'($urandom);
+      word[l*ENTRY_BITS+:ENTRY_BITS] = ENTRY_BITS'($urandom);
     end
     return word;
   endfunction
@@ -116,7 +116,7 @@ module tb_fdb_fwd_fv;
         random_kind(flush_weight),
         rst_n ? random_addr() : ADDR_BITS'($urandom),
         LANE_BITS'($urandom),
-        DEPTH_BITS'($urandom)
+        ENTRY_BITS'($urandom)
       };
     end
 

@@ -11,6 +11,7 @@ module tb_fdb_zring_fv;
   logic                   rst_n;
   logic                   wr_valid;
   code_t                  wr_code;
+  logic                   wr_tag;
   logic                   wr_last;
   logic  [  ROW_BITS-1:0] release_row;
   logic                   rd_en;
@@ -25,6 +26,7 @@ module tb_fdb_zring_fv;
       .i_rst_n   (rst_n),
       .i_wr_valid(wr_valid),
       .i_wr_code (wr_code),
+      .i_wr_tag  (wr_tag),
       .i_wr_last (wr_last),
       .i_release (release_row),
       .i_rd_en   (rd_en),
@@ -89,6 +91,7 @@ module tb_fdb_zring_fv;
     rst_n            = 1'b0;
     wr_valid         = 1'b0;
     wr_code          = '0;
+    wr_tag           = 1'b0;
     wr_last          = 1'b0;
     release_row      = '0;
     rd_en            = 1'b0;
@@ -130,6 +133,7 @@ module tb_fdb_zring_fv;
         end
         wr_valid = $urandom_range(0, 99) < write_weight;
         wr_code  = code_t'($urandom);
+        wr_tag   = 1'($urandom);
       end
       wr_last = u_fv.lane_r == '1 && int'(u_fv.word_r) == row_words - 1;
 
