@@ -343,11 +343,11 @@ The registers replicated under the load limit are listed below.
      - Frame width, frame height, or the bank valid and sequence check
    * - ``fwd_bank_r``, ``pf_bank_r``
      - fdb_dband
-     - DWORD_BITS / 64, rounded up
+     - EWORD_BITS / 64, rounded up
      - 64 bits of the read data multiplexer
    * - ``t_odd_r``, ``t_top_is_center_r``, ``t_bottom_is_center_r``
      - fdb_median
-     - DWORD_BITS / 16, rounded up
+     - EWORD_BITS / 16, rounded up
      - 16 bits of the triple multiplexers
    * - ``read_eye_r``
      - fdb_wr
@@ -774,7 +774,7 @@ frame is dropped silently, and a target row farther than BAND from the source
 row is dropped and counted. The z-test keeps the larger code, which is the
 nearer surface: for points on one eye ray a larger reference code is nearer to
 the eye too, because every reference views the scene from in front of the eye
-plane. The band is read and written in words of 16 codes. The warper holds the
+plane. The band is read and written in words of 16 entries. The warper holds the
 most recent word in a write-back register, merges back-to-back hits on it
 without a RAM access, and forwards pending write data to any read of the same
 word still in flight. At the end of every source row the register is written
@@ -832,6 +832,16 @@ pixel entered the evaluator or later. The z-test accepts one pixel per clock
 and loses one cycle per source row for the write-back, plus one cycle for each
 post-filter hold.
 
+Each source row carries the strip tag of its strip (section 7.2) on the input
+``i_strip_tag``. The warper samples it in the cycle in which it announces the
+row, one cycle before the evaluator samples the row's map, and the tag then
+travels with every pixel of the row through the evaluator and the z-test
+queue. The strip ring is to drive the port with the tag of the strip that
+holds the next row to be announced, beside that strip's maps, and hold both
+until the announcement. The z-test orders entries by the key {code, inverted
+tag} in the band read, the write-back merge and the forwarded write-back
+alike, and writes the winning code with its tag.
+
 4.4 Depth band and post-filter
 ------------------------------
 
@@ -849,8 +859,22 @@ pixel stays a hole when five or more of its nine neighbours are holes, and
 one-pixel cracks close. Outside the frame the window repeats the edge row or
 column.
 
+A band entry is a code with the strip tag of its source row, DEPTH_BITS + 1
+bits with the tag in the lowest bit, and its key is the entry with that bit
+inverted. An empty entry is all zero, which is code 0 with tag 0. A band word
+holds 16 entries (EWORD_BITS = 16 × (DEPTH_BITS + 1) bits), lane l in bits
+l · (DEPTH_BITS + 1) upward, and the line buffers and the filtered depth ring
+use the same word format.
+
+The RAM wrapper tiles the wider words like any other. At the layout build a
+band bank of 192 words of 208 bits takes twelve 64x64 register files (three
+rows of four), a post-filter line buffer of 32 words five 32x46 register
+files, and a filtered depth ring of 384 words 24 64x64 register files. Without
+the tag they took 9, three 64x64 and 18, so the tag adds 22 macros to each
+reference and eye and 88 to the block (``make synth-unit SYN_BUILD=layout``).
+
 Word w of a row is placed in bank w mod 4 at address {slot, w / 4}, so each
-of the four banks holds DBAND_ROWS × WORDS_PER_ROW / 4 words of 16 codes. This
+of the four banks holds DBAND_ROWS × WORDS_PER_ROW / 4 words of 16 entries. This
 address split is why MAX_WIDTH must be a power of two. The initialization
 sweep writes one address per cycle in all banks at once and takes 3,072
 cycles at the default build, 96 at 256/8/8 and 192 at 512/8/12. A post-filter
@@ -865,7 +889,9 @@ Band words pass a four-word queue, the two line buffers (one-read one-write
 RAMs of WORDS_PER_ROW words) and a two-entry queue of word triples, and a
 serializer turns each triple into 16 columns. Columns are sorted once, and
 each median is the median of the largest low, the middle median and the
-smallest high of three sorted columns. A busy post-filter gives one pixel per
+smallest high of three sorted columns. Entries are sorted by key, so the
+result is one of the nine entries with its tag, and a filled crack takes the
+tag of the entry it copies. A busy post-filter gives one pixel per
 clock, because the last pixel of a row leaves together with the first column
 of the next. Reading row 0 of a frame emits nothing and takes W/16 cycles.
 Filtered codes go into the filtered depth ring of the reference and eye
@@ -1149,15 +1175,15 @@ its frame.
 
 Each reference and eye has a filtered depth ring between its post-filter and
 its reverse warper, which replaces the stream between them. It holds ZROWS
-rows of MAX_WIDTH codes in one-read one-write RAM behind the RAM wrapper, in
-words of WORD_PIX codes. The post-filter writes the codes of each row in
+rows of MAX_WIDTH entries (code and strip tag) in one-read one-write RAM
+behind the RAM wrapper, in words of WORD_PIX entries. The post-filter writes the codes of each row in
 order, the ring packs them into words, and it counts complete rows in running
 row numbers and the written columns of the row in progress, a word at a
 time. A row is written only while it lies below the warper's release
 plus ZROWS, so the ring holds back the post-filter while the slot it needs
 still holds a row the warper may read. The reverse warper reads one code per
 cycle anywhere in the rows it holds, by slot and column, and the code arrives
-ZRING_LAT (2) cycles after the read enable. The slot of a running row is kept
+ZRING_LAT (2) cycles after the read enable, with its tag. The slot of a running row is kept
 by increment-and-wrap counters, never by a division. A read of the row in
 progress is only of a word written in an earlier cycle, and every other read
 is of a complete row, so no read meets a write of its word.
@@ -1201,11 +1227,11 @@ reported rather than held to it.
    * - Reads in flight
      - 32 × 256 bytes, covering 900 cycles (2.0 µs) at the average read rate
    * - Depth bands
-     - 4 × 96 × 2048 × 12 bits = 1.18 MB
+     - 4 × 96 × 2048 × 13 bits = 1.28 MB (codes and strip tags)
    * - Texture bands, duplicated per reader
      - 4 copies × (128 × 2048 × 10 + 64 × 1024 × 20) bits = 1.97 MB, 0.49 MB for the MESH_ROWS rows (TEX_ROWS is 32 + MESH_ROWS at BAND 8)
    * - Filtered depth rings
-     - 4 × 36 × 2048 × 12 bits = 0.44 MB
+     - 4 × 36 × 2048 × 13 bits = 0.48 MB
    * - Knot buffers
      - 2 × 3 × 65 × 64 bits, about 3 KB
    * - Line buffers, FIFOs and reorder RAM
@@ -1217,7 +1243,7 @@ reported rather than held to it.
    * - Eye row latency
      - Reference rows through t + BAND + 5, then about six row times of pipeline at W = 256, about 43 row times against a limit of 48
 
-The SRAM total is about 3.9 MB, above the customer's 2 MB estimate, because
+The SRAM total is about 4.0 MB, above the customer's 2 MB estimate, because
 the texture bands are duplicated for the two readers, the hole fillers keep
 four full rows with their run tables, and the mesh adds MESH_ROWS rows to
 every texture band and a filtered depth ring to every reverse warper. The clock period is
@@ -1247,8 +1273,9 @@ Per-strip poses let each reference camera carry a camera-to-rig pose per strip
 of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
-9). This section gives the design. It is specified and reviewed but not yet
-built (known issues). The feature changes the transform generator, the read
+9). This section gives the design. It is specified and reviewed, and of its
+units only the depth path carries the tag so far (section 7.2 and the known
+issues). The feature changes the transform generator, the read
 engine and the path of the depth codes, and leaves texture, blending, hole
 filling and writing as they are.
 
@@ -1313,6 +1340,15 @@ depth ring, which each store one more bit per code. The post-filter sorts keys
 instead of codes. Because the inverted tag is the least significant bit of the
 key, a hole (code 0, tag 0) is still smaller than every valid key, and the
 median's code is the median of the codes.
+
+In the depth path ``fdb_fwd`` takes the tag of each source row
+on ``i_strip_tag`` (section 4.3), and ``fdb_dband``, ``fdb_median`` and
+``fdb_zring`` store entries of code and tag (section 4.4). The filtered depth
+ring gives the tag of each read on ``o_rd_tag``, which ``fdb_top`` wires out
+for the reverse warper, but ``fdb_rev`` does not take it yet. Until the
+generator's strip ring exists a frame is one strip, so ``fdb_top`` drives
+every warper's tag from ``strip_tag``, which is 0. With every tag 0, keys order
+as codes do and the eye planes are those of release 1.1.
 
 7.3 Strip ring and release
 --------------------------
@@ -1631,8 +1667,8 @@ below.
 
    * - Item
      - Figure at the default build
-   * - Tag bits in the depth bands and filtered depth rings
-     - 4 × (96 + 36) × 2048 bits, about 0.14 MB
+   * - Tag bits in the depth bands, post-filter line buffers and filtered depth rings
+     - 4 × (96 + 2 + 36) × 2048 bits, about 0.14 MB
    * - Strip slots
      - 2 references × 4 slots × 3,680 bits, about 3.7 KB, whose maps are twice the map storage that the two banks give up
    * - Pose buffers

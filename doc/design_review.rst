@@ -14,8 +14,9 @@ layout and latency were reviewed the same way, and the cases they raised are
 rows L1 to L8. The mesh output grid was reviewed before its design by a
 reviewer who had no part in its plan, and its cases are rows M1 to M5.
 Per-strip poses were reviewed the same way before their design, and their
-cases are rows P1 to P4. That feature is not built yet, so the tests named for
-these rows are planned (verification plan, section 12). The table below records
+cases are rows P1 to P4. Of that feature only the depth path is built, so the
+tests named for these rows are planned (verification plan, section 12), apart
+from the z-test proof on the key and the forward path's unit test of ties. The table below records
 each fault, its severity, the change made and the test or run that covers it.
 
 2 Findings
@@ -196,9 +197,9 @@ The findings and their resolution are listed below.
      - The tag was the parity of the running strip number, so the tie between equal codes of two strips depended on the jobs before and on resets. A job run after a job of 16 strips and after one of 15 strips keeps the codes of different strips in the same pixel and gives different planes.
      - High
      - The tag is the parity of the strip's index within its frame, with strip 0 even in every frame. Running strip numbers only address slots.
-     - Planned: ``test-top-strip-tie`` and ``test-top-strip-tie-reset``, with equal planes after jobs of 16 and of 15 strips and after a reset
+     - ``make test-fwd`` checks equal codes of two strips in one target pixel in both arrival orders against its own model of the key. Planned: ``test-top-strip-tie`` and ``test-top-strip-tie-reset``, with equal planes after jobs of 16 and of 15 strips and after a reset
    * - P4
      - The z-test compares codes of two strips as if they came from one pose. With 5° of yaw across the readout, a point 45° off axis at 0.5 m changes its code by about 4 between neighbouring strips, so two surfaces that close can be ordered wrongly at a strip boundary.
      - Low
      - None in the order. The specification states that the z-test and the median order by the key {code, inverted tag}, and the nearest-wins invariant, the model and the proofs are stated on that key (interface document, section 6.6.3). The weakness is listed as a known issue.
-     - Planned: the z-test proof on the key (``make formal``), and ``test-top-strip-headturn-default`` and ``-layout``, which report the Y-PSNR against the true view with and without strip poses
+     - The z-test proof on the key (``make formal``). Planned: ``test-top-strip-headturn-default`` and ``-layout``, which report the Y-PSNR against the true view with and without strip poses

@@ -9,8 +9,8 @@ Every unit is built and passes its own testbench (``make test``). The
 top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
-listed below with its reason. Per-strip poses are specified and not yet built
-(section 4). A listed failing test stays in the suite and is
+listed below with its reason. Per-strip poses are specified, and of their
+units only the depth path carries the strip tag (section 4). A listed failing test stays in the suite and is
 reported by it, and it does not fail the per-change suite.
 
 No known data corruption or hang remains. Every top-level test and random
@@ -57,7 +57,7 @@ verification.
    * - Item
      - Reason
    * - Timing margin below release 1.0
-     - The whole layout build meets 2222 ps with +14.1 ps and the whole default build with +26.2 ps (``make synth SYN_BUILD=layout`` as run by ``make pnr``, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build). The worst paths of both builds lie in the reverse warper's pixel walk.
+     - The whole layout build meets 2222 ps with +14.1 ps and the whole default build with +26.2 ps (``make synth SYN_BUILD=layout`` as run by ``make pnr``, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build). The worst paths of both builds lie in the reverse warper's pixel walk. With the strip tag in the depth path the depth band's slack at the layout build fell from +248.2 to +49.3 ps (``make synth-unit UNIT=fdb_dband SYN_BUILD=layout``). Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which now loads 208 bits of the wrapper's side register and four macro columns, and synthesis buffered that net with one more slow stage. The forward warper's slack at the layout build fell from +217.5 to +122.3 ps on its free-slot check, a path that the tag does not touch. Both units meet 2222 ps in their layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps), but the whole ``make pnr`` run was not repeated.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
@@ -94,6 +94,8 @@ verification.
      - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
+   * - Strip tags other than 0 checked below the top level only
+     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The port timing of ``i_strip_tag`` (architecture document, section 4.3) is chosen ahead of the strip ring, which must meet it.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
@@ -115,4 +117,17 @@ The specified features that the RTL does not yet contain are listed below.
    * - Feature
      - State
    * - Per-strip poses for rolling-shutter cameras (interface document, section 6.6, architecture document, section 7, accuracy document, section 9)
-     - Specified and reviewed, not in the RTL. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned strip tests and cover points (verification plan, section 12) are not in the suite.
+     - Specified and reviewed. Of the units only the depth path is built. The
+       forward warpers take a strip tag per source row (``i_strip_tag``), and
+       the z-test, depth bands, post-filters and filtered depth rings hold each
+       code with its tag and order them by the key {code, inverted tag}
+       (``make test-fwd``, ``make test-zring``, ``make formal``). Until the
+       generator's strip ring exists a frame is one strip, so ``fdb_top``
+       drives every forward warper's tag from the signal ``strip_tag``, which
+       is 0 for every row. Keys then order as codes do, and the eye planes
+       equal those of release 1.1 (``test-top-general``,
+       ``test-top-identity`` and the other top-level tests of the depth path).
+       The filtered depth rings give the tag of each read on ``o_rd_tag``,
+       which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
+       Choosing a pixel's strip maps by its tag belongs to the reverse
+       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.

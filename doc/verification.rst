@@ -677,8 +677,8 @@ are described in ``dv/formal/README.rst``.
      - Proved
      - Size
    * - Forward warper z-test with forwarding
-     - Once a row is flushed every lane holds the largest code written to it, no lane exceeds it, nothing is lost or written twice, no word outside the addressed one changes, and a flush is counted within three cycles
-     - 16 and 64 word addresses of 16 lanes, 2-bit codes, depth 3
+     - Once a row is flushed every lane holds the largest key {code, inverted tag} written to it, in any arrival order, no lane exceeds it, nothing is lost or written twice, no word outside the addressed one changes, and a flush is counted within three cycles
+     - 16 and 64 word addresses of 16 lanes, 2-bit codes with their tags, depth 3
    * - Depth band with the forward warper
      - A refused post-filter read is granted within WAIT_MAX + 1 = 5 cycles, and the warper never reads or writes a slot outside the band window of its source row
      - MAX_WIDTH 128 and 256, BAND 2 and 4, depth 3
@@ -1022,9 +1022,10 @@ to about 30%, so only figures taken side by side are compared.
 12 Per-strip poses
 ==================
 
-Per-strip poses are specified (interface document, section 6.6) and not yet
-built, so every test and cover point in this section is planned. None of them
-is in the suite or has been run. The strip tests will draw their scenes from
+Per-strip poses are specified (interface document, section 6.6). Of their
+units only the depth path carries the strip tag so far, so the top-level tests
+and cover points in this section are planned. None of them is in the suite or
+has been run. The strip tests will draw their scenes from
 the ray caster with references whose rows are each rendered from the pose of
 their strip, compare the eye planes, counters, flags and completion entries
 exactly with the model, check every mapped position against the double path
@@ -1091,10 +1092,20 @@ The unit tests will gain the cases below: the control unit test the new
 registers and every strip refusal (``test-ctrl``), the generator test the strip
 maps against a double-precision reference, the slot releases, the pose event
 per strip and the failed entry (``test-xfm``), the read engine test the pose
-stream's order, burst lengths, gate and error marking (``test-rd``), and the
-forward warper test ties on the key through the write-back register and
-forwarding (``test-fwd``). The z-test proof of ``make formal`` is to be stated
-on the key.
+stream's order, burst lengths, gate and error marking (``test-rd``).
+
+The depth path's own cases are in the suite. The forward path test
+(``make test-fwd``, session "strip tags" at the three builds of
+``test-fwd-band``) drives a strip tag per source row and checks the filtered
+code and tag of every pixel against the testbench's own z-buffer and median
+on the key. Its jobs send equal codes of two strips to one target pixel in
+both arrival orders, with the entry already held coming from a band read, a
+write-back merge and a forwarded write-back, and fill median windows that hold
+equal codes with both tags and holes filled from entries of tag 1. The test
+fails if any of these six tie cases, a median tie across tags or a hole filled
+with tag 1 does not occur. The filtered depth ring test (``make test-zring``)
+and its proof carry a random tag with every code, and the z-test proof of
+``make formal`` is stated on the key (section 9).
 
 The planned cover points are listed below.
 
