@@ -159,16 +159,22 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_xfm` | +226.0, 100,981, 15,657 | +32.9, 101,925, 16,528 |
 | `fdb_rd` | +195.3, 24,148, 7,332 | +207.1, 31,121, 10,820 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
-| `fdb_fwd` (with its evaluator) | +240.3, 47,443, 7,108 | +217.5, 46,270, 7,054 |
-| `fdb_dband` | +594.8, 1,866, 79,479 | +248.2, 7,422, 9,313 |
-| `fdb_median` | +286.4, 11,908, 3,484 | +192.5, 14,567, 3,606 |
+| `fdb_fwd` (with its evaluator) | +300.1, 48,242, 7,158 | +122.3, 46,528, 7,099 |
+| `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
+| `fdb_median` | +346.7, 12,738, 3,753 | +120.4, 16,107, 3,234 |
 | `fdb_tband` | +221.4, 11,741, 265,915 | +95.5, 30,785, 48,479 |
 | `fdb_rev` | +75.8, 87,883, 12,993 | +74.1, 87,481, 12,948 |
-| `fdb_zring` | +442.8, 1,739, 29,978 | +319.0, 3,645, 4,660 |
+| `fdb_zring` | +255.1, 1,784, 32,463 | +292.4, 3,867, 6,068 |
 | `fdb_mesh` | +439.3, 14,494, 2,582 | +172.4, 29,512, 4,341 |
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
 | `fdb_wr` | +316.1, 24,345, 4,624 | +344.4, 26,943, 5,779 |
+
+The rows of `fdb_fwd`, `fdb_dband`, `fdb_median` and `fdb_zring` in this
+table and in the layout table below (`make pnr-layout-<module>`,
+`pnr/README.rst`, section 7.3) were measured with the strip tag in the depth
+path. The other rows and the two
+whole builds above were measured before it.
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
@@ -182,10 +188,10 @@ The flow and its settings are described in `pnr/README.rst`.
 | `fdb_xfm` | 145,339 | 2,868 | 0 | 476.8 / 30.6 | 657.0 / 6.4 |
 | `fdb_rd` | 48,861 | 7,041 | 0 | 455.6 / 28.6 | 1051.7 / 5.9 |
 | `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
-| `fdb_fwd` | 56,408 | 1,312 | 0 | 576.0 / 31.3 | 738.6 / 11.8 |
-| `fdb_dband` | 14,646 | 632 | 0 | 467.1 / 37.6 | 660.9 / 35.3 |
-| `fdb_median` | 17,305 | 347 | 0 | 657.1 / 36.4 | 1150.6 / 10.7 |
-| `fdb_zring` | 7,076 | 384 | 0 | 788.1 / 24.3 | 1176.7 / 23.2 |
+| `fdb_fwd` | 55,421 | 268 | 0 | 499.9 / 36.4 | 734.9 / 11.3 |
+| `fdb_dband` | 17,554 | 890 | 0 | 367.9 / 56.6 | 639.4 / 28.7 |
+| `fdb_median` | 19,213 | 694 | 0 | 639.0 / 36.9 | 1152.3 / 9.3 |
+| `fdb_zring` | 8,575 | 834 | 0 | 812.4 / 36.8 | 1182.0 / 24.7 |
 | `fdb_tband` | 86,117 | 15,663 | 0 | 511.9 / 37.7 | 1017.4 / 20.3 |
 | `fdb_mesh` | 32,861 | 181 | 0 | 591.0 / 40.3 | 916.4 / 16.8 |
 | `fdb_rev` | 106,452 | 1,864 | 0 | 299.9 / 29.4 | 754.9 / 11.0 |
