@@ -71,6 +71,10 @@ module fdb_zring_fv
       .o_busy    (busy)
   );
 
+  entry_t rd_entry;
+
+  assign rd_entry = '{code: rd_code, tag: rd_tag};
+
   // ==========================================================================
   // Writer model
   // ==========================================================================
@@ -332,9 +336,6 @@ module fdb_zring_fv
   logic   read2_r;
   entry_t expect1_r;
   entry_t expect2_r;
-  entry_t rd_entry;
-
-  assign rd_entry = '{code: rd_code, tag: rd_tag};
 
   assign code_packing = row_r == code_row_r && word_r == column_word && lane_r != '0
                         && column_lane < lane_r;

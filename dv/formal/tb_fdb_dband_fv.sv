@@ -29,6 +29,9 @@ module tb_fdb_dband_fv;
   logic                        a_strip;
   logic  [         Y_BITS-1:0] a_row;
 
+  // Tags come from a stream of their own, so the other draws keep their order
+  int                          tag_seed = 7;
+
   fdb_dband_fv u_fv (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
@@ -114,7 +117,7 @@ module tb_fdb_dband_fv;
       a_ty    = tpos_t'(int'(a_row) + $urandom_range(0, 4 * BAND) - 2 * BAND);
       a_tx    = tpos_t'($urandom_range(0, MAX_WIDTH - 1));
       a_code  = code_t'($urandom);
-      a_strip = 1'($urandom);
+      a_strip = 1'($random(tag_seed));
 
       if (!rst_n) begin
         pf_req = 1'b0;

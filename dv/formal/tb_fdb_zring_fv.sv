@@ -21,6 +21,9 @@ module tb_fdb_zring_fv;
   logic  [  ROW_BITS-1:0] watch_row;
   logic  [    X_BITS-1:0] watch_column;
 
+  // Tags come from a stream of their own, so the other draws keep their order
+  int                     tag_seed = 7;
+
   fdb_zring_fv u_fv (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
@@ -73,6 +76,7 @@ module tb_fdb_zring_fv;
   logic [ROW_BITS-1:0] held;
   logic [ROW_BITS-1:0] watch_at;
   logic [ROW_BITS-1:0] read_row;
+  logic [ROW_BITS-1:0] jump;
 
   initial begin
     resets           = 0;
@@ -111,6 +115,11 @@ module tb_fdb_zring_fv;
         wide           = $urandom_range(1, (WORDS_PER_ROW < 8) ? WORDS_PER_ROW : 8);
         slot           = ZSLOT_BITS'($urandom_range(0, ZROWS - 1));
         release_row    = '0;
+        // Every fourth session releases only when the writer stalls, so that
+        // the ring stays full and rows are overwritten right after release.
+        if (resets % 4 == 0) begin
+          release_weight = 0;
+        end
       end else begin
         rst_n   = 1'b1;
         stalled = wr_valid && !u_fv.wr_ready;
@@ -123,7 +132,12 @@ module tb_fdb_zring_fv;
             ) > 0) begin
           release_row = release_row + 1'b1;
         end else if ($urandom_range(0, 1999) == 0) begin
-          release_row = release_row + ROW_BITS'($urandom_range(1, 2 * ZROWS));
+          // Jumps start only at or behind the rows written. On wide rows the
+          // writer is slow, and jumps from ahead left it ever further behind.
+          jump = ROW_BITS'($urandom_range(1, 2 * ZROWS));
+          if ($signed(u_fv.u_dut.rows_r - release_row) >= 0) begin
+            release_row = release_row + jump;
+          end
         end
       end
 
@@ -133,7 +147,7 @@ module tb_fdb_zring_fv;
         end
         wr_valid = $urandom_range(0, 99) < write_weight;
         wr_code  = code_t'($urandom);
-        wr_tag   = 1'($urandom);
+        wr_tag   = 1'($random(tag_seed));
       end
       wr_last = u_fv.lane_r == '1 && int'(u_fv.word_r) == row_words - 1;
 
