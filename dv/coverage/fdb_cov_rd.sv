@@ -35,7 +35,7 @@ endmodule
 bind fdb_rd fdb_cov_rd u_cov_rd (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_full      ((id_free_r == '0) || (int'(count_r) == ENTRIES)),
+    .i_full      ((id_free_r == '0) || (int'(count_r) == ORDERS)),
     .i_early_last(beat_valid_r && beat_last_r && id_lower_r[beat_id_r] != retire_ptr_r &&
                   !done_r[retire_ptr_r]),
     .i_err_first (out_valid_r && out_first_r && out_err_r),

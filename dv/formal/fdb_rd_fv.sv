@@ -24,9 +24,9 @@ module fdb_rd_fv
 );
 
   localparam int ID_BITS = $clog2(IDS);
-  localparam int ENTRIES = 2 * IDS;
-  localparam int ENTRY_BITS = $clog2(ENTRIES);
-  localparam int COUNT_BITS = ENTRY_BITS + 1;
+  localparam int ORDERS = 2 * IDS;
+  localparam int ORDER_BITS = $clog2(ORDERS);
+  localparam int COUNT_BITS = ORDER_BITS + 1;
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int HALF_BITS = BEAT_BITS - 1;
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
@@ -40,7 +40,7 @@ module fdb_rd_fv
   localparam int CHECK_LSB = AXI_DATA_BITS - 16;
 
   typedef logic [ID_BITS-1:0] id_t;
-  typedef logic [ENTRY_BITS-1:0] entry_t;
+  typedef logic [ORDER_BITS-1:0] entry_t;
   typedef logic [BEAT_BITS-1:0] beat_t;
   typedef logic [HALF_BITS-1:0] half_t;
 
@@ -192,7 +192,7 @@ module fdb_rd_fv
   entry_t         retire_entry;
   half_t          retire_beat;
   beat_t          burst_last_r[IDS];
-  id_t            owner_r     [ENTRIES];
+  id_t            owner_r     [ORDERS];
 
   assign grant        = u_dut.grant_any;
   assign grant_id     = u_dut.id_index;
@@ -353,20 +353,20 @@ module fdb_rd_fv
   logic    [    IDS-1:0] ar_waiting;
   logic    [    IDS-1:0] in_flight;
   logic    [    IDS-1:0] id_ok;
-  logic    [ENTRIES-1:0] held;
-  logic    [ENTRIES-1:0] entry_ok;
+  logic    [ORDERS-1:0] held;
+  logic    [ORDERS-1:0] entry_ok;
   logic                  ptr_ok;
   logic                  retire_ok;
   logic                  tag_ok;
   logic                  arrived;
-  logic    [ENTRY_BITS+HALF_BITS-1:0] watch_addr;
+  logic    [ORDER_BITS+HALF_BITS-1:0] watch_addr;
   logic                  watch_written;
   sample_t               watch_stored;
   logic                  data_ok;
   logic                  err_ok;
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ORDERS; e++) begin
       held[e] = age_of(entry_t'(e), retire_entry) < u_dut.count_r;
     end
   end
@@ -412,7 +412,7 @@ module fdb_rd_fv
 
   // An entry that is held and not done belongs to the busy ID that owns it.
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ORDERS; e++) begin
       id_t owner;
       owner = owner_r[e];
       if (!held[e]) begin
@@ -428,10 +428,10 @@ module fdb_rd_fv
     end
   end
 
-  assign ptr_ok = int'(u_dut.count_r) <= ENTRIES
+  assign ptr_ok = int'(u_dut.count_r) <= ORDERS
                && alloc == retire_entry + entry_t'(u_dut.count_r)
                && u_dut.retire_test_r == retire_entry
-               && u_dut.room_r == {int'(u_dut.count_r) <= ENTRIES - 2, int'(u_dut.count_r) < ENTRIES}
+               && u_dut.room_r == {int'(u_dut.count_r) <= ORDERS - 2, int'(u_dut.count_r) < ORDERS}
                && (!u_dut.arvalid_r || !u_dut.id_free_r[u_dut.arid_r]);
 
   assign retire_ok = (retire_beat == '0 || u_dut.done_r[retire_entry])

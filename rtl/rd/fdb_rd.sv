@@ -62,12 +62,12 @@ module fdb_rd
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
   localparam int HALF_BITS = BEAT_BITS - 1;
-  localparam int ENTRIES = 2 * IDS;
-  localparam int ENTRY_BITS = $clog2(ENTRIES);
-  localparam int COUNT_BITS = ENTRY_BITS + 1;
+  localparam int ORDERS = 2 * IDS;
+  localparam int ORDER_BITS = $clog2(ORDERS);
+  localparam int COUNT_BITS = ORDER_BITS + 1;
   localparam int CONTAINER_BITS = 16;
   localparam int ROB_WIDTH = AXI_DATA_BITS;
-  localparam int ROB_DEPTH = ENTRIES * BURST_BEATS / 2;
+  localparam int ROB_DEPTH = ORDERS * BURST_BEATS / 2;
   localparam int DEP_FIFO_BEATS = 64;
   localparam int DEP_USED_BITS = $clog2(DEP_FIFO_BEATS + 1);
   localparam int DEP_FIFOS = 4;
@@ -149,8 +149,8 @@ module fdb_rd
   logic                                      issue_open;
   logic                                      arvalid_r;
   logic [ COUNT_BITS-1:0]                    count_r;
-  logic [ ENTRY_BITS-1:0]                    alloc_ptr_r;
-  logic [ ENTRY_BITS-1:0]                    alloc_next;
+  logic [ ORDER_BITS-1:0]                    alloc_ptr_r;
+  logic [ ORDER_BITS-1:0]                    alloc_next;
   logic [        IDS-1:0]                    id_free_r;
   logic [    ID_BITS-1:0]                    id_index;
 
@@ -278,13 +278,13 @@ module fdb_rd
   // upper one. The free entries at the allocation pointer are written in
   // every cycle and a grant keeps them by moving the pointer, so the write
   // enables wait neither for ARREADY nor for the burst length.
-  logic [  STREAM_BITS-1:0] meta_stream_r [ENTRIES];
-  logic [    HALF_BITS-1:0] meta_last_r   [ENTRIES];
-  logic                     meta_upper_r  [ENTRIES];
-  logic [   BLOCK_BITS-1:0] meta_block_r  [ENTRIES];
-  logic [TEX_SLOT_BITS-1:0] meta_ring_r   [ENTRIES];
-  logic                     meta_row_end_r[ENTRIES];
-  logic                     meta_bank_r   [ENTRIES];
+  logic [  STREAM_BITS-1:0] meta_stream_r [ORDERS];
+  logic [    HALF_BITS-1:0] meta_last_r   [ORDERS];
+  logic                     meta_upper_r  [ORDERS];
+  logic [   BLOCK_BITS-1:0] meta_block_r  [ORDERS];
+  logic [TEX_SLOT_BITS-1:0] meta_ring_r   [ORDERS];
+  logic                     meta_row_end_r[ORDERS];
+  logic                     meta_bank_r   [ORDERS];
 
   always_ff @(posedge i_clk) begin
     if (one_free) begin
@@ -316,12 +316,12 @@ module fdb_rd
   logic                  beat_last_r;
   logic                  beat_err_r;
   logic [ ROB_WIDTH-1:0] beat_data_r;
-  logic [ENTRY_BITS-1:0] id_lower_r   [IDS];
-  logic [ENTRY_BITS-1:0] id_upper_r   [IDS];
+  logic [ORDER_BITS-1:0] id_lower_r   [IDS];
+  logic [ORDER_BITS-1:0] id_upper_r   [IDS];
   logic [ BEAT_BITS-1:0] fill_beat_r  [IDS];
   logic [       IDS-1:0] id_err_r;
   logic [ BEAT_BITS-1:0] beat_fill;
-  logic [ENTRY_BITS-1:0] beat_entry;
+  logic [ORDER_BITS-1:0] beat_entry;
   logic                  beat_err_any;
 
   always_ff @(posedge i_clk) begin
@@ -357,12 +357,12 @@ module fdb_rd
   // ==========================================================================
   // Reorder RAM
   // ==========================================================================
-  logic [ENTRY_BITS-1:0] retire_ptr_r;
+  logic [ORDER_BITS-1:0] retire_ptr_r;
   logic [ HALF_BITS-1:0] retire_beat_r;
 
   // A kept copy of the retire pointer selects the retire test alone, so the
   // entry count is not held up by the pointer's output selects.
-  (* keep *)logic [ENTRY_BITS-1:0] retire_test_r;
+  (* keep *)logic [ORDER_BITS-1:0] retire_test_r;
   logic                  retire_fire;
   logic                  retire_last;
   logic [ ROB_WIDTH-1:0] rob_rdata;
@@ -386,8 +386,8 @@ module fdb_rd
   // An ID is free again in the cycle after its RLAST beat is registered. Its
   // entries are marked done together, with the error flag of the whole burst,
   // and retire in allocation order.
-  logic [   ENTRIES-1:0] done_r;
-  logic [   ENTRIES-1:0] err_r;
+  logic [   ORDERS-1:0] done_r;
+  logic [   ORDERS-1:0] err_r;
   logic [COUNT_BITS-1:0] count_keep;
   logic [COUNT_BITS-1:0] count_one;
   logic [COUNT_BITS-1:0] count_two;
@@ -396,7 +396,7 @@ module fdb_rd
 
   // Room for one and for two entries
   function automatic logic [1:0] room_of(input logic [COUNT_BITS-1:0] count);
-    return {int'(count) <= ENTRIES - 2, int'(count) < ENTRIES};
+    return {int'(count) <= ORDERS - 2, int'(count) < ORDERS};
   endfunction
 
   // The entry count and its room flags are formed for each outcome of the
@@ -682,7 +682,7 @@ module fdb_rd
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [ENTRY_BITS-1:0] beat_age;
+  logic [ORDER_BITS-1:0] beat_age;
   logic [ BEAT_BITS-1:0] id_last_r[IDS];
 
   assign beat_age = beat_entry - retire_ptr_r;
@@ -715,7 +715,7 @@ module fdb_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_arvalid |-> !id_free_r[o_rd_arid])
   else $error("read address issued with a free ID");
   a_entry_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= ENTRIES)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= ORDERS)
   else $error("more order entries held than the table has");
   a_entry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r == room_of(count_r))
