@@ -81,6 +81,7 @@ module fdb_top
   logic  [1:0]                     bank_loaded;
   logic  [1:0]                     bank_forward;
   logic  [1:0][3:0]                bank_reverse;
+  logic  [1:0]                     bank_complete;
   bank_t [1:0]                     rd_bank;
   bank_t [1:0]                     fwd_bank;
   bank_t [3:0][1:0]                rev_bank;
@@ -209,6 +210,7 @@ module fdb_top
     for (int b = 0; b < 2; b++) begin
       rd_bank[b].valid  = bank_loaded[b];
       fwd_bank[b].valid = bank_forward[b];
+      bank_complete[b]  = bank[b].valid;
     end
     for (int k = 0; k < 4; k++) begin
       rev_bank[k] = bank;
@@ -541,6 +543,7 @@ module fdb_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
+      .i_bank_complete  (bank_complete),
       .i_valid          (fill_valid),
       .o_ready          (fill_ready),
       .i_pix            (fill_pix),

@@ -65,6 +65,7 @@ module fdb_wr_fv
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           ('0),
+      .i_bank_complete  ('1),
       .i_valid          ('0),
       .o_ready          (ready),
       .i_pix            ('0),

@@ -9,6 +9,7 @@ module fdb_wr
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     input  bank_t [              1:0]               i_bank,
+    input  logic  [              1:0]               i_bank_complete,
     input  logic  [              1:0]               i_valid,
     output logic  [              1:0]               o_ready,
     input  opix_t [              1:0]               i_pix,
@@ -312,7 +313,11 @@ module fdb_wr
   logic                err_bank_r;
   logic                both_done;
 
-  assign both_done = (eye_frames_r[0] != done_seq_r) && (eye_frames_r[1] != done_seq_r);
+  // The packers may finish a short frame before the generator has written
+  // the last fields of its bank, so frame done and the release also wait for
+  // the complete bank.
+  assign both_done = (eye_frames_r[0] != done_seq_r) && (eye_frames_r[1] != done_seq_r)
+                     && i_bank_complete[done_seq_r[0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -72,6 +72,7 @@ module tb_wr;
   logic  [     SEQ_BITS-1:0]               frame_done_seq;
   logic                                    frame_done_bank;
   logic  [              1:0]               bank_release;
+  logic  [              1:0]               complete;
   logic                                    wr_err;
   logic                                    wr_err_bank;
 
@@ -87,6 +88,7 @@ module tb_wr;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_bank           (bank),
+      .i_bank_complete  (complete),
       .i_valid          (pix_valid),
       .o_ready          (pix_ready),
       .i_pix            (pix),
@@ -205,18 +207,32 @@ module tb_wr;
   // ==========================================================================
   // Banks, as the transform generator would fill them
   // ==========================================================================
+  // A bank is valid for the packers from its load and complete some cycles
+  // later. With late completion on, one bank in four completes up to 3,500
+  // cycles after its load, so that short frames finish before it.
   int next_load;
   int load_delay;
+  int complete_delay[2];
+  bit complete_late;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank       <= '0;
-      next_load  <= 0;
-      load_delay <= 0;
+      bank           <= '0;
+      complete       <= '0;
+      complete_delay <= '{0, 0};
+      next_load      <= 0;
+      load_delay     <= 0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (bank_release[b]) begin
           bank[b].valid <= 1'b0;
+          complete[b]   <= 1'b0;
+        end else if (bank[b].valid && !complete[b]) begin
+          if (complete_delay[b] == 0) begin
+            complete[b] <= 1'b1;
+          end else begin
+            complete_delay[b] <= complete_delay[b] - 1;
+          end
         end
       end
       if (load_delay > 0) begin
@@ -236,9 +252,22 @@ module tb_wr;
           bk.job.plane[int'(PLANE_E0_Y)+p].stride = frames[next_load].stride[p];
         end
         bank[next_load%2] <= bk;
+        complete_delay[next_load%2] <= (complete_late && (rand32() % 4 == 0)) ?
+            int'(rand32() % 3500) : int'(rand32() % 16);
         next_load <= next_load + 1;
         load_delay <= int'(rand32() % 8);
       end
+    end
+  end
+
+  // Cycles in which both eyes have finished the oldest frame and its bank is
+  // not yet complete
+  int held_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.eye_frames_r[0] != u_dut.done_seq_r)
+        && (u_dut.eye_frames_r[1] != u_dut.done_seq_r) && !complete[u_dut.done_seq_r[0]]) begin
+      held_cycles <= held_cycles + 1;
     end
   end
 
@@ -498,6 +527,9 @@ module tb_wr;
         if (frame_done_bank != frame_done_seq[0] || bank_release != (2'b01 << f % 2)) begin
           fail("frame done bank or release wrong");
         end
+        if (!complete[f%2]) begin
+          fail($sformatf("frame done for seq %0d before its bank was complete", f));
+        end
         for (int e = 0; e < 2; e++) begin
           for (int t = 0; t < frames[f].height; t++) begin
             if (row_acked[row_key(e, f, t)] != row_beats[row_key(e, f, t)]) begin
@@ -618,11 +650,18 @@ module tb_wr;
       end
     join_none
 
-    // Random frames with input gaps
+    // Random frames with input gaps, some banks completing late
+    held_cycles   = 0;
+    complete_late = 1'b1;
     restart(30, TEST_WIDTH, 8, 1'b0);
     wait_done(30);
     check_all_written();
+    if (held_cycles == 0) begin
+      fail("frame done never waited for a complete bank");
+    end
+    complete_late = 1'b0;
     score("random frames");
+    $display("tb_wr: %0d cycles with a finished frame waiting for its complete bank", held_cycles);
 
     // Reset in the middle of a frame, then a fresh sequence
     restart(6, TEST_WIDTH, 8, 1'b0);
