@@ -81,10 +81,12 @@ module fdb_top
   logic  [1:0]                     bank_loaded;
   logic  [1:0]                     bank_forward;
   logic  [1:0][3:0]                bank_reverse;
+  logic  [1:0][1:0]                bank_blend;
   logic  [1:0]                     bank_complete;
   bank_t [1:0]                     rd_bank;
   bank_t [1:0]                     fwd_bank;
   bank_t [3:0][1:0]                rev_bank;
+  bank_t [1:0][1:0]                blend_bank;
   logic  [1:0]                     bank_release;
   logic                            pose_event;
   logic                            pose_bank;
@@ -191,6 +193,7 @@ module fdb_top
       .o_bank_loaded (bank_loaded),
       .o_bank_forward(bank_forward),
       .o_bank_reverse(bank_reverse),
+      .o_bank_blend  (bank_blend),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
@@ -200,10 +203,12 @@ module fdb_top
   // ==========================================================================
   // Early bank views
   // ==========================================================================
-  // The read engine starts a frame at the take, the forward warpers and
-  // post-filters once the forward maps are final, and each reverse warper
-  // once its own map is final. Only the valid bit differs from the full bank,
-  // which the blenders, hole fillers, write engine and control unit wait for.
+  // The read engine and the write packers start a frame at the take, the
+  // forward warpers and post-filters once the forward maps are final, each
+  // reverse warper once its own map is final, and each eye's blender and hole
+  // filler once that eye's blend items are final. Only the valid bit differs
+  // from the full bank, which the control unit and the write engine's frame
+  // done wait for.
   always_comb begin
     rd_bank  = bank;
     fwd_bank = bank;
@@ -216,6 +221,12 @@ module fdb_top
       rev_bank[k] = bank;
       for (int b = 0; b < 2; b++) begin
         rev_bank[k][b].valid = bank_reverse[b][k];
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      blend_bank[e] = bank;
+      for (int b = 0; b < 2; b++) begin
+        blend_bank[e][b].valid = bank_blend[b][e];
       end
     end
   end
@@ -514,7 +525,7 @@ module fdb_top
     ) u_blend (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_bank     (bank),
+        .i_bank     (blend_bank[e]),
         .i_pix_valid(rev_valid[e]),
         .o_pix_ready(rev_ready[e]),
         .i_pix      (rev_pix[e]),
@@ -526,7 +537,7 @@ module fdb_top
     fdb_hfill u_hfill (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_bank (bank),
+        .i_bank (blend_bank[e]),
         .i_valid(blend_valid[e]),
         .o_ready(blend_ready[e]),
         .i_pix  (blend_pix[e]),
@@ -542,7 +553,7 @@ module fdb_top
   fdb_wr u_wr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_bank           (bank),
+      .i_bank           (rd_bank),
       .i_bank_complete  (bank_complete),
       .i_valid          (fill_valid),
       .o_ready          (fill_ready),

@@ -491,6 +491,10 @@ module fdb_blend
   a_outside_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && o_pix.outside) |-> !o_pix.valid)
   else $error("pixel both outside and valid");
+  a_bank_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (bank.valid && (bank.job.seq == frame_r)))
+  else $error("bank of the running frame released or reloaded");
   a_no_ready_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> (o_pix_ready == 2'b00))
   else $error("pixel accepted outside a frame");

@@ -16,6 +16,7 @@ module fdb_xfm
     output logic  [1:0]      o_bank_loaded,
     output logic  [1:0]      o_bank_forward,
     output logic  [1:0][3:0] o_bank_reverse,
+    output logic  [1:0][1:0] o_bank_blend,
     input  logic  [1:0]      i_bank_release,
     output logic             o_pose_event,
     output logic             o_pose_bank,
@@ -59,6 +60,7 @@ module fdb_xfm
   logic    [                  1:0]      loaded_r;
   logic    [                  1:0]      forward_r;
   logic    [                  1:0][3:0] reverse_r;
+  logic    [                  1:0][1:0] blend_r;
   logic                                 pose_event_r;
   logic                                 pose_bank_r;
   logic                                 busy_r;
@@ -481,26 +483,31 @@ module fdb_xfm
   // ==========================================================================
   // Table banks
   // ==========================================================================
-  // A bank is loaded from the take, holds final forward maps and each final
-  // reverse map from the PUBLISH write back that names them, and is valid
-  // from the END write back. All its bits fall together at the release.
+  // A bank is loaded from the take, holds final forward maps, each final
+  // reverse map and each eye's final blend items from the PUBLISH write back
+  // that names them, and is valid from the END write back. All its bits fall
+  // together at the release.
   logic publish_forward;
   logic publish_reverse;
+  logic publish_blend;
 
   assign publish_forward = wb_publish && (wb_class == TGT_FWD_H0);
   assign publish_reverse = wb_publish && (wb_class == TGT_REV_H0);
+  assign publish_blend   = wb_publish && (wb_class == TGT_WEIGHT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loaded_r  <= '0;
       forward_r <= '0;
       reverse_r <= '0;
+      blend_r   <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (i_bank_release[b]) begin
           loaded_r[b]  <= 1'b0;
           forward_r[b] <= 1'b0;
           reverse_r[b] <= '0;
+          blend_r[b]   <= '0;
         end
       end
       if (take) begin
@@ -511,6 +518,9 @@ module fdb_xfm
       end
       if (publish_reverse) begin
         reverse_r[bank_sel_r][wb_index] <= 1'b1;
+      end
+      if (publish_blend) begin
+        blend_r[bank_sel_r][wb_index[0]] <= 1'b1;
       end
     end
   end
@@ -570,6 +580,7 @@ module fdb_xfm
   assign o_bank_loaded  = loaded_r;
   assign o_bank_forward = forward_r;
   assign o_bank_reverse = reverse_r;
+  assign o_bank_blend   = blend_r;
   assign o_busy         = busy_r;
   assign o_pose_event   = pose_event_r;
   assign o_pose_bank    = pose_bank_r;
@@ -666,7 +677,7 @@ module fdb_xfm
 
   a_publish_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_publish |-> (publish_forward || publish_reverse))
+    wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))))
   else $error("publish of an unknown table");
 
   a_reverse_once :
@@ -688,21 +699,41 @@ module fdb_xfm
     (wb_store && (wb_class == TGT_G)) |-> (reverse_r[bank_sel_r] == '0))
   else $error("g stored after a reverse map was published");
 
+  // Reverse maps and blend items are checked together, as one set per bank.
+  // The set is written out in each property. Taken through a net assigned in
+  // this loop, a_reverse_hold failed in Verilator 5.052 at a cycle where a
+  // procedural check of the same net found no bit dropped.
   for (genvar b = 0; b < 2; b++) begin : g_reverse_check
     a_reverse_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_bank_release[b] |=> ((reverse_r[b] & $past(
-        reverse_r[b]
+      !i_bank_release[b] |=> (({blend_r[b], reverse_r[b]} & $past(
+        {blend_r[b], reverse_r[b]}
     )) == $past(
-        reverse_r[b]
+        {blend_r[b], reverse_r[b]}
     )))
-    else $error("reverse map withdrawn before its bank was released");
+    else $error("reverse map or blend items withdrawn before their bank was released");
 
     a_valid_reverse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!bank_r[b].valid || (reverse_r[b] == '1)) && ((reverse_r[b] == '0) || loaded_r[b]))
-    else $error("bank valid without its reverse maps, or reverse maps without a job");
+      (!bank_r[b].valid || ({blend_r[b], reverse_r[b]} == '1))
+      && (({blend_r[b], reverse_r[b]} == '0) || loaded_r[b]))
+    else $error("bank valid without its reverse maps and blend items, or either without a job");
   end
+
+  // The blend items of eye e are its weight and the expansion directions of
+  // maps 2e and 2e + 1.
+  a_blend_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    publish_blend |-> (loaded_r[bank_sel_r] && !blend_r[bank_sel_r][wb_index[0]]
+                       && !bank_r[bank_sel_r].valid))
+  else $error("blend items published twice or into a bank not being filled");
+
+  a_blend_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && ((wb_class == TGT_WEIGHT)
+                  || ((wb_class == TGT_MISC) && (int'(wb_entry) == MISC_DIR))))
+      |-> !blend_r[bank_sel_r][(wb_class == TGT_WEIGHT) ? wb_index[0] : wb_index[1]])
+  else $error("blend item stored after it was published");
 
   a_forward_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,9 +22,10 @@ TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
        "G": 5, "WEIGHT": 6, "MISC": 7}
 MISC_DIR, MISC_BOUND = 0, 1
 
-# Issue priority: forward maps, then reverse maps 0 to 3, then the rest
+# Issue priority: forward maps, reverse maps 0 to 3, blend items, bounds
 FORWARD_PHASE = 0
-LAST_PHASE = 5
+BLEND_PHASE = 5
+LAST_PHASE = 6
 
 
 # ============================================================================
@@ -279,6 +280,13 @@ def build():
     for k in range(4):
         stores = p.stores_of(["REV_H0", "REV_H1", "QC"], k) + p.stores_of(["G"])
         p.publish(stores, FORWARD_PHASE + 1 + k, (TGT["REV_H0"], k, 0))
+
+    # The blender of each eye reads its weight and both expansion directions
+    for e in range(2):
+        stores = p.stores_of(["WEIGHT"], e) + [
+            op for op in p.stores_of(["MISC"])
+            if op.target[1] in (2 * e, 2 * e + 1) and op.target[2] == MISC_DIR]
+        p.publish(stores, BLEND_PHASE, (TGT["WEIGHT"], e, 0))
     return p
 
 
@@ -423,12 +431,18 @@ def word(op):
 
 
 def publish_cycles(order):
-    """Issue cycles of the forward PUBLISH and of reverse maps 0 to 3."""
-    cycles = [None] * 5
+    """Issue cycles of the forward PUBLISH, of reverse maps 0 to 3 and of the
+    blend items of eyes 0 and 1."""
+    cycles = [None] * 7
     for op in order:
         if op.kind == "PUBLISH":
             tclass, index, _ = op.target
-            cycles[0 if tclass == TGT["FWD_H0"] else 1 + index] = op.issue
+            if tclass == TGT["FWD_H0"]:
+                cycles[0] = op.issue
+            elif tclass == TGT["REV_H0"]:
+                cycles[1 + index] = op.issue
+            else:
+                cycles[5 + index] = op.issue
     return cycles
 
 
@@ -448,8 +462,9 @@ def write(path, order, cycles, peak):
     publish = publish_cycles(order)
     lines.append("  // %d operations issue in %d cycles when no instruction waits" % (len(order), cycles))
     lines.append("  // longer than the schedule assumes. The forward maps are published")
-    lines.append("  // at issue cycle %d and reverse maps 0 to 3 at %s." % (
-        publish[0], ", ".join(str(c) for c in publish[1:])))
+    lines.append("  // at issue cycle %d, reverse maps 0 to 3 at %s and the blend" % (
+        publish[0], ", ".join(str(c) for c in publish[1:5])))
+    lines.append("  // items of eyes 0 and 1 at %d and %d." % (publish[5], publish[6]))
     lines.append("  localparam int UCODE_LEN       = %d;" % (len(order) + 1))
     lines.append("  localparam int UCODE_ISSUE_LAT = %d;" % ISSUE_LAT)
     lines.append("  localparam int UCODE_REGS      = %d;" % peak)
@@ -510,8 +525,10 @@ def main():
         raise SystemExit("program does not fit: %d registers, %d words" % (peak, len(order)))
     write(out, order, cycles, peak)
     publish = publish_cycles(order)
-    print("%d operations, %d issue cycles, forward maps at %d, reverse maps at %s, %d registers"
-          % (len(order), cycles, publish[0], " ".join(str(c) for c in publish[1:]), peak))
+    print("%d operations, %d issue cycles, forward maps at %d, reverse maps at %s, "
+          "blend items at %s, %d registers"
+          % (len(order), cycles, publish[0], " ".join(str(c) for c in publish[1:5]),
+             " ".join(str(c) for c in publish[5:]), peak))
 
 
 if __name__ == "__main__":

@@ -48,6 +48,7 @@ module fdb_xfm_tb;
   logic  [1:0] bank_loaded;
   logic  [1:0] bank_forward;
   logic  [1:0][3:0] bank_reverse;
+  logic  [1:0][1:0] bank_blend;
   logic  [1:0] bank_release;
   logic        pose_event;
   logic        pose_bank;
@@ -63,6 +64,7 @@ module fdb_xfm_tb;
       .o_bank_loaded (bank_loaded),
       .o_bank_forward(bank_forward),
       .o_bank_reverse(bank_reverse),
+      .o_bank_blend  (bank_blend),
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
@@ -90,12 +92,24 @@ module fdb_xfm_tb;
     a_reverse_loaded : assert property (@(posedge clk) disable iff (!rst_n)
       ((bank_reverse[b] == '0) || bank_loaded[b]) && (!bank[b].valid || (bank_reverse[b] == '1)))
       else $error("reverse maps without a loaded bank, or a valid bank without them");
+    a_blend_loaded : assert property (@(posedge clk) disable iff (!rst_n)
+      ((bank_blend[b] == '0) || bank_loaded[b]) && (!bank[b].valid || (bank_blend[b] == '1)))
+      else $error("blend items without a loaded bank, or a valid bank without them");
   end
 
   // ==========================================================================
   // Scoreboard state
   // ==========================================================================
   typedef logic [G_BITS-1:0] g_t;
+  typedef logic [WEIGHT_BITS-1:0] weight_t;
+
+  // Cycles from the take to one step, over all jobs
+  typedef struct {
+    int min;
+    int max;
+    int sum;
+    int count;
+  } span_t;
 
   int         num_jobs;
   int         cycle;
@@ -106,28 +120,54 @@ module fdb_xfm_tb;
   int         job_of_seq    [int];
   job_t       sent_of_seq   [int];
   int         take_cycle    [int];
-  int         latency_min;
-  int         latency_max;
-  int         latency_sum;
-  int         latency_count;
+  span_t      latency;
   int         pose_events;
   int         pose_banks;
   logic [1:0] seen;
   logic [1:0] forward_seen;
   map_t [3:0] forward_copy  [2];
-  int         forward_min;
-  int         forward_max;
-  int         forward_sum;
-  int         forward_count;
+  span_t      forward;
   logic [3:0] reverse_seen  [2];
   map_t       reverse_copy  [2][4];
   qconst_t    qc_copy       [2][4];
   g_t         g_copy        [2][4];
-  int         reverse_min   [4];
-  int         reverse_max   [4];
-  int         reverse_sum   [4];
-  int         reverse_count [4];
+  span_t      reverse       [4];
   int         release_wait  [2];
+  logic [1:0] blend_seen    [2];
+  int         blend_cycle   [2][2];
+  logic [2:0] blend_stored  [2][2];
+  weight_t    weight_copy   [2][2];
+  logic [1:0] dir_copy      [2][2];
+  span_t      blend         [2];
+
+  // Adds the cycles since the take of the job in bank b, when that take was seen
+  task automatic note_span(inout span_t span, input int b);
+    int seq;
+    int taken;
+    seq = int'(bank[b].job.seq);
+    if (take_cycle.exists(seq)) begin
+      taken = cycle - take_cycle[seq];
+      span.min = (taken < span.min) ? taken : span.min;
+      span.max = (taken > span.max) ? taken : span.max;
+      span.sum += taken;
+      span.count++;
+    end
+  endtask
+
+  function automatic span_t empty_span();
+    return '{min: 1 << 30, max: 0, sum: 0, count: 0};
+  endfunction
+
+  // Prints the span of one step, or fails a step never reached
+  task automatic report_span(input span_t span, input string step);
+    if (span.count == 0) begin
+      $display("xfm: %s never reached", step);
+      failed++;
+    end else begin
+      $display("xfm: cycles per job from take to %s: min %0d max %0d mean %0d", step, span.min,
+               span.max, span.sum / span.count);
+    end
+  endtask
 
   function automatic logic [1:0] valid_bits();
     return {bank[1].valid, bank[0].valid};
@@ -203,6 +243,17 @@ module fdb_xfm_tb;
         errors++;
       end
     end
+    for (int e = 0; e < 2; e++) begin
+      if (!blend_seen[b][e] || (blend_cycle[b][e] >= cycle)) begin
+        $display("xfm: job %0d valid before the blend items of eye %0d were published", index, e);
+        errors++;
+      end else if ((bank[b].weight[e] != weight_copy[b][e])
+                   || (bank[b].dir_left[2*e+:2] != dir_copy[b][e])) begin
+        $display("xfm: job %0d blend items of eye %0d changed after they were published", index,
+                 e);
+        errors++;
+      end
+    end
     for (int m = 0; m < 4; m++) begin
       for (int k = 0; k < 9; k++) begin
         xfm_put_entry(0, m, k, longint'(bank[b].fwd[m].h0[k]));
@@ -233,13 +284,49 @@ module fdb_xfm_tb;
     end else begin
       failed++;
     end
-    if (take_cycle.exists(seq)) begin
-      latency_min = (cycle - take_cycle[seq] < latency_min) ? cycle - take_cycle[seq] : latency_min;
-      latency_max = (cycle - take_cycle[seq] > latency_max) ? cycle - take_cycle[seq] : latency_max;
-      latency_sum += cycle - take_cycle[seq];
-      latency_count++;
-    end
+    note_span(latency, b);
     outstanding--;
+  endtask
+
+  // ==========================================================================
+  // Blend item publication
+  // ==========================================================================
+  // A store seen at one falling edge is written at the next rising edge, so
+  // a publish seen at a later falling edge must find all three items of its
+  // eye recorded: the weight and the directions of references 0 and 1.
+  task automatic check_blend_publish();
+    for (int b = 0; b < 2; b++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (bank_blend[b][e] && !blend_seen[b][e]) begin
+          blend_seen[b][e]  = 1'b1;
+          blend_cycle[b][e] = cycle;
+          weight_copy[b][e] = bank[b].weight[e];
+          dir_copy[b][e]    = bank[b].dir_left[2*e+:2];
+          if (blend_stored[b][e] != 3'b111) begin
+            $display("xfm: blend items of eye %0d in bank %0d published before they were written",
+                     e, b);
+            failed++;
+          end
+          note_span(blend[e], b);
+        end
+      end
+    end
+  endtask
+
+  task automatic record_blend_stores();
+    logic b;
+    int   index;
+    if (!u_dut.wb_store) begin
+      return;
+    end
+    b     = u_dut.bank_sel_r;
+    index = int'(u_dut.wb_index);
+    if (u_dut.wb_class == fdb_xfm_pkg::TGT_WEIGHT) begin
+      blend_stored[b][index%2][0] = 1'b1;
+    end else if ((u_dut.wb_class == fdb_xfm_pkg::TGT_MISC)
+                 && (int'(u_dut.wb_entry) == fdb_xfm_pkg::MISC_DIR)) begin
+      blend_stored[b][index/2][1+index%2] = 1'b1;
+    end
   endtask
 
   // ==========================================================================
@@ -259,34 +346,24 @@ module fdb_xfm_tb;
         forward_seen = '0;
         reverse_seen = '{'0, '0};
         release_wait = '{0, 0};
+        blend_seen   = '{'0, '0};
+        blend_stored = '{'{'0, '0}, '{'0, '0}};
       end else begin
+        check_blend_publish();
+        record_blend_stores();
         for (int b = 0; b < 2; b++) begin
           if (bank_forward[b] && !forward_seen[b]) begin
             forward_seen[b] = 1'b1;
             forward_copy[b] = bank[b].fwd;
-            if (take_cycle.exists(int'(bank[b].job.seq))) begin
-              forward_min = (cycle - take_cycle[int'(bank[b].job.seq)] < forward_min) ?
-                  cycle - take_cycle[int'(bank[b].job.seq)] : forward_min;
-              forward_max = (cycle - take_cycle[int'(bank[b].job.seq)] > forward_max) ?
-                  cycle - take_cycle[int'(bank[b].job.seq)] : forward_max;
-              forward_sum += cycle - take_cycle[int'(bank[b].job.seq)];
-              forward_count++;
-            end
+            note_span(forward, b);
           end
           for (int m = 0; m < 4; m++) begin
             if (bank_reverse[b][m] && !reverse_seen[b][m]) begin
-              int taken;
               reverse_seen[b][m] = 1'b1;
               reverse_copy[b][m] = bank[b].rev[m];
               qc_copy[b][m]      = bank[b].qc[m];
               g_copy[b][m]       = bank[b].g;
-              if (take_cycle.exists(int'(bank[b].job.seq))) begin
-                taken = cycle - take_cycle[int'(bank[b].job.seq)];
-                reverse_min[m] = (taken < reverse_min[m]) ? taken : reverse_min[m];
-                reverse_max[m] = (taken > reverse_max[m]) ? taken : reverse_max[m];
-                reverse_sum[m] += taken;
-                reverse_count[m]++;
-              end
+              note_span(reverse[m], b);
             end
           end
           if (bank[b].valid && !seen[b]) begin
@@ -301,6 +378,8 @@ module fdb_xfm_tb;
               seen[b]         = 1'b0;
               forward_seen[b] = 1'b0;
               reverse_seen[b] = '0;
+              blend_seen[b]   = '0;
+              blend_stored[b] = '{'0, '0};
             end else begin
               release_wait[b] = release_wait[b] - 1;
             end
@@ -337,20 +416,10 @@ module fdb_xfm_tb;
     passed        = 0;
     failed        = 0;
     outstanding   = 0;
-    latency_min   = 1 << 30;
-    latency_max   = 0;
-    latency_sum   = 0;
-    latency_count = 0;
-    forward_min   = 1 << 30;
-    forward_max   = 0;
-    forward_sum   = 0;
-    forward_count = 0;
-    for (int m = 0; m < 4; m++) begin
-      reverse_min[m]   = 1 << 30;
-      reverse_max[m]   = 0;
-      reverse_sum[m]   = 0;
-      reverse_count[m] = 0;
-    end
+    latency       = empty_span();
+    forward       = empty_span();
+    reverse       = '{default: empty_span()};
+    blend         = '{default: empty_span()};
     pose_events   = 0;
     pose_banks    = 0;
     job_valid     = 1'b0;
@@ -389,7 +458,7 @@ module fdb_xfm_tb;
       end
       @(negedge clk);
       if (bank[0].valid || bank[1].valid || (bank_loaded != '0) || (bank_forward != '0) ||
-          (bank_reverse != '0)) begin
+          (bank_reverse != '0) || (bank_blend != '0)) begin
         $display("xfm: bank still valid, loaded or published during reset");
         failed++;
       end
@@ -417,18 +486,13 @@ module fdb_xfm_tb;
       failed++;
     end
     xfm_report();
-    $display("xfm: cycles per job from take to valid: min %0d max %0d mean %0d", latency_min,
-             latency_max, latency_sum / latency_count);
-    $display("xfm: cycles per job from take to forward maps: min %0d max %0d mean %0d",
-             forward_min, forward_max, forward_sum / forward_count);
+    report_span(latency, "valid");
+    report_span(forward, "forward maps");
     for (int m = 0; m < 4; m++) begin
-      if (reverse_count[m] == 0) begin
-        $display("xfm: reverse map %0d was never published", m);
-        failed++;
-      end else begin
-        $display("xfm: cycles per job from take to reverse map %0d: min %0d max %0d mean %0d", m,
-                 reverse_min[m], reverse_max[m], reverse_sum[m] / reverse_count[m]);
-      end
+      report_span(reverse[m], $sformatf("reverse map %0d", m));
+    end
+    for (int e = 0; e < 2; e++) begin
+      report_span(blend[e], $sformatf("blend items of eye %0d", e));
     end
     if (xfm_failures() != 0 && failed == 0) begin
       failed++;
