@@ -629,8 +629,10 @@ direct projection through the camera parameters.
      - 667
    * - Cycles from take to final reverse maps 0, 1, 2 and 3
      - 877, 966, 1163 and 1242
+   * - Cycles from take to final blend items of eyes 0 and 1
+     - 1691 and 1695
    * - Cycles from take to valid bank
-     - 2655
+     - 2669
    * - Table position error, 687,276 samples at DEPTH_BITS 12 and BAND 32
      - 0.000008 pixel worst
    * - Table position error, 599,005 samples at DEPTH_BITS 8 and BAND 8

@@ -220,12 +220,16 @@ Section 3.7 shows that these waits never close a circle.
 Each stage processes one frame at a time and moves to the next as soon as its
 own work for the current frame is done. Jobs fill the two table banks
 alternately (job n fills bank n mod 2), and a stage starts frame n when bank
-n mod 2 is valid and holds job n. Two stages start earlier on their own copy
-of the valid bit. The read engine starts at the take, because it needs only
-the job's addresses and sizes, and the forward warpers and post-filters start
-once the forward maps are final. The transform generator fills the idle bank
-for frame n + 1 while frame n runs. A bank is released when the write engine
-completes its frame, and errors are collected per bank so that each frame's
+n mod 2 holds job n and the fields that the stage reads are final. Each stage
+therefore starts on its own copy of the valid bit. The read engine and the
+write engine's packers start at the take, because they need only the job's
+addresses and sizes. The forward warpers and post-filters start once the
+forward maps are final, each reverse warper once its own map is final, and
+the blender and hole filler of each eye once that eye's blend items are
+final. The control unit reads the bank only once it is valid. The transform
+generator fills the idle bank for frame n + 1 while frame n runs. A bank is
+released when the write engine completes its frame, which also waits for the
+bank to be valid, and errors are collected per bank so that each frame's
 completion entry carries only its own flags.
 
 3.5 Signals between units
@@ -628,7 +632,7 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
-The microcode program has 2635 instructions and issues at most one per clock,
+The microcode program has 2637 instructions and issues at most one per clock,
 in order, with a scoreboard on the 256 registers. Every unit returns its
 result nine cycles after its operands are registered, and a dependent
 instruction can issue twelve cycles after its producer. The multiplier spends
@@ -647,12 +651,15 @@ exponent range is checked in the eighth and it is packed in the ninth. The
 maximum of the helper unit likewise compares in 16-bit chunks in its first
 cycle and selects in its second. The table conversion takes five.
 
-The program runs in six phases, in this order of priority: the 654
+The program runs in seven phases, in this order of priority: the 654
 operations that feed the forward maps, those that feed each of the four
-reverse maps in turn (with its eye inverse-depth constants and g), and the
-weights, expansion directions and bounds. Each of the first five phases ends
-with a PUBLISH instruction that names its tables and, when it writes back,
-sets the bank's forward bit or the reverse bit of that map. The microcode
+reverse maps in turn (with its eye inverse-depth constants and g), the blend
+items, and the bounds. The blend items of eye e are its weight and the
+expansion directions of reverse maps 2e and 2e + 1. Each of the first five
+phases ends with a PUBLISH instruction that names its tables and, when it
+writes back, sets the bank's forward bit or the reverse bit of that map. The
+blend phase ends with one PUBLISH per eye, which sets that eye's blend bit.
+The microcode
 generator issues in every cycle the ready operation of the earliest phase,
 and within a phase the one with the longest dependent path to the end of the
 program, so later phases fill the issue slots in which no earlier operation
@@ -675,19 +682,28 @@ of cycles from the take to each step, as listed below (``make test-xfm``).
      - 1163
    * - Reverse map 3 (eye 1, reference 1) final
      - 1242
+   * - Blend items of eye 0 final
+     - 1691
+   * - Blend items of eye 1 final
+     - 1695
    * - Bank valid
-     - 2655 (5.9 µs at 450 MHz)
+     - 2669 (5.9 µs at 450 MHz)
 
 The reverse path does not need its map before reference row BAND + 5 has
-been warped.
+been warped. The blend items follow the reverse maps because no issue slot is
+free before reverse map 3 is published, so any earlier place would delay a
+map. From there the reciprocal square root and reciprocal of the weight take
+about 450 cycles. The bounds, which only the pose flag reads, come last and
+add 14 cycles to the bank.
 
 The generator works on one job at a time. At the take it copies the job into
 the bank, sets the bank's loaded bit and clears every derived field, and it
 raises the bank's valid bit only when every field is final. The pose event is
 raised in that same cycle when the pose flag is set. A release clears the
-loaded, forward, reverse and valid bits at the next clock edge and leaves the
-other fields as they are. Reset clears these bits of both banks and abandons
-a job in progress, whose bank stays invalid with partly written fields.
+loaded, forward, reverse, blend and valid bits at the next clock edge and
+leaves the other fields as they are. Reset clears these bits of both banks
+and abandons a job in progress, whose bank stays invalid with partly written
+fields.
 
 A bound candidate whose point lies behind the eye (W ≤ 0 at a frame corner)
 saturates the bound at 65535 and so sets the pose flag. Skipping such a point
@@ -982,9 +998,15 @@ released once the next three pixels of its row, or the row's last pixel, have
 arrived, and leaves 5 cycles later when the output is not stalled. The
 datapath feeds an eight-entry output queue against credits and never stalls
 inside. A new frame starts once the window and the pipeline have drained,
-about 5 cycles after the last pixel. ``make test-blend`` measured 0.997 pixels
-per clock on four back-to-back 256 × 8 frames with no input gaps and the
-output always ready.
+about 5 cycles after the last pixel, and once the bank holds the frame's job
+with the blend bit of the blender's eye set. The blender then takes its
+weight, the two expansion directions and the job's threshold, expansion width
+and sizes into registers. It does not wait for the bounds and the pose flag,
+which only the control unit uses, so it can start 1,691 or 1,695 cycles after
+the take instead of 2,669. The bank is released only after the frame's last
+pixel has been written, so these fields stay final while the frame runs.
+``make test-blend`` measured 0.997 pixels per clock on four back-to-back
+256 × 8 frames with no input gaps and the output always ready.
 
 4.8 Hole filler
 ---------------
@@ -1009,12 +1031,13 @@ into modules of at most about 600 lines each.
 
 The filler holds four line buffers, so its input may run three rows ahead of
 the row being emitted. Row t is emitted once row min(OUT_H − 1, t + 2) has
-been taken in full. Its first pixel leaves 15 cycles after the last pixel of that
-row was taken, and the rest follow at one per clock. The line buffer and
+been taken in full. Its first pixel leaves 15 cycles after the last pixel of
+that row was taken, and the rest follow at one per clock. The line buffer and
 filled-row reads are registered as they leave the RAMs, before the run
-tracking uses them. The input of frame n + 1 may start while frame n is still
-being emitted, and the emission of frame n + 1 starts once the pipeline of
-frame n has drained, about 14 cycles. The
+tracking uses them. The filler starts a frame on the same bank bit as the
+blender of its eye, and reads only job fields. The input of frame n + 1 may
+start while frame n is still being emitted, and the emission of frame n + 1
+starts once the pipeline of frame n has drained, about 14 cycles. The
 reciprocal table of the weight sums holds only the 32 sums that four
 candidates with weights 256, 128, 85 and 64 can form. ``make test-hfill``
 measured 0.996 pixels per clock on 256 × 10 frames with no input gaps and the
@@ -1069,7 +1092,11 @@ starts. The step from one row address to the next is added a cycle ahead of
 its use. Up to 32 bursts wait for a response and eight
 for their data. Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
-final responses, together with the bank release. ``make test-wr`` measured
+final responses, together with the bank release. The packers start a frame at
+the take, because they read only the job's sizes and plane addresses. Frame
+done and the release also wait until the bank is valid, because a short frame
+can be written before the generator has finished the bounds and the pose flag
+of its bank. ``make test-wr`` measured
 1.000 pixels per clock per eye, with both eyes running, 30% backpressure on AW
 and W, 30% delayed responses and widths of 256 to 512.
 

@@ -788,7 +788,7 @@ The transform generator takes the oldest job when it is not computing another
 one and the table bank that the job will fill is not valid. The job with
 sequence number n fills bank n mod 2. A job pushed into an empty queue can be
 taken three cycles after its push takes effect at the earliest. At the take the
-job's parameters are shadowed into the bank, and 2655 cycles later the bank
+job's parameters are shadowed into the bank, and 2669 cycles later the bank
 becomes valid with its tables, bounds and pose flag final. The generator can
 take the next job in the cycle after that if its bank is free. The queue level
 in STATUS counts the job offered to the generator until it is taken.
@@ -1044,14 +1044,17 @@ rows beyond the short frame are read as they are.
 Rows are processed once, in order. Two frames may be in flight, one in each
 table bank, and the forward warpers start frame n + 1 while the later stages
 drain frame n. The read engine may fetch rows of frame n from the take of job
-n. The forward warpers start frame n once its forward maps are final, 667
-cycles after the take. Each reverse warper starts once its own reverse map is
-final, 877 to 1242 cycles after the take, and the blenders, hole fillers and
-write engine once bank n mod 2 is valid and holds job n. The read engine
-fetches a mesh from the take as well. A frame is complete when both eyes have
-written every output row and every write response has returned.
-``o_frame_done`` pulses for one cycle two cycles after the later of the two
-responses that complete the last row of each eye. The frame's table bank is
+n, and the write engine may take its pixels from the take as well. The
+forward warpers start frame n once its forward maps are final, 667 cycles
+after the take. Each reverse warper starts once its own reverse map is final,
+877 to 1242 cycles after the take, and the blender and hole filler of eye e
+once the blend items of eye e are final, 1691 cycles after the take for eye 0
+and 1695 for eye 1. The read engine fetches a mesh from the take as well. A
+frame is complete when both eyes have written every output row, every write
+response has returned and bank n mod 2 is valid. ``o_frame_done`` pulses for
+one cycle two cycles after the later of the two responses that complete the
+last row of each eye, or one cycle after the first cycle in which the bank
+valid bit shows in STATUS if that is later. The frame's table bank is
 released and the completion entry is queued in the same cycle, so the generator
 can take the job for that bank from the next cycle. Frames complete in order.
 

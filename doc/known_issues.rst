@@ -33,7 +33,7 @@ The open items that miss a stated target are listed below.
    * - Item
      - Reason
    * - Eye-row latency on 64-pixel frames (``test-top-narrow-latency``, ``test-top-narrow-latency8``, known failures)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (93.0 row times worst at BAND 32 and 65.1 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). A trace of every stage handoff on these frames showed that each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), so the row turnaround is not the limit. The read engine is. An ID is held until its burst leaves the reorder buffer in order, so the 32 IDs cover only 128 beats of the four-beat bursts of a 64-pixel row, and behind reads of 200 to 600 cycles the reference rows arrive about 80 cycles apart, in clumps with gaps of 100 to 430 cycles. Rows of 128 pixels and wider have longer bursts and meet the limit. A read engine that returns each ID with the last beat of its burst and retires bursts from an order table over the same reorder RAM gave 60.65 and 51.79 row times in these tests. It is not in the RTL, because its read engine proof did not close and its proof bench fired the depth reservation assertion ``a_dep_used``, which was not yet traced to the bench or the RTL. With it, BAND 32 would still miss on the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and BAND 8 on the wait of the blenders for the whole table bank (about 38 row times at this width).
+     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (92.78 row times worst at BAND 32 and 62.60 at BAND 8, 91.3 and 67.5 on the RTL of release 1.0). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, where they waited for the whole bank at 2655 before, which took BAND 8 from 64.82 to 62.60 row times and left BAND 32 at 92.78. At BAND 8 rows 0 to 31 of each eye now meet the limit, and the later rows, which miss it, wait on the read engine. A trace of every stage handoff on these frames showed that each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), so the row turnaround is not the limit. The read engine is. An ID is held until its burst leaves the reorder buffer in order, so the 32 IDs cover only 128 beats of the four-beat bursts of a 64-pixel row, and behind reads of 200 to 600 cycles the reference rows arrive about 80 cycles apart, in clumps with gaps of 100 to 430 cycles. Rows of 128 pixels and wider have longer bursts and meet the limit. A read engine that returns each ID with the last beat of its burst and retires bursts from an order table over the same reorder RAM gave 60.65 and 51.79 row times in these tests. It is not in the RTL, because its read engine proof did not close and its proof bench fired the depth reservation assertion ``a_dep_used``, which was not yet traced to the bench or the RTL. With it, BAND 32 would still miss on the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and BAND 8 would next wait on the blend items (about 24 row times at this width). The weights take about 450 cycles after the last reverse map, because every issue slot before it is taken by the forward and reverse maps.
    * - Frame time on 64-pixel frames (``test-top-narrow-throughput``, known failure)
      - Three 64 × 128 frames back to back take about 1.32 × W × H cycles against 1.1, because the read engine delivers a 64-pixel reference row about every 80 cycles (previous item), which is above the 70.4 cycles of 1.1 × W. With the same build and reads of 100 to 140 cycles the frame time is 1.02 × W × H, and the read engine that returns IDs at the last beat gave 1.019 × W × H with reads of 200 to 600 cycles. At 128 pixels and wider the frame time is met.
    * - Eye-row latency on random seed 201 (``test-top-random201``, known failure)
@@ -56,7 +56,7 @@ verification.
    * - Item
      - Reason
    * - Timing margin below release 1.0
-     - The whole layout build meets 2222 ps with +14.1 ps and the whole default build with +26.2 ps (``make synth SYN_BUILD=layout`` as run by ``make pnr``, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build). The worst paths of both builds lie in the reverse warper's pixel walk.
+     - The whole layout build meets 2222 ps with +5.9 ps and the whole default build with +24.0 ps (``make synth SYN_BUILD=layout``, the synthesis that ``make pnr`` runs, and ``make synth``), against +63.5 and +41.0 ps at release 1.0, and unit slack in synthesis is down to +74.1 ps (``fdb_rev``, layout build). The worst path of the default build lies in the reverse warper's row release, and that of the layout build runs from the generator's multiplier operand register into its mantissa product, which the unit alone meets with +132.2 ps. The whole layout build had +14.1 ps, in the reverse warper's pixel walk, before the blend items were published ahead of the bank, which added no logic on that path.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
@@ -69,6 +69,8 @@ verification.
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
+   * - Frame time of three frames measured in a transient
+     - ``test-top-backtoback`` reports the longer of the two frame intervals after the first frame, 1.0124 × W × H, where it reported 1.0067 before the blenders started on their blend items. The first frame now completes 346 cycles earlier, and the next two intervals are each about 90 cycles longer while the later stages settle behind the read engine. Three frames end before the intervals have settled, so the figure depends on how the first frame started as well as on the steady rate.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation

@@ -814,9 +814,10 @@ build. Every mapped position, including those of
 pixels that the band drops, is checked against the double path.
 
 The narrow tests run 64 × 128 frames, the narrowest width, where a row time is
-70.4 cycles. The fixed time from the push to a valid table bank and any
-overhead per row weigh most at this width. The latency tests push the job as
-its ISP frame starts, and the throughput test runs three frames back to back.
+70.4 cycles. The fixed time from the push to the table fields that the
+blenders wait for and any overhead per row weigh most at this width. The
+latency tests push the job as its ISP frame starts, and the throughput test
+runs three frames back to back.
 
 Each latency test paces the ISP at one row every 1.1 × W cycles and checks
 every eye row. Each throughput test makes every reference row ready at once,

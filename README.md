@@ -117,7 +117,7 @@ the test suite, each by the make target it names.
 | Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), 0.014 dB worst through a mesh (seed 306) | `test-top` |
 | Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0064 x W x H | `test-top-default-throughput` |
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
-| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0067 x W x H | `test-top-backtoback` |
+| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0124 x W x H | `test-top-backtoback` |
 | Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0039 and 1.0046 x W x H | `test-top-mesh-minify-default`, `-layout` |
 | Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.3356 x W x H (known issue) | `test-top-narrow-throughput` |
 | Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
@@ -128,20 +128,20 @@ the test suite, each by the make target it names.
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
 | Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
 | Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
-| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 92.78 (BAND 32) and 64.82 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 92.78 (BAND 32) and 62.60 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
 | Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
-| Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
+| Transform generator, take to forward maps, reverse maps, blend items and whole bank | | 667, 877 to 1242, 1691 and 1695, and 2669 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
 | RTL line and branch coverage, unit and top-level tests | 90% | 98.8% and 97.4%, 40 of 40 cover points hit | `coverage` |
 | Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units) | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 872,399 cells, 1,166,954 um2, worst slack +26.2 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,025,693 cells, 341,997 um2, worst slack +14.1 ps (the synthesis that `make pnr` runs) | `synth SYN_BUILD=layout` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +74.1 ps worst (`fdb_rev`, layout build), table below | `synth-unit` |
+| Synthesis of the default build at 2222 ps | no negative slack | 873,703 cells, 1,166,984 um2, worst slack +24.0 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,026,526 cells, 342,197 um2, worst slack +5.9 ps (the synthesis that `make pnr` runs) | `synth SYN_BUILD=layout` |
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
@@ -156,7 +156,7 @@ register file macros (64x64 and 32x46) at the layout build.
 | Unit | Default build | Layout build |
 |---|---|---|
 | `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
-| `fdb_xfm` | +226.0, 100,981, 15,657 | +32.9, 101,925, 16,528 |
+| `fdb_xfm` | +282.2, 100,999, 15,673 | +132.2, 102,064, 16,543 |
 | `fdb_rd` | +195.3, 24,148, 7,332 | +207.1, 31,121, 10,820 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +240.3, 47,443, 7,108 | +217.5, 46,270, 7,054 |
@@ -168,13 +168,15 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_mesh` | +439.3, 14,494, 2,582 | +172.4, 29,512, 4,341 |
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
-| `fdb_wr` | +316.1, 24,345, 4,624 | +344.4, 26,943, 5,779 |
+| `fdb_wr` | +389.1, 24,385, 4,625 | +405.7, 26,994, 5,783 |
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
 timing repair inserted, and slacks are the worst setup and hold slack in ps at
 each corner. Every layout has every net routed and no router DRC violation.
-The flow and its settings are described in `pnr/README.rst`.
+The flow and its settings are described in `pnr/README.rst`. The `fdb_xfm` and
+`fdb_wr` layouts are of the RTL before the blend items were published ahead of
+the bank, and were not run again.
 
 | Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold |
 |---|---|---|---|---|---|
