@@ -127,7 +127,7 @@ the test suite, each by the make target it names.
 | Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.21 row times | `test-top-middle-general` |
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
 | Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
-| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
+| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.95 and 16.73 row times | `test-top-mesh-minify-default`, `-layout` |
 | Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 92.78 (BAND 32) and 62.60 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
