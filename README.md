@@ -117,7 +117,7 @@ the test suite, each by the make target it names.
 | Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), 0.014 dB worst through a mesh (seed 306) | `test-top` |
 | Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0064 x W x H | `test-top-default-throughput` |
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
-| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0067 x W x H | `test-top-backtoback` |
+| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0124 x W x H | `test-top-backtoback` |
 | Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0039 and 1.0046 x W x H | `test-top-mesh-minify-default`, `-layout` |
 | Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0193 x W x H | `test-top-narrow-throughput` |
 | Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
@@ -132,7 +132,7 @@ the test suite, each by the make target it names.
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
 | Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
-| Transform generator, take to forward maps, reverse maps and whole bank | | 667, 877 to 1242, and 2655 cycles | `test-xfm` |
+| Transform generator, take to forward maps, reverse maps, blend items and whole bank | | 667, 877 to 1242, 1691 and 1695, and 2669 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
@@ -156,7 +156,7 @@ register file macros (64x64 and 32x46) at the layout build.
 | Unit | Default build | Layout build |
 |---|---|---|
 | `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
-| `fdb_xfm` | +226.0, 100,981, 15,657 | +32.9, 101,925, 16,528 |
+| `fdb_xfm` | +282.2, 100,999, 15,673 | +132.2, 102,064, 16,543 |
 | `fdb_rd` | +195.3, 24,148, 7,332 | +207.1, 31,121, 10,820 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +300.1, 48,242, 7,158 | +122.3, 46,528, 7,099 |
@@ -168,7 +168,7 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_mesh` | +439.3, 14,494, 2,582 | +172.4, 29,512, 4,341 |
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
-| `fdb_wr` | +316.1, 24,345, 4,624 | +344.4, 26,943, 5,779 |
+| `fdb_wr` | +389.1, 24,385, 4,625 | +405.7, 26,994, 5,783 |
 
 The table is of the RTL before the running row numbers were narrowed to 14
 bits. The units that the narrowing changed were synthesized again, and their
@@ -181,7 +181,9 @@ The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
 timing repair inserted, and slacks are the worst setup and hold slack in ps at
 each corner. Every layout has every net routed and no router DRC violation.
-The flow and its settings are described in `pnr/README.rst`.
+The flow and its settings are described in `pnr/README.rst`. The `fdb_xfm` and
+`fdb_wr` layouts are of the RTL before the blend items were published ahead of
+the bank, and were not run again.
 
 | Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold |
 |---|---|---|---|---|---|
