@@ -36,10 +36,8 @@ The open items that miss a stated target are listed below.
 
    * - Item
      - Reason
-   * - Eye-row latency on 64-pixel frames (``test-top-narrow-latency``, ``test-top-narrow-latency8``, known failures)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames miss 48 row times (60.82 row times worst at BAND 32 and 51.79 at BAND 8, against 93.0 and 65.1 while each read ID was held until its burst left the reorder buffer). Each stage after the read engine takes 65 cycles a row (63 of pixels and 2 of turnaround), as a trace of every stage handoff on these frames showed. The read engine now frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought the frame time of these frames under its target (1.019 × W × H in ``test-top-narrow-throughput``). The remaining excess was not traced again. The earlier trace attributes it at BAND 32 to the 37-row window of the post-filter, the read latency and the hole filler's wait for blended row t + 2, and at BAND 8 to the wait of the blenders for the whole table bank (about 38 row times at this width).
-   * - Eye-row latency on random seed 201 (``test-top-random201``, known failure)
-     - At the layout build with 64 × 84 frames the eye rows miss 48 row times (52.91 row times), as on every 64-pixel frame. The eye planes equal the model and the Y-PSNR margin is met (0.009 dB below the double-precision path).
+   * - Eye-row latency on 64-pixel frames at BAND 32 (``test-top-narrow-latency``, known failure)
+     - With the job pushed as its ISP frame starts, 64 × 128 frames at BAND 32 write their eye rows up to 60.82 row times after the matching reference row is ready, against 48 (93.0 while each read ID was held until its burst left the reorder buffer, and 92.78 on the RTL of release 1.0). Two changes were made for these frames. The read engine frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought their frame time under its target (1.019 × W × H, ``test-top-narrow-throughput``). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, instead of the whole table bank at 2669. Together they brought BAND 8 to 38.07 row times (``test-top-narrow-latency8``) and random seed 201 to 43.04 (``test-top-random201``), and both now pass. BAND 32 did not move with the second change. At this width a row time is 70.4 cycles, so the 37 reference rows that eye row t waits for (through t + BAND + 5) take 37 of the 48 row times, and a read latency of up to 600 cycles is another 8.5. The remaining excess lies in the pipeline from the last of those rows to the write response, which was not traced again. Frames of 256 pixels meet the target at BAND 32 (``test-top-general``, 43.14 row times).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)

@@ -18,10 +18,6 @@ TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layo
 # Seeds whose jobs each draw a mesh kind and output size from a stream of their own
 TOP_RANDOM_SEEDS += 301:b32d12:mesh 302:b8d8:mesh 303:b32d12:mesh 304:b8d8:mesh 305:b32d12:mesh 306:b8d8:mesh
 
-# Known failure: 201 (64-pixel frames at the layout build) misses the eye-row
-# latency of narrow frames
-TOP_KNOWN_FAIL   += random201
-
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
 
 .PHONY: test-top-random

@@ -339,8 +339,9 @@ $(eval $(call top_test,layout-fullpose,layout,full_pose,--isp paced --check-late
 # latency tests push the job as its ISP frame starts.
 TOP_NARROW   := --width 64 --height 128
 
-# Known failures: the eye-row latency of 64-pixel frames misses its target
-TOP_KNOWN_FAIL += narrow-latency narrow-latency8
+# Known failure: the eye-row latency of 64-pixel frames at BAND 32 misses its
+# target
+TOP_KNOWN_FAIL += narrow-latency
 
 $(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
 $(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
