@@ -227,9 +227,9 @@ module fdb_top
   logic    [1:0]                 tex_wvalid;
   tex_wr_t [1:0]                 tex_wr;
   logic    [1:0][ROW_BITS-1:0]   tex_rows;
-  logic    [1:0][ROW_BITS-1:0]   tex_crows;
+  logic    [1:0][CROW_BITS-1:0]  tex_crows;
   logic    [1:0][ROW_BITS-1:0]   tex_lfree;
-  logic    [1:0][ROW_BITS-1:0]   tex_cfree;
+  logic    [1:0][CROW_BITS-1:0]  tex_cfree;
   logic    [1:0]                      knot_valid;
   logic    [1:0][AXI_DATA_BITS-1:0]   knot_data;
   logic    [1:0][KNOT_ROW_BITS-1:0]   knot_free;
@@ -412,7 +412,7 @@ module fdb_top
   fdb_rev_pkg::tex_rsp_t  [1:0][1:0] tex_rsp;
   fdb_rev_pkg::tex_need_t [1:0][1:0] tex_need;
   logic [1:0][ROW_BITS-1:0]          band_rows;
-  logic [1:0][ROW_BITS-1:0]          band_crows;
+  logic [1:0][CROW_BITS-1:0]         band_crows;
 
   logic  [1:0][1:0] rev_valid;
   logic  [1:0][1:0] rev_ready;
@@ -577,6 +577,15 @@ module fdb_top
   // ==========================================================================
   if ((1 << (ROW_BITS - 1)) <= ROW_SPAN) begin : g_row_bits_short
     $error("ROW_BITS %0d cannot hold running row distances up to %0d", ROW_BITS, ROW_SPAN);
+  end
+
+  if ((1 << (CROW_BITS - 1)) <= CROW_SPAN) begin : g_crow_bits_short
+    $error("CROW_BITS %0d cannot hold CbCr row distances up to %0d", CROW_BITS, CROW_SPAN);
+  end
+
+  // A luma number halved is its bits CROW_BITS to 1 as a CbCr number.
+  if (CROW_BITS >= ROW_BITS) begin : g_crow_bits_wide
+    $error("CROW_BITS %0d must be below ROW_BITS %0d", CROW_BITS, ROW_BITS);
   end
 
   if ((1 << (KNOT_ROW_BITS - 1)) <= KNOT_SLOTS) begin : g_knot_row_bits_short

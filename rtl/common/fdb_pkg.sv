@@ -46,13 +46,15 @@ package fdb_pkg;
   // ==========================================================================
   // Running rows, releases and knot rows wrap, and two of them are compared
   // only through their difference at this width. No distance exceeds two
-  // frames of MAX_HEIGHT rows plus the texture ring (ROW_SPAN), or the knot
-  // rows that a mesh unit holds (KNOT_SLOTS), and the top level checks both
-  // literals against these bounds. Testbenches read the literals from this
-  // file.
+  // frames of MAX_HEIGHT rows plus the texture ring (ROW_SPAN), half of that
+  // in CbCr rows (CROW_SPAN), or the knot rows that a mesh unit holds
+  // (KNOT_SLOTS), and the top level checks the literals against these
+  // bounds. Testbenches read the literals from this file.
   localparam int ROW_BITS       = 14;
+  localparam int CROW_BITS      = 13;
   localparam int KNOT_ROW_BITS  = 3;
   localparam int ROW_SPAN       = 2 * MAX_HEIGHT + TEX_ROWS;
+  localparam int CROW_SPAN      = (ROW_SPAN + 1) / 2;
   localparam int KNOT_SLOTS     = 3;
   localparam int DBAND_SLOT_BITS = $clog2(DBAND_ROWS);
   localparam int TEX_SLOT_BITS  = $clog2(TEX_ROWS);

@@ -34,9 +34,9 @@ module fdb_rd
     output logic    [              1:0]                    o_tex_wvalid,
     output tex_wr_t [              1:0]                    o_tex_wr,
     output logic    [              1:0][     ROW_BITS-1:0] o_tex_rows,
-    output logic    [              1:0][     ROW_BITS-1:0] o_tex_crows,
+    output logic    [              1:0][    CROW_BITS-1:0] o_tex_crows,
     input  logic    [              1:0][     ROW_BITS-1:0] i_tex_lfree,
-    input  logic    [              1:0][     ROW_BITS-1:0] i_tex_cfree,
+    input  logic    [              1:0][    CROW_BITS-1:0] i_tex_cfree,
     // Knot rows, per eye, into space reserved by the mesh unit
     output logic    [              1:0]                    o_mesh_valid,
     output logic    [              1:0][AXI_DATA_BITS-1:0] o_mesh_data,
@@ -87,7 +87,7 @@ module fdb_rd
     localparam int REF = MESH ? 0 : k / 3;
     localparam int KIND = k % 3;
     localparam int PLANE = MESH ? int'(PLANE_E0_M) + EYE : k;
-    localparam int RUN_BITS = MESH ? KNOT_ROW_BITS : ROW_BITS;
+    localparam int RUN_BITS = MESH ? KNOT_ROW_BITS : (KIND == KIND_CHROMA) ? CROW_BITS : ROW_BITS;
 
     logic [RUN_BITS-1:0] free_limit;
 
@@ -469,13 +469,13 @@ module fdb_rd
   // ==========================================================================
   // Texture writes and row counts
   // ==========================================================================
-  logic    [           1:0]               tex_valid_r;
-  tex_wr_t [           1:0]               tex_wr_r;
-  logic    [           1:0]               row_done_r;
-  logic    [           1:0]               crow_done_r;
-  logic    [           1:0][ROW_BITS-1:0] rows_r;
-  logic    [           1:0][ROW_BITS-1:0] crows_r;
-  logic    [TWORD_BITS-1:0]               tex_beat;
+  logic    [           1:0]                tex_valid_r;
+  tex_wr_t [           1:0]                tex_wr_r;
+  logic    [           1:0]                row_done_r;
+  logic    [           1:0]                crow_done_r;
+  logic    [           1:0][ ROW_BITS-1:0] rows_r;
+  logic    [           1:0][CROW_BITS-1:0] crows_r;
+  logic    [TWORD_BITS-1:0]                tex_beat;
 
   always_comb begin
     for (int i = 0; i < WORD_PIX; i++) begin
@@ -499,7 +499,7 @@ module fdb_rd
         crow_done_r[r] <= out_valid_r && out_row_last_r && (int'(out_ref) == r) &&
                           (int'(out_kind) == KIND_CHROMA);
         rows_r[r] <= rows_r[r] + ROW_BITS'(row_done_r[r]);
-        crows_r[r] <= crows_r[r] + ROW_BITS'(crow_done_r[r]);
+        crows_r[r] <= crows_r[r] + CROW_BITS'(crow_done_r[r]);
       end
     end
   end

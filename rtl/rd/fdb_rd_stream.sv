@@ -9,7 +9,8 @@ module fdb_rd_stream
     localparam int BURST_IDX_BITS = $clog2(BURST_BEATS),
     localparam int BLOCK_BITS     = WORD_IDX_BITS - BURST_IDX_BITS,
     localparam bit MESH           = (PLANE == int'(PLANE_E0_M)) || (PLANE == int'(PLANE_E1_M)),
-    localparam int RUN_BITS       = MESH ? KNOT_ROW_BITS : ROW_BITS
+    localparam bit CHROMA         = (PLANE == int'(PLANE_R0_C)) || (PLANE == int'(PLANE_R1_C)),
+    localparam int RUN_BITS       = MESH ? KNOT_ROW_BITS : CHROMA ? CROW_BITS : ROW_BITS
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,

@@ -34,11 +34,11 @@ module fdb_rev
     output logic o_mesh_drop,
     output logic o_mesh_drop_bank,
 
-    output tex_req_t                 o_tex_req,
-    input  tex_rsp_t                 i_tex_rsp,
-    output tex_need_t                o_tex_need,
-    input  logic      [ROW_BITS-1:0] i_tex_rows,
-    input  logic      [ROW_BITS-1:0] i_tex_crows
+    output tex_req_t                  o_tex_req,
+    input  tex_rsp_t                  i_tex_rsp,
+    output tex_need_t                 o_tex_need,
+    input  logic      [ ROW_BITS-1:0] i_tex_rows,
+    input  logic      [CROW_BITS-1:0] i_tex_crows
 );
 
   localparam int TEX_LAT = REV_ADDR_LAT + TBAND_LAT + REV_INTERP_LAT;

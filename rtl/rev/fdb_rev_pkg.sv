@@ -56,8 +56,8 @@ package fdb_rev_pkg;
 
   // Oldest running luma and CbCr rows that a reader still needs
   typedef struct packed {
-    logic [ROW_BITS-1:0] lrow;
-    logic [ROW_BITS-1:0] crow;
+    logic [ROW_BITS-1:0]  lrow;
+    logic [CROW_BITS-1:0] crow;
   } tex_need_t;
 
   // ==========================================================================

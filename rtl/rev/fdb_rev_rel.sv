@@ -27,7 +27,7 @@ module fdb_rev_rel
     output logic [ TEX_SLOT_BITS-1:0] o_lslot,
     output logic [TEX_CSLOT_BITS-1:0] o_cslot,
     output logic [      ROW_BITS-1:0] o_base,
-    output logic [      ROW_BITS-1:0] o_cbase,
+    output logic [     CROW_BITS-1:0] o_cbase,
     output logic                      o_retired,
 
     output logic      [ROW_BITS-1:0] o_zr_release,
@@ -222,17 +222,17 @@ module fdb_rev_rel
   // ==========================================================================
   // The bases step by the frame's height in the same cycle as the relative
   // values return to zero, so the outputs hold their value across the step.
-  logic [ROW_BITS-1:0] base_r;
-  logic [ROW_BITS-1:0] cbase_r;
-  logic [ROW_BITS-1:0] base_next_r;
-  logic [ROW_BITS-1:0] cbase_next_r;
-  logic [ROW_BITS-1:0] zrelease_r;
-  logic [ROW_BITS-1:0] lneed_r;
-  logic [ROW_BITS-1:0] cneed_r;
+  logic [ ROW_BITS-1:0] base_r;
+  logic [CROW_BITS-1:0] cbase_r;
+  logic [ ROW_BITS-1:0] base_next_r;
+  logic [CROW_BITS-1:0] cbase_next_r;
+  logic [ ROW_BITS-1:0] zrelease_r;
+  logic [ ROW_BITS-1:0] lneed_r;
+  logic [CROW_BITS-1:0] cneed_r;
 
   always_ff @(posedge i_clk) begin
     base_next_r  <= base_r + ROW_BITS'(height_r);
-    cbase_next_r <= cbase_r + ROW_BITS'(height_r >> 1);
+    cbase_next_r <= cbase_r + CROW_BITS'(height_r >> 1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -249,7 +249,7 @@ module fdb_rev_rel
       end
       zrelease_r <= base_r + ROW_BITS'(zrel_r);
       lneed_r    <= base_r + ROW_BITS'(lrel_r);
-      cneed_r    <= cbase_r + ROW_BITS'(crel_r);
+      cneed_r    <= cbase_r + CROW_BITS'(crel_r);
     end
   end
 
@@ -309,8 +309,17 @@ module fdb_rev_rel
   a_base_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire |-> (base_next_r == base_r + ROW_BITS'(height_r))
-               && (cbase_next_r == cbase_r + ROW_BITS'(height_r >> 1)))
+               && (cbase_next_r == cbase_r + CROW_BITS'(height_r >> 1)))
   else $error("next frame bases not ready at the frame end");
+
+  // Frames have an even height, so a CbCr base and need are the luma ones
+  // halved, modulo their own width.
+  a_cbase_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cbase_r == base_r[CROW_BITS:1])
+  else $error("CbCr base %0d is not half the luma base %0d", cbase_r, base_r);
+  a_cneed_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cneed_r == lneed_r[CROW_BITS:1])
+  else $error("CbCr need %0d is not half the luma need %0d", cneed_r, lneed_r);
 `endif
 
 endmodule

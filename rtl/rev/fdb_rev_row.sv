@@ -17,12 +17,12 @@ module fdb_rev_row
     output logic   o_seed_ready,
     input  mitem_t i_seed,
 
-    input  logic      [ROW_BITS-1:0] i_zr_rows,
-    input  logic      [DIM_BITS-1:0] i_zr_cols,
-    output logic      [ROW_BITS-1:0] o_zr_release,
-    input  logic      [ROW_BITS-1:0] i_tex_rows,
-    input  logic      [ROW_BITS-1:0] i_tex_crows,
-    output tex_need_t                o_tex_need,
+    input  logic      [ ROW_BITS-1:0] i_zr_rows,
+    input  logic      [ DIM_BITS-1:0] i_zr_cols,
+    output logic      [ ROW_BITS-1:0] o_zr_release,
+    input  logic      [ ROW_BITS-1:0] i_tex_rows,
+    input  logic      [CROW_BITS-1:0] i_tex_crows,
+    output tex_need_t                 o_tex_need,
 
     input logic i_pop,
     input logic i_row_done,
@@ -111,7 +111,7 @@ module fdb_rev_row
   logic [ TEX_SLOT_BITS-1:0] ptr_lslot;
   logic [TEX_CSLOT_BITS-1:0] ptr_cslot;
   logic [      ROW_BITS-1:0] base;
-  logic [      ROW_BITS-1:0] cbase;
+  logic [     CROW_BITS-1:0] cbase;
   logic                      retired;
 
   fdb_rev_rel u_rel (
@@ -167,18 +167,18 @@ module fdb_rev_row
     return DIM_BITS'(diff[ROW_BITS-2:0]);
   endfunction
 
-  logic [ROW_BITS-1:0] zr_rows_r;
-  logic [DIM_BITS-1:0] zr_cols_r;
-  logic [DIM_BITS-1:0] zcols_r;
-  logic [ROW_BITS-1:0] tex_rows_r;
-  logic [ROW_BITS-1:0] tex_crows_r;
-  logic [DIM_BITS-1:0] zavail_r;
-  logic                zbehind_r;
-  logic [DIM_BITS-1:0] lavail_r;
-  logic [DIM_BITS-1:0] cavail_r;
-  logic [ROW_BITS-1:0] zdiff;
-  logic [ROW_BITS-1:0] ldiff;
-  logic [ROW_BITS-1:0] cdiff;
+  logic [ ROW_BITS-1:0] zr_rows_r;
+  logic [ DIM_BITS-1:0] zr_cols_r;
+  logic [ DIM_BITS-1:0] zcols_r;
+  logic [ ROW_BITS-1:0] tex_rows_r;
+  logic [CROW_BITS-1:0] tex_crows_r;
+  logic [ DIM_BITS-1:0] zavail_r;
+  logic                 zbehind_r;
+  logic [ DIM_BITS-1:0] lavail_r;
+  logic [ DIM_BITS-1:0] cavail_r;
+  logic [ ROW_BITS-1:0] zdiff;
+  logic [ ROW_BITS-1:0] ldiff;
+  logic [CROW_BITS-1:0] cdiff;
 
   fdb_add #(
       .WIDTH(ROW_BITS)
@@ -199,7 +199,7 @@ module fdb_rev_row
   );
 
   fdb_add #(
-      .WIDTH(ROW_BITS)
+      .WIDTH(CROW_BITS)
   ) u_add_cdiff (
       .i_a  (tex_crows_r),
       .i_b  (~cbase),
@@ -229,7 +229,7 @@ module fdb_rev_row
       zavail_r    <= avail(zdiff);
       zbehind_r   <= zdiff[ROW_BITS-1];
       lavail_r    <= avail(ldiff);
-      cavail_r    <= avail(cdiff);
+      cavail_r    <= avail(ROW_BITS'($signed(cdiff)));
     end
   end
 

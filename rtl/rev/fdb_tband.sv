@@ -9,18 +9,18 @@ module fdb_tband
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                   i_tex_wvalid,
-    input  tex_wr_t                i_tex_wr,
-    input  logic    [ROW_BITS-1:0] i_tex_rows,
-    input  logic    [ROW_BITS-1:0] i_tex_crows,
-    output logic    [ROW_BITS-1:0] o_lfree,
-    output logic    [ROW_BITS-1:0] o_cfree,
+    input  logic                    i_tex_wvalid,
+    input  tex_wr_t                 i_tex_wr,
+    input  logic    [ ROW_BITS-1:0] i_tex_rows,
+    input  logic    [CROW_BITS-1:0] i_tex_crows,
+    output logic    [ ROW_BITS-1:0] o_lfree,
+    output logic    [CROW_BITS-1:0] o_cfree,
 
-    output logic      [ROW_BITS-1:0] o_rows,
-    output logic      [ROW_BITS-1:0] o_crows,
-    input  tex_req_t  [         1:0] i_req,
-    output tex_rsp_t  [         1:0] o_rsp,
-    input  tex_need_t [         1:0] i_need
+    output logic      [ ROW_BITS-1:0] o_rows,
+    output logic      [CROW_BITS-1:0] o_crows,
+    input  tex_req_t  [          1:0] i_req,
+    output tex_rsp_t  [          1:0] o_rsp,
+    input  tex_need_t [          1:0] i_need
 );
 
   localparam int LDEPTH = (TEX_ROWS / 2) << TEX_HALF_BITS;
@@ -60,10 +60,10 @@ module fdb_tband
   // ==========================================================================
   // The counts pass two registers so that a row is announced only after its
   // last word, which itself waits one register, has reached the RAM.
-  logic [ROW_BITS-1:0] rows_r;
-  logic [ROW_BITS-1:0] crows_r;
-  logic [ROW_BITS-1:0] rows_out_r;
-  logic [ROW_BITS-1:0] crows_out_r;
+  logic [ ROW_BITS-1:0] rows_r;
+  logic [CROW_BITS-1:0] crows_r;
+  logic [ ROW_BITS-1:0] rows_out_r;
+  logic [CROW_BITS-1:0] crows_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,12 +150,12 @@ module fdb_tband
   // ==========================================================================
   // Slot release
   // ==========================================================================
-  logic [ROW_BITS-1:0] lneed_min_r;
-  logic [ROW_BITS-1:0] cneed_min_r;
-  logic [ROW_BITS-1:0] lfree_r;
-  logic [ROW_BITS-1:0] cfree_r;
-  logic [ROW_BITS-1:0] ldiff;
-  logic [ROW_BITS-1:0] cdiff;
+  logic [ ROW_BITS-1:0] lneed_min_r;
+  logic [CROW_BITS-1:0] cneed_min_r;
+  logic [ ROW_BITS-1:0] lfree_r;
+  logic [CROW_BITS-1:0] cfree_r;
+  logic [ ROW_BITS-1:0] ldiff;
+  logic [CROW_BITS-1:0] cdiff;
 
   // Running row numbers wrap, so the older of two is found by the sign of
   // their difference.
@@ -167,12 +167,12 @@ module fdb_tband
       lneed_min_r <= '0;
       cneed_min_r <= '0;
       lfree_r     <= ROW_BITS'(TEX_ROWS);
-      cfree_r     <= ROW_BITS'(TEX_CROWS);
+      cfree_r     <= CROW_BITS'(TEX_CROWS);
     end else begin
       lneed_min_r <= ldiff[ROW_BITS-1] ? i_need[0].lrow : i_need[1].lrow;
-      cneed_min_r <= cdiff[ROW_BITS-1] ? i_need[0].crow : i_need[1].crow;
+      cneed_min_r <= cdiff[CROW_BITS-1] ? i_need[0].crow : i_need[1].crow;
       lfree_r     <= lneed_min_r + ROW_BITS'(TEX_ROWS);
-      cfree_r     <= cneed_min_r + ROW_BITS'(TEX_CROWS);
+      cfree_r     <= cneed_min_r + CROW_BITS'(TEX_CROWS);
     end
   end
 
@@ -285,8 +285,8 @@ module fdb_tband
   else $error("CbCr free limit moved backward");
 
   // The two readers are at most two frames apart.
-  logic signed [ROW_BITS-1:0] ldistance;
-  logic signed [ROW_BITS-1:0] cdistance;
+  logic signed [ ROW_BITS-1:0] ldistance;
+  logic signed [CROW_BITS-1:0] cdistance;
 
   assign ldistance = ldiff;
   assign cdistance = cdiff;
