@@ -65,7 +65,7 @@ module fdb_rd_fv
   logic    [              1:0]                    mesh_valid;
   logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
   logic    [              1:0][     ROW_BITS-1:0] tex_lfree;
-  logic    [              1:0][     ROW_BITS-1:0] tex_cfree;
+  logic    [              1:0][    CROW_BITS-1:0] tex_cfree;
   logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
 
   // Free limits a whole ring ahead of each stream's next row, so that no
@@ -78,7 +78,7 @@ module fdb_rd_fv
 `else
   for (genvar r = 0; r < 2; r++) begin : g_free
     assign tex_lfree[r] = u_dut.g_stream[3*r].u_stream.run_row_r + ROW_BITS'(TEX_ROWS);
-    assign tex_cfree[r] = u_dut.g_stream[3*r+1].u_stream.run_row_r + ROW_BITS'(TEX_CROWS);
+    assign tex_cfree[r] = u_dut.g_stream[3*r+1].u_stream.run_row_r + CROW_BITS'(TEX_CROWS);
     assign mesh_free[r] = u_dut.g_stream[6+r].u_stream.run_row_r + KNOT_ROW_BITS'(KNOT_SLOTS);
   end
 `endif

@@ -26,6 +26,7 @@ module fdb_rev_rel_fv
 );
 
   typedef logic [ROW_BITS-1:0] row_t;
+  typedef logic [CROW_BITS-1:0] crow_t;
   typedef logic [DIM_BITS-1:0] dim_t;
 
   // Luma release for a ring release lo, max(0, lo - BAND - 1)
@@ -44,7 +45,7 @@ module fdb_rev_rel_fv
   logic      [ TEX_SLOT_BITS-1:0] lslot;
   logic      [TEX_CSLOT_BITS-1:0] cslot;
   row_t                           base;
-  row_t                           cbase;
+  crow_t                          cbase;
   logic                           retired;
   row_t                           release_row;
   tex_need_t                      need;
@@ -81,13 +82,13 @@ module fdb_rev_rel_fv
   // ==========================================================================
   // Running row of the frame's row 0 in the ring and the luma and CbCr
   // bands, headers taken and output rows whose reads have all issued.
-  logic running_r;
-  logic ptr_ended_r;
-  dim_t height_r;
-  dim_t out_height_r;
-  dim_t done_r;
-  row_t base_r;
-  row_t cbase_r;
+  logic  running_r;
+  logic  ptr_ended_r;
+  dim_t  height_r;
+  dim_t  out_height_r;
+  dim_t  done_r;
+  row_t  base_r;
+  crow_t cbase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,7 +112,7 @@ module fdb_rev_rel_fv
         running_r   <= 1'b0;
         ptr_ended_r <= 1'b0;
         base_r    <= base_r + row_t'(height_r);
-        cbase_r   <= cbase_r + row_t'(height_r >> 1);
+        cbase_r   <= cbase_r + crow_t'(height_r >> 1);
       end else begin
         if (i_header) begin
           headers_r <= headers_r + 1'b1;
@@ -155,16 +156,16 @@ module fdb_rev_rel_fv
   // ==========================================================================
   // Release checks
   // ==========================================================================
-  row_t release_r;
-  row_t luma_r;
-  row_t chroma_r;
-  logic ran_r;
-  row_t zfrom;
-  row_t lfrom;
-  row_t cfrom;
-  row_t zback;
-  row_t lback;
-  row_t cback;
+  row_t  release_r;
+  row_t  luma_r;
+  crow_t chroma_r;
+  logic  ran_r;
+  row_t  zfrom;
+  row_t  lfrom;
+  crow_t cfrom;
+  row_t  zback;
+  row_t  lback;
+  crow_t cback;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,11 +191,13 @@ module fdb_rev_rel_fv
   logic end_all;
   logic moved_forward;
   logic watched_held;
+  logic chroma_half;
 
-  assign in_frame = zfrom <= row_t'(height_r) && lfrom <= row_t'(height_r) && cfrom <= row_t'(height_r >> 1);
+  assign in_frame = zfrom <= row_t'(height_r) && lfrom <= row_t'(height_r) && cfrom <= crow_t'(height_r >> 1);
   assign idle_held = running_r || (zfrom == '0 && lfrom == '0 && cfrom == '0);
   assign end_all = !retired || done_r == out_height_r;
-  assign moved_forward = !ran_r || (!zback[ROW_BITS-1] && !lback[ROW_BITS-1] && !cback[ROW_BITS-1]);
+  assign moved_forward = !ran_r || (!zback[ROW_BITS-1] && !lback[ROW_BITS-1] && !cback[CROW_BITS-1]);
+  assign chroma_half = need.crow == need.lrow[CROW_BITS:1];
   assign watched_held  = !reading || ((release_row - base_r) <= row_t'(tag_lo_r)
                                       && (need.lrow - base_r) <= (tag_luma - base_r));
 
@@ -208,14 +211,14 @@ module fdb_rev_rel_fv
   );
 
   // Release outputs, one register after the bases and relative values
-  row_t zsum_r;
-  row_t lsum_r;
-  row_t csum_r;
+  row_t  zsum_r;
+  row_t  lsum_r;
+  crow_t csum_r;
 
   always_ff @(posedge i_clk) begin
     zsum_r <= i_rst_n ? u_dut.base_r + row_t'(u_dut.zrel_r) : '0;
     lsum_r <= i_rst_n ? u_dut.base_r + row_t'(u_dut.lrel_r) : '0;
-    csum_r <= i_rst_n ? u_dut.cbase_r + row_t'(u_dut.crel_r) : '0;
+    csum_r <= i_rst_n ? u_dut.cbase_r + crow_t'(u_dut.crel_r) : '0;
   end
 
   // Row unit: a frame starts only once the previous one has retired, with an
@@ -265,7 +268,7 @@ module fdb_rev_rel_fv
                  && (!ptr_ended_r || headers_r == out_height_r)
                  && (!running_r || ptr_ended_r || done_r < out_height_r)
                  && (!ptr_ended_r || (u_dut.base_next_r == base_r + row_t'(height_r)
-                                      && u_dut.cbase_next_r == cbase_r + row_t'(height_r >> 1)))));
+                                      && u_dut.cbase_next_r == cbase_r + crow_t'(height_r >> 1)))));
   l_pointer :
   assert property (@(posedge i_clk)
     !i_rst_n || ((ptr_ended_r || !u_dut.ended_r) && (ptr_ended_r == (u_dut.ptgt_r == height_r && running_r))
@@ -296,6 +299,10 @@ module fdb_rev_rel_fv
         && (!u_dut.qvalid_r[0] || u_dut.qrow_r[0] > watch_r || dim_t'(u_dut.qlo_r[0]) <= tag_lo_r)
         && (!u_dut.qvalid_r[1] || u_dut.qrow_r[1] > watch_r || dim_t'(u_dut.qlo_r[1]) <= tag_lo_r)));
 
+  // Frame bases are even, so the CbCr base is the luma base halved.
+  l_base_half :
+  assert property (@(posedge i_clk) !i_rst_n || (!base_r[0] && cbase_r == base_r[CROW_BITS:1]));
+
   // The watched row lies in its frame, so its offset from the frame base
   // also fits a running row number.
   l_tag_range :
@@ -311,6 +318,8 @@ module fdb_rev_rel_fv
   assert property (@(posedge i_clk) !i_rst_n || end_all);
   p_watched_held :
   assert property (@(posedge i_clk) !i_rst_n || watched_held);
+  p_chroma_half :
+  assert property (@(posedge i_clk) !i_rst_n || chroma_half);
 `else
   p_moved_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) moved_forward)
@@ -338,6 +347,9 @@ module fdb_rev_rel_fv
         ),
         watch_r
     );
+  p_chroma_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chroma_half)
+  else $error("rev_rel: CbCr need %0d is not half the luma need %0d", $sampled(need.crow), $sampled(need.lrow));
 `endif
 
 endmodule

@@ -9,12 +9,12 @@ module fdb_tband_fv
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                     i_tex_wvalid,
-    input tex_wr_t                  i_tex_wr,
-    input tex_req_t  [         1:0] i_req,
-    input tex_need_t [         1:0] i_need,
-    input logic      [ROW_BITS-1:0] i_tex_rows,
-    input logic      [ROW_BITS-1:0] i_tex_crows,
+    input logic                      i_tex_wvalid,
+    input tex_wr_t                   i_tex_wr,
+    input tex_req_t  [          1:0] i_req,
+    input tex_need_t [          1:0] i_need,
+    input logic      [ ROW_BITS-1:0] i_tex_rows,
+    input logic      [CROW_BITS-1:0] i_tex_crows,
 
     // Watched luma and CbCr words, taken in reset
     input logic [ TEX_SLOT_BITS-1:0] i_lslot,
@@ -39,9 +39,9 @@ module fdb_tband_fv
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ROW_BITS-1:0] lfree;
-  logic [ROW_BITS-1:0] cfree;
+  logic [CROW_BITS-1:0] cfree;
   logic [ROW_BITS-1:0] rows;
-  logic [ROW_BITS-1:0] crows;
+  logic [CROW_BITS-1:0] crows;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_tband u_dut (

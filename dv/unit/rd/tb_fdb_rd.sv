@@ -85,9 +85,9 @@ module tb_fdb_rd;
   logic    [              1:0]                    tex_wvalid;
   tex_wr_t [              1:0]                    tex_wr;
   logic    [              1:0][     ROW_BITS-1:0] tex_rows;
-  logic    [              1:0][     ROW_BITS-1:0] tex_crows;
+  logic    [              1:0][    CROW_BITS-1:0] tex_crows;
   logic    [              1:0][     ROW_BITS-1:0] tex_lfree;
-  logic    [              1:0][     ROW_BITS-1:0] tex_cfree;
+  logic    [              1:0][    CROW_BITS-1:0] tex_cfree;
   logic    [              1:0]                    mesh_valid;
   logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
   logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
@@ -518,6 +518,10 @@ module tb_fdb_rd;
     return (kind == 0) ? longint'(tex_rows[r]) : longint'(tex_crows[r]);
   endfunction
 
+  function automatic int run_bits(int kind);
+    return (kind == 0) ? ROW_BITS : CROW_BITS;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int r = 0; r < 2; r++) begin
@@ -530,7 +534,7 @@ module tb_fdb_rd;
           tex_freed[r][kind]  = 0;
         end
         tex_lfree[r]  <= ROW_BITS'(TEX_ROWS);
-        tex_cfree[r]  <= ROW_BITS'(TEX_CROWS);
+        tex_cfree[r]  <= CROW_BITS'(TEX_CROWS);
         tex_llimit[r] <= longint'(TEX_ROWS);
         tex_climit[r] <= longint'(TEX_CROWS);
       end
@@ -541,7 +545,7 @@ module tb_fdb_rd;
         // Row counts
         for (int kind = 0; kind < 2; kind++) begin
           done_before[kind] = tex_expect[r][kind];
-          check(done_rows(r, kind) == tex_expect[r][kind] % (longint'(1) << ROW_BITS), $sformatf(
+          check(done_rows(r, kind) == tex_expect[r][kind] % (longint'(1) << run_bits(kind)), $sformatf(
                 "ref %0d %s rows %0d, expected %0d",
                 r,
                 (kind != 0) ? "CbCr" : "luma",
@@ -619,7 +623,7 @@ module tb_fdb_rd;
           end
         end
         tex_lfree[r]  <= ROW_BITS'(tex_freed[r][0] + TEX_ROWS);
-        tex_cfree[r]  <= ROW_BITS'(tex_freed[r][1] + TEX_CROWS);
+        tex_cfree[r]  <= CROW_BITS'(tex_freed[r][1] + TEX_CROWS);
         tex_llimit[r] <= tex_freed[r][0] + longint'(TEX_ROWS);
         tex_climit[r] <= tex_freed[r][1] + longint'(TEX_CROWS);
       end

@@ -40,16 +40,19 @@ constexpr int clog2(int n) { return n <= 1 ? 0 : 1 + clog2((n + 1) / 2); }
 constexpr int X_BITS     = clog2(MAX_WIDTH);
 constexpr int ZSLOT_BITS = clog2(ZROWS);
 
-// Running rows wrap at ROW_BITS, which the makefile reads from the package
-#ifndef ROW_BITS
-#error "ROW_BITS is not defined"
+// Running luma rows wrap at ROW_BITS and CbCr rows at CROW_BITS, which the
+// makefile reads from the package
+#if !defined(ROW_BITS) || !defined(CROW_BITS)
+#error "ROW_BITS or CROW_BITS is not defined"
 #endif
-constexpr uint64_t ROW_MASK = (uint64_t(1) << ROW_BITS) - 1;
+constexpr uint64_t ROW_MASK  = (uint64_t(1) << ROW_BITS) - 1;
+constexpr uint64_t CROW_MASK = (uint64_t(1) << CROW_BITS) - 1;
 
-// The running row nearest to near whose low ROW_BITS bits are value
-static long unwrap_row(uint64_t value, long near) {
-  int64_t step = int64_t((value - uint64_t(near)) & ROW_MASK);
-  if (step >= (int64_t(1) << (ROW_BITS - 1))) step -= int64_t(1) << ROW_BITS;
+// The running row nearest to near whose low bits are value
+static long unwrap_row(uint64_t value, long near, int bits = ROW_BITS) {
+  uint64_t mask = (uint64_t(1) << bits) - 1;
+  int64_t step = int64_t((value - uint64_t(near)) & mask);
+  if (step >= (int64_t(1) << (bits - 1))) step -= int64_t(1) << bits;
   return near + step;
 }
 
@@ -537,7 +540,7 @@ class Bench {
     return unwrap_row(field(top_->o_lneed, e, ROW_BITS), long(last_lneed_[e]));
   }
   long cneed(int e) const {
-    return unwrap_row(field(top_->o_cneed, e, ROW_BITS), long(last_cneed_[e]));
+    return unwrap_row(field(top_->o_cneed, e, CROW_BITS), long(last_cneed_[e]), CROW_BITS);
   }
 
   void start_run() {
@@ -690,7 +693,7 @@ class Bench {
     }
     if (!busy_) {
       bool lok = lrow_next_ < lrows_total_ && unwrap_row(top_->o_lfree, lrow_next_) > lrow_next_;
-      bool cok = crow_next_ < crows_total_ && unwrap_row(top_->o_cfree, crow_next_) > crow_next_;
+      bool cok = crow_next_ < crows_total_ && unwrap_row(top_->o_cfree, crow_next_, CROW_BITS) > crow_next_;
       if (!lok && !cok) return;
       busy_chroma_ = cok && (!lok || chance(0.5));
       busy_row_    = busy_chroma_ ? crow_next_ : lrow_next_;
@@ -722,7 +725,7 @@ class Bench {
     if (++busy_word_ == words) {
       busy_ = false;
       if (busy_chroma_) {
-        top_->i_tex_crows = uint32_t(++crow_next_ & ROW_MASK);
+        top_->i_tex_crows = uint32_t(++crow_next_ & CROW_MASK);
       } else {
         top_->i_tex_rows = uint32_t(++lrow_next_ & ROW_MASK);
       }

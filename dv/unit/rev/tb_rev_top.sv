@@ -21,9 +21,9 @@ module tb_rev_top
     input  logic [WORD_IDX_BITS-1:0] i_tex_word,
     input  logic [   TWORD_BITS-1:0] i_tex_data,
     input  logic [     ROW_BITS-1:0] i_tex_rows,
-    input  logic [     ROW_BITS-1:0] i_tex_crows,
+    input  logic [    CROW_BITS-1:0] i_tex_crows,
     output logic [     ROW_BITS-1:0] o_lfree,
-    output logic [     ROW_BITS-1:0] o_cfree,
+    output logic [    CROW_BITS-1:0] o_cfree,
 
     input  logic [1:0]                i_item_valid,
     output logic [1:0]                o_item_ready,
@@ -44,7 +44,7 @@ module tb_rev_top
     input  logic [1:0][  DIM_BITS-1:0] i_zr_cols,
     output logic [1:0][  ROW_BITS-1:0] o_zr_release,
     output logic [1:0][  ROW_BITS-1:0] o_lneed,
-    output logic [1:0][  ROW_BITS-1:0] o_cneed,
+    output logic [1:0][ CROW_BITS-1:0] o_cneed,
 
     output logic [1:0]                  o_pix_valid,
     input  logic [1:0]                  i_pix_ready,
@@ -114,13 +114,13 @@ module tb_rev_top
   // ==========================================================================
   // Texture band and the readers of one reference
   // ==========================================================================
-  tex_wr_t                  tex_wr;
-  tex_req_t  [         1:0] req;
-  tex_rsp_t  [         1:0] rsp;
-  tex_need_t [         1:0] need;
-  logic      [ROW_BITS-1:0] rows;
-  logic      [ROW_BITS-1:0] crows;
-  epix_t     [         1:0] pix;
+  tex_wr_t                   tex_wr;
+  tex_req_t  [          1:0] req;
+  tex_rsp_t  [          1:0] rsp;
+  tex_need_t [          1:0] need;
+  logic      [ ROW_BITS-1:0] rows;
+  logic      [CROW_BITS-1:0] crows;
+  epix_t     [          1:0] pix;
 
   always_comb begin
     tex_wr        = '0;
