@@ -602,15 +602,17 @@ eye, and the pace event reports it.
 
 The rings are addressed by running numbers, which count the rows that have
 passed through a ring since reset and continue across frames. Running luma
-rows, CbCr rows, filtered depth rows, band rows, the releases and texture
-needs of the reverse warpers, the frame bases and the free limits are
-ROW_BITS (14) bits wide. Running knot rows and the knot free limit of a mesh
-unit are KNOT_ROW_BITS (3) bits wide. Both widths are plain literals in
-``fdb_pkg``, and ``fdb_top`` refuses to elaborate if either is too narrow for
-the bounds below. Frame-relative numbers are not running numbers: the ISP row
-counts and the rows of a frame (y_lo, y_hi, lo_eff, y_top and the relative
-releases) are compared by magnitude within their frame, and frame sequence
-numbers, the ISP's among them, through their 16-bit difference.
+rows, filtered depth rows, band rows, the ring releases and luma needs of the
+reverse warpers, the luma frame bases and the luma free limits are ROW_BITS
+(14) bits wide. Running CbCr rows, the CbCr needs and frame bases, and the
+CbCr free limits are CROW_BITS (13) bits wide. Running knot rows and the knot
+free limit of a mesh unit are KNOT_ROW_BITS (3) bits wide. The three widths
+are plain literals in ``fdb_pkg``, and ``fdb_top`` refuses to elaborate if
+one is too narrow for the bounds below or CROW_BITS is not below ROW_BITS.
+Frame-relative numbers are not running numbers: the ISP row counts and the
+rows of a frame (y_lo, y_hi, lo_eff, y_top and the relative releases) are
+compared by magnitude within their frame, and frame sequence numbers, the
+ISP's among them, through their 16-bit difference.
 
 No unit compares two running numbers by magnitude. It takes their difference
 at the width of the numbers and tests its sign or its range, which gives the
@@ -640,11 +642,18 @@ waits for the ISP at the first row of the first frame. Their needs are then
 2 · MAX_HEIGHT rows apart, which 13 bits read as the opposite order, so the
 texture band would free rows that the waiting eye still needs.
 
+A CbCr number advances half as fast as a luma number, so its distances are at
+most CROW_SPAN = ⌈ROW_SPAN / 2⌉ (2,112 CbCr rows at the default build), and
+CROW_BITS (13) satisfies 2^(CROW_BITS − 1) > CROW_SPAN. Frame heights are
+even, so a CbCr frame base or need is bits CROW_BITS to 1 of the luma one, and
+the CbCr numbers wrap at the same frame boundary as the luma numbers.
+
 The bank rule assumes that the write engine completes a frame only after the
 forward path has finished it. A frame whose output rows are all unlit needs
 no reference row, so the write engine can complete it while the read engine
 and the forward warpers still wait for the ISP (known issues). Running
-numbers up to 2^13 − 1 rows apart still compare correctly, which covers three
+numbers up to 2^13 − 1 rows (2^12 − 1 CbCr rows) apart still compare
+correctly, which covers three
 frames and the ring, and the range assertions below stop a simulation that
 goes further than the bound.
 
@@ -705,6 +714,10 @@ range of its own distances.
      - Source rows finished minus the source row that makes the band row final
      - −MAX_HEIGHT to 3 · BAND
      - ``a_final_distance``
+   * - ``fdb_rev_rel``
+     - CbCr frame base and need minus the luma ones halved
+     - 0
+     - ``a_cbase_half``, ``a_cneed_half``
    * - ``fdb_mesh_load``
      - Knot free limit minus one, minus the knot row being loaded
      - 0 to KNOT_SLOTS − 1

@@ -266,8 +266,9 @@ it. A slow forward warper therefore holds back only the depth plane of its own
 reference, and a mesh is never held back by the ISP.
 
 Running row numbers and free limits are internal and are not seen at any port
-or register. They are 14 bits wide and wrap every 16,384 rows, and running
-knot rows are 3 bits wide and wrap every 8 knot rows. A row lies below its
+or register. Luma numbers are 14 bits wide and wrap every 16,384 rows, CbCr
+numbers are 13 bits wide and wrap every 8,192 CbCr rows, and running knot rows
+are 3 bits wide and wrap every 8 knot rows. A row lies below its
 free limit when their difference at that width is positive (architecture
 document, section 3.9).
 
