@@ -11,7 +11,7 @@ shown with a concrete case worked through the plan step by step. A second
 reading of the revised plan added three cases on frame bookkeeping, and the
 random top-level regression found one on reset. Later changes for timing,
 layout and latency were reviewed the same way, and the cases they raised are
-rows L1 to L8. The mesh output grid was reviewed before its design by a
+rows L1 to L9. The mesh output grid was reviewed before its design by a
 reviewer who had no part in its plan, and its cases are rows M1 to M5.
 Per-strip poses were reviewed the same way before their design, and their
 cases are rows P1 to P4. Of that feature only the depth path is built, so the
@@ -131,8 +131,8 @@ The findings and their resolution are listed below.
    * - L6
      - On 64-pixel frames a frame takes 1.33 × W × H cycles and the eye rows miss 48 row times. A trace of the stage handoffs later showed 2 cycles of turnaround per row after the read engine, not the 21 first estimated, and the read engine's ID retirement in grant order as the limit: 32 IDs cover only 128 beats of four-beat bursts.
      - Medium
-     - The read engine frees each ID at the RLAST beat of its burst and retires bursts from a 64-entry order table, so 64 four-beat bursts can be in its reorder buffer. The frame time is met (1.019 × W × H) and the eye rows still miss 48 row times (known issue).
-     - ``test-top-narrow-throughput``, and ``test-top-narrow-latency`` listed as a known failure
+     - The read engine frees each ID at the RLAST beat of its burst and retires bursts from a 64-entry order table, so 64 four-beat bursts can be in its reorder buffer, and the blenders and hole fillers start on their own eye's blend items instead of the whole table bank. The frame time is met (1.019 × W × H) and the eye rows meet 48 row times at BAND 8 (38.07). At BAND 32 they still miss (60.82 row times, known issue).
+     - ``test-top-narrow-throughput``, ``test-top-narrow-latency8``, ``test-top-random201``, the read engine unit test's reordered sessions (``test-rd``) and its proof (``make formal``), and ``test-top-narrow-latency`` listed as a known failure
    * - L7
      - Random seeds 109 and 201 missed the Y-PSNR margin (by 0.007 and 0.105 dB). The forward target pixel was rounded from the 8-bit position, which is itself rounded, so a source within 1/512 px below a half-pixel boundary landed one pixel over in the fixed-point path only. A wide hole at the frame edge then started one pixel apart in the two paths and copied a different border.
      - Low
@@ -143,6 +143,11 @@ The findings and their resolution are listed below.
      - Medium
      - The reverse warper forms each bank's enable and address in its last stage and registers them once per bank, so each register drives one bank. The texture latency is unchanged.
      - ``make synth-unit UNIT=fdb_tband SYN_BUILD=layout``; assertions ``a_lren``, ``a_cren``, ``a_laddr`` and ``a_caddr`` (``test-rev``); properties ``p_luma_addr`` and ``p_chroma_addr`` (``make formal``)
+   * - L9
+     - Running row numbers were 32 bits and wrapped after about 6.5 hours at 2048 rows and 90 frames per second, and no test came near the wrap, so a comparison that was not modular in the rings, releases or read gating would have failed only in the field.
+     - Medium
+     - Running rows and releases are 14 bits, CbCr rows 13 and knot rows 3, each the width that its largest distance needs (architecture document, section 3.9), and every comparison is a difference at that width with a range assertion on it.
+     - ``test-top-wrap8`` (narrow build, jobs with and without a mesh, reset in mid-frame between two wraps) and ``test-top-wrap-default``; the range assertions in every test
    * - M1
      - Rows were released only after an output row. With the mesh p = (X, Y + 40), output row 0 needs ring row 40, but the post-filter can write only rows 0 to 35 until row 0 is released, so row 0 is never admitted. A centred inset p = (X + 512, Y + 512) blocks the texture band the same way.
      - High
