@@ -111,10 +111,6 @@ verification.
      - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
-   * - The wrap tests do not wrap on the RTL of release 1.1
-     - ROW_BITS is 32 and the running knot rows have no width of their own, so ``test-top-wrap8``, ``test-top-wrap8-mesh`` and ``test-top-wrap-default`` run six frames each without a wrap (verification plan, section 2.4), and no test reaches a comparison of running numbers across a wrap. The tests wrap once ROW_BITS is 14 bits or less, and the knot rows once WRAP_KNOT_PARAM in ``dv/top/wrap.mk`` names their own width of 10 bits or less.
-   * - Run time of the wrap tests
-     - With ROW_BITS at 13 each wrap test runs about 1.5 million cycles, and their harnesses took 487, 485 and 324 s of CPU on a loaded machine (verification plan, section 2.4), against about 2 minutes aimed at per test. At that width the three would add about 22 minutes of CPU, or about 11 minutes on the two cores of a CI run.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
 

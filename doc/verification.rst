@@ -455,6 +455,7 @@ come once per failed burst and name the bank that still holds the burst's
 job. Every session logs its peak number of IDs in flight and of bursts in
 flight, counted from the address handshake to the last beat at the
 destination.
+
 2.4 Wrap of the running numbers
 -------------------------------
 
@@ -463,27 +464,33 @@ of the mesh units carry running numbers that continue across frames, and
 every comparison of them must be modular. A comparison that is not fails only
 after the numbers wrap. The wrap tests (``dv/top/wrap.mk``) therefore repeat
 one small case until each number has passed its wrap. Make reads the widths
-as the plain integer literals of ROW_BITS (rows and releases) and of the
-parameter named in WRAP_KNOT_PARAM (knot rows) in ``rtl/common/fdb_pkg.sv``,
-and a missing or unparsable literal fails the test. The harness takes the
-jobs of the case in turn until the rows of the frames reach twice 2^ROW_BITS
-and the knot rows of the mesh frames twice 2^(knot row width), and adds eight
-frames (256 rows) beyond. It moves each repeat of the case to addresses of its
-own and compares every frame with the model, with the byte maps, position
-checks and Y-PSNR margin of any other test.
+as the plain integer literals of ROW_BITS (luma rows and releases, 14 bits)
+and KNOT_ROW_BITS (knot rows, 3 bits) in ``rtl/common/fdb_pkg.sv``, and a
+missing or unparsable literal fails the test. The harness takes the jobs of
+the case in turn until the rows of the frames reach twice 2^ROW_BITS and the
+knot rows of the mesh frames twice 2^KNOT_ROW_BITS, and adds eight frames
+(256 rows) beyond. The CbCr rows (CROW_BITS, 13 bits) advance half as fast
+and wrap with the luma rows. Each repeat of the case is moved to addresses of
+its own, and every frame is compared with the model, with the byte maps,
+position checks and Y-PSNR margin of any other test.
 
 Where a test resets the block, one wrap and the margin are passed before the
 reset, which comes while eye 0 of the next frame has written some but not all
 of its rows. The plan then starts again from its first job and must pass the
 wrap once more, and the harness fails a run whose frames fall short of a wrap
-in either phase. The ISP delivers one row every 88 cycles,
-which is slower than the block, so it is in mid-frame at the reset. Its
-remaining row pulses come before the first frame start after the reset and
-must be ignored (interface document, section 5). The test fails unless there
-are some. A register access is made in the first cycle after the reset, and
-every frame after it must equal the model's frame for its job.
+in either phase. The ISP delivers one row every 88 cycles, which is slower
+than the block, so it is in mid-frame at the reset. Its remaining row pulses
+come before the first frame start after the reset and must be ignored
+(interface document, section 5), and the test fails unless there are some. A
+register access is made in the first cycle after the reset, and every frame
+after it must equal the model's frame for its job. The counters and
+ERR_FLAGS are compared with the model at the end of the run, so they cover
+the frames after the reset, and the flags of every frame are compared through
+its DONE_INFO entry.
 
-The tests are listed below.
+The tests and their runs are listed below. The CPU times are of ``make
+test-top-wrap8`` and ``make test-top-wrap-default`` on a machine of eight
+cores shared with other builds, and they include the build of the harness.
 
 .. list-table::
    :header-rows: 1
@@ -492,64 +499,27 @@ The tests are listed below.
      - Build
      - Case
      - Reset
+     - Frames compared
+     - Cycles
+     - CPU (min)
    * - wrap8
      - b8d8
-     - The three poses of the multiframe scene, 64 × 32, ISP at 88 cycles a row
+     - Jobs of 64 × 32 that alternate an identity mesh and the mesh disabled, on the poses of the multiframe scene, ISP at 88 cycles a row. The knot rows wrap as well
      - In mid-frame between the wraps
-   * - wrap8-mesh
-     - b8d8
-     - The same poses through identity meshes, 64 × 32, ISP at 88 cycles a row. The knot rows wrap as well
-     - In mid-frame between the wraps
+     - 1,041
+     - 2,940,290
+     - 14.6
    * - wrap-default
      - default
      - The three poses of the multiframe scene, 64 × 32, every reference row ready at once
      - None
-
-The counters and ERR_FLAGS are compared with the model at the end of the
-run, so they cover the frames after the reset, and the flags of every frame
-are compared through its DONE_INFO entry.
+     - 1,032
+     - 2,992,463
+     - 14.6
 
 A row width above 14 bits, or a knot row width above 10 bits, would take too
-long to wrap, because a frame of 32 rows has only two knot rows. A test then
-runs six frames without a wrap, with the reset in frame 3, and says so. The RTL of
-release 1.1 keeps ROW_BITS at 32 and has no separate width for the knot rows,
-so WRAP_KNOT_PARAM names ROW_BITS and the three tests run this way on it. Each
-then takes about 10 s of CPU with its render and model run (``make
-test-top-wrap8`` 10.6 s, ``test-top-wrap8-mesh`` 9.6 s, ``test-top-wrap-default``
-6.8 s).
-
-The cost of a wrap was measured by running the harness of each test alone on
-the same RTL with the options that make gives it at ROW_BITS 13 (``--wrap
-8192`` with the margin, and 256 knot rows for the mesh test). The numbers do
-not wrap there, but the frames and cycles are those of a wrapping run. Every
-frame passed. The runs shared a machine of eight cores with a load of 15 to
-20, which inflates both times. The b8d8 harness carries the coverage counters
-of ``make test`` and the default harness does not. The figures are listed
-below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Frames compared
-     - Cycles
-     - CPU (s)
-     - Wall (s)
-   * - wrap8
-     - 529 (264 before the reset)
-     - 1,496,361
-     - 487
-     - 990
-   * - wrap8-mesh
-     - 529 (264 before the reset)
-     - 1,496,435
-     - 485
-     - 991
-   * - wrap-default
-     - 520
-     - 1,512,271
-     - 324
-     - 446
+long to wrap. A test then runs six frames without a wrap, with the reset in
+frame 3, and says so.
 
 3 Targets
 =========
@@ -595,7 +565,7 @@ Every corner case of the requirements has a directed test.
    * - A pose change queued while the previous frame drains, with reference rows late
      - ``test-top-posechange``: the second job is pushed while the first drains and its ISP rows arrive late
    * - Reset of the block in mid-traffic and an access in the first cycle after reset
-     - Every unit test with handshakes, ``test-top-reset``, and ``test-top-wrap8`` and ``test-top-wrap8-mesh`` between two wraps of the running numbers (section 2.4)
+     - Every unit test with handshakes, ``test-top-reset``, and ``test-top-wrap8`` between two wraps of the running numbers (section 2.4)
 
 5 Invariants
 ============
@@ -869,7 +839,7 @@ two full 2048 × 2048 frames at the default build.
      - 256
      - 8
      - 8
-     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8, wrap8, wrap8-mesh
+     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8, wrap8
    * - middle
      - 1024
      - 16
