@@ -36,9 +36,19 @@ views with full projective warping, at one pixel per clock per warper on one
   bilinear and exact in fixed point), pre-distorted for the display lens.
   Pixels that fall outside the eye view are written black. With the mesh
   disabled the eye planes are those of release 1.0, bit for bit.
-- AXI4 256-bit read master with 32 reads in flight and a reorder buffer, AXI4
-  256-bit write master, AXI4-Lite registers, four-deep job queue, row-ready
-  gating from the ISP, per-eye output row counters, per-frame completion status.
+- AXI4 256-bit read master with 32 read IDs, each free again at the last beat
+  of its burst, and a 256-beat reorder buffer that holds up to 64 bursts and
+  delivers them in request order. AXI4 256-bit write master, AXI4-Lite
+  registers, four-deep job queue, row-ready gating from the ISP, per-eye
+  output row counters, per-frame completion status.
+- Running row numbers of 14 bits (13 for CbCr rows, 3 for knot rows), the
+  widths that their largest distances need, compared only modulo their width,
+  and tested across their wrap.
+
+Per-strip poses for rolling-shutter cameras are specified (interface document,
+section 6.6) and not yet built. Of that feature only the depth path carries
+the strip tag, which is 0 for every row, and the block runs every job with
+the job's single pose per reference (`doc/known_issues.rst`, section 4).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
 memory formats), `architecture.rst`, `accuracy.rst` (arithmetic and error
