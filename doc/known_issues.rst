@@ -74,7 +74,7 @@ verification.
    * - Registers above the 64-load limit
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
    * - A frame with no lit output row can complete ahead of the forward path
-     - Found by reading the RTL while the running row widths were derived, and not run by any test. A frame whose output rows are all unlit needs no reference row, so the write engine can complete it and release its table bank while the read engine and the forward warpers still wait for the ISP rows of that frame. Job n + 2 can then be loaded into the bank that the forward path still reads for frame n, and after two such frames the read engine can find a later job in the bank of its next frame and wait for ever. Running row numbers stay correct up to 8,191 rows apart, and the range assertions of the architecture document (section 3.9) stop a simulation whose distances leave the two-frame bound.
+     - A frame whose output rows are all unlit needs no reference row, so the write engine can complete it and release its table bank while the read engine and the forward warpers still wait for the ISP rows of that frame. Job n + 2 can then be loaded into the bank that the forward path still reads for frame n, and after two such frames the read engine can find a later job in the bank of its next frame and wait for ever. Running row numbers stay correct up to 8,191 rows apart, and the range assertions of the architecture document (section 3.9) stop a simulation whose distances leave the two-frame bound. In ``test-top-mesh-unlit`` (two unlit jobs ahead of two ordinary ones, ISP started 100,000 cycles late) both unlit frames complete before the first reference row, and the run stops at the watchdog with two of four frames done.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation

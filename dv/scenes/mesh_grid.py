@@ -15,7 +15,7 @@ KNOT_BITS = 21
 MESH_FRAC = KNOT_FRAC + 2 * CELL_LOG2
 
 KINDS = ("identity", "radial", "pincushion", "minify", "minify16", "offset40", "offset512",
-         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard")
+         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard", "unlit")
 
 
 # ============================================================================
@@ -200,6 +200,8 @@ def make_mesh(kind, width, height, mesh_rows):
 
         def same(x, y):
             return x, np.where(y < turn, y, y - 48.0)
+    elif kind == "unlit":
+        same = lambda x, y: (x, y + 2.0 * height)
     elif kind == "partial":
         same = lambda x, y: (x + 0.3 * width + 0.37, y - 0.2 * height + 0.21)
     elif kind == "apart":
