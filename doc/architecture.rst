@@ -231,8 +231,14 @@ of the valid bit. The read engine starts at the take, because it needs only
 the job's addresses and sizes, and the forward warpers and post-filters start
 once the forward maps are final. The transform generator fills the idle bank
 for frame n + 1 while frame n runs. A bank is released when the write engine
-completes its frame, and errors are collected per bank so that each frame's
-completion entry carries only its own flags.
+completes its frame and every read stream and post-filter has finished it.
+An unlit frame needs no reference row, so its write side can finish while the
+forward side still waits for the frame's ISP rows. Each read stream and
+post-filter reports its count of finished frames, and the write engine
+completes frame n only when every count has passed n. A post-filter finishes
+a frame after its forward warper has written back the frame's last row, so
+the forward warpers need no count of their own. Errors are collected per bank
+so that each frame's completion entry carries only its own flags.
 
 3.5 Signals between units
 -------------------------
@@ -1216,7 +1222,7 @@ counts as written when every burst of its luma row, and of its CbCr row on even
 rows, has its response. Each eye has a row counter and the frame's sequence
 number on ports and in a register. Rows are output rows, OUT_W pixels wide and
 OUT_H to a frame. Frame done is raised when both eyes have written every
-output row. An outside pixel is written as any other, with the black that the
+output row and the forward side has finished the frame (section 3.4). An outside pixel is written as any other, with the black that the
 hole filler gives it.
 
 Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
@@ -1228,7 +1234,9 @@ starts. The step from one row address to the next is added a cycle ahead of
 its use. Up to 32 bursts wait for a response and eight
 for their data. Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
-final responses, together with the bank release. ``make test-wr`` measured
+final responses, together with the bank release. The forward side's flag is
+registered from the next frame's sequence number, so two frames never
+complete in consecutive cycles. ``make test-wr`` measured
 1.000 pixels per clock per eye, with both eyes running, 30% backpressure on AW
 and W, 30% delayed responses and widths of 256 to 512.
 

@@ -183,6 +183,11 @@ The findings and their resolution are listed below.
      - Medium
      - None. The miss is listed as a known issue with the range for which the rule holds.
      - ``test-top-mesh-zrows``, listed as a known failure
+   * - M9
+     - A frame whose output rows are all unlit needs no reference row, so the write engine completed it and released its bank while the read engine and the forward warpers still waited for the frame's ISP rows. With two such jobs queued ahead of two ordinary ones and the ISP 100,000 cycles late, jobs 2 and 3 were loaded into both banks before the first reference row, the forward path waited for jobs 0 and 1 for ever, and the run stopped at the watchdog with two of four frames done.
+     - Hang
+     - Every read stream and post-filter reports its count of finished frames, and the write engine completes a frame and releases its bank only once every count has passed it (architecture document, section 3.4). An assertion in the top level checks each release against the counts.
+     - ``test-top-mesh-unlit``
    * - P1
      - The reverse warper took its strips from the texture window round(y_lo) to round(y_hi), which the rows it holds do not bound. A mesh read error zeroes knot row 32 of an identity mesh at the default build with STRIP_ROWS 128, so output row 1000 gets the range 744 to 1000 while the release is already at 992. Its window meets strips 5 to 8, strip 5 was reloaded long before, and the warper waits for it forever. At the layout build a range of rows 60 to 100 meets strips 1, 2 and 3, of which 1 and 3 share a parity, so codes take the wrong pose.
      - Hang

@@ -1165,9 +1165,15 @@ fetches a mesh and the pose tables from the take as well. With strips enabled
 a forward warper starts each strip once the forward maps of the strip are
 final, and a reverse warper starts each output row once the reverse maps of
 the row's strips are final (section 6.6). A frame is complete when both eyes
-have written every output row and every write response has returned.
-``o_frame_done`` pulses for one cycle two cycles after the later of the two
-responses that complete the last row of each eye. The frame's table bank is
+have written every output row, every write response has returned, and the
+read engine and the four post-filters have finished the frame (the read
+engine has issued every burst of it, and each post-filter has read its last
+row from the depth band). ``o_frame_done`` pulses for one cycle two cycles
+after the later of the two responses that complete the last row of each eye,
+or up to four cycles after the last of those forward-side events if that is later,
+and never in the cycle after another frame's pulse. The forward side decides
+only for a frame whose output needs none of the last reference rows, such as
+a frame whose rows are all unlit. The frame's table bank is
 released and the completion entry is queued in the same cycle, so the generator
 can take the job for that bank from the next cycle. Frames complete in order.
 

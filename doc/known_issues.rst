@@ -73,8 +73,8 @@ verification.
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
-   * - A frame with no lit output row can complete ahead of the forward path
-     - A frame whose output rows are all unlit needs no reference row, so the write engine can complete it and release its table bank while the read engine and the forward warpers still wait for the ISP rows of that frame. Job n + 2 can then be loaded into the bank that the forward path still reads for frame n, and after two such frames the read engine can find a later job in the bank of its next frame and wait for ever. Running row numbers stay correct up to 8,191 rows apart, and the range assertions of the architecture document (section 3.9) stop a simulation whose distances leave the two-frame bound. In ``test-top-mesh-unlit`` (two unlit jobs ahead of two ordinary ones, ISP started 100,000 cycles late) both unlit frames complete before the first reference row, and the run stops at the watchdog with two of four frames done.
+   * - A read error can follow its frame's completion
+     - A frame whose output needs none of the last reference rows, such as a frame whose rows are all unlit, can complete as soon as the read engine has issued its last texture burst, before that burst's response. An error response that returns after the frame completes is collected for the bank's next job, not for the frame that read it. No test plants such an error.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation

@@ -418,6 +418,9 @@ exactly with the model and checks positions and the Y-PSNR margin.
    * - mesh-guard
      - b8d8
      - Guard-band mesh magnifying eye 0 only, pace flag of eye 0 only, frame time reported (M4)
+   * - mesh-unlit
+     - b32d12
+     - Two jobs whose meshes put every output pixel of both eyes outside the view, ahead of two ordinary jobs, all queued, with the ISP started 100,000 cycles late (M9)
    * - mesh-readerror
      - b32d12
      - Error responses on two mesh bursts and one reference burst, against the model run on zeroed knots

@@ -103,6 +103,11 @@ module fdb_top
   logic                            frame_done;
   logic  [SEQ_BITS-1:0]            frame_done_seq;
   logic                            frame_done_bank;
+  logic  [SEQ_BITS-1:0]            next_done_seq;
+  logic  [7:0][SEQ_BITS-1:0]       stream_frames;
+  logic  [3:0][SEQ_BITS-1:0]       median_frames;
+  logic  [11:0][SEQ_BITS-1:0]      forward_frames;
+  logic                            forward_done_r;
 
   logic                            xfm_busy;
   logic                            rd_busy;
@@ -268,7 +273,8 @@ module fdb_top
       .i_mesh_free  (knot_free),
       .o_rd_err     (rd_err),
       .o_rd_err_bank(rd_err_bank),
-      .o_busy       (rd_busy)
+      .o_busy       (rd_busy),
+      .o_stream_frames(stream_frames)
   );
 
   // ==========================================================================
@@ -394,7 +400,8 @@ module fdb_top
         .o_med_code (med_code[i]),
         .o_med_tag  (med_tag[i]),
         .o_med_last (med_last[i]),
-        .o_busy     (median_busy[i])
+        .o_busy     (median_busy[i]),
+        .o_frames   (median_frames[i])
     );
 
     fdb_zring #(
@@ -551,6 +558,29 @@ module fdb_top
   end
 
   // ==========================================================================
+  // Forward side progress
+  // ==========================================================================
+  // A frame whose rows are all unlit needs no reference row, so its write
+  // side can finish before the forward side has read its bank. The write
+  // engine holds the release until every read stream and post-filter has
+  // finished the frame. A post-filter finishes only after its forward warper
+  // has written back the frame's last row.
+  assign forward_frames = {median_frames, stream_frames};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_done_r <= 1'b0;
+    end else begin
+      forward_done_r <= 1'b1;
+      for (int k = 0; k < 12; k++) begin
+        if (forward_frames[k] == next_done_seq) begin
+          forward_done_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Write engine
   // ==========================================================================
   fdb_wr u_wr (
@@ -580,6 +610,8 @@ module fdb_top
       .o_eye_seq        (o_eye_seq),
       .o_frame_done     (frame_done),
       .o_frame_done_seq (frame_done_seq),
+      .o_next_seq       (next_done_seq),
+      .i_fwd_done       (forward_done_r),
       .o_frame_done_bank(frame_done_bank),
       .o_bank_release   (bank_release),
       .o_wr_err         (wr_err),
@@ -609,6 +641,17 @@ module fdb_top
   a_done_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_done |-> (frame_done_bank == frame_done_seq[0]))
     else $error("frame done bank does not match its sequence number");
+
+  // Every forward-side unit is at most two frames ahead of frame done, and a
+  // released frame is behind all of them.
+  for (genvar k = 0; k < 12; k++) begin : g_forward_check
+    a_forward_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      SEQ_BITS'(forward_frames[k] - next_done_seq) <= SEQ_BITS'(2))
+      else $error("forward unit %0d is behind frame done or too far ahead", k);
+    a_release_after_forward : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|bank_release) |-> (SEQ_BITS'(forward_frames[k] - frame_done_seq - 1'b1) <= SEQ_BITS'(1)))
+      else $error("bank released while forward unit %0d still works on its frame", k);
+  end
 
   // A reverse warper reads its map from its own valid bit until the write
   // engine releases the bank, which follows the frame's last written pixel.

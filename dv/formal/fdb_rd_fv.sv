@@ -133,7 +133,8 @@ module fdb_rd_fv
       .i_mesh_free  (mesh_free),
       .o_rd_err     (),
       .o_rd_err_bank(),
-      .o_busy       ()
+      .o_busy       (),
+      .o_stream_frames()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

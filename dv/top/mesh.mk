@@ -185,10 +185,6 @@ $(eval $(call mesh_test,mesh-guard,b8d8,guard$(comma)guard,$(MESH_SMALL),--isp b
 # they need no reference row, and two ordinary jobs follow, all queued. The
 # ISP starts late, and the write side finishes both unlit frames before the
 # forward path has had a row of the first.
-# Known failure: the write side releases the bank of an unlit frame while the
-# forward path still waits for its rows (doc/known_issues.rst)
-TOP_KNOWN_FAIL += mesh-unlit
-
 $(eval $(call mesh_test,mesh-unlit,b32d12,unlit$(comma)unlit$(comma)identity$(comma)off,$(MESH_SMALL),\
   $(TOP_PACED) --isp-delay 100000))
 

@@ -32,6 +32,8 @@ module fdb_wr
     output logic  [              1:0][SEQ_BITS-1:0] o_eye_seq,
     output logic                                    o_frame_done,
     output logic  [     SEQ_BITS-1:0]               o_frame_done_seq,
+    output logic  [     SEQ_BITS-1:0]               o_next_seq,
+    input  logic                                    i_fwd_done,
     output logic                                    o_frame_done_bank,
     output logic  [              1:0]               o_bank_release,
     output logic                                    o_wr_err,
@@ -312,7 +314,11 @@ module fdb_wr
   logic                err_bank_r;
   logic                both_done;
 
-  assign both_done = (eye_frames_r[0] != done_seq_r) && (eye_frames_r[1] != done_seq_r);
+  // The forward side's flag is registered from o_next_seq, so it still
+  // describes the previous frame in the cycle after a completion. A frame
+  // therefore never completes in the cycle after another.
+  assign both_done = (eye_frames_r[0] != done_seq_r) && (eye_frames_r[1] != done_seq_r)
+                  && i_fwd_done && !done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,6 +345,7 @@ module fdb_wr
 
   assign o_frame_done      = done_r;
   assign o_frame_done_seq  = done_out_seq_r;
+  assign o_next_seq        = done_seq_r;
   assign o_frame_done_bank = done_out_seq_r[0];
   assign o_bank_release    = release_r;
   assign o_wr_err          = err_r;

@@ -29,7 +29,10 @@ module fdb_median
     output code_t o_med_code,
     output logic  o_med_tag,
     output logic  o_med_last,
-    output logic  o_busy
+    output logic  o_busy,
+
+    // Frames whose last row has been read from the band
+    output logic [SEQ_BITS-1:0] o_frames
 );
 
   localparam int LANE_BITS = $clog2(WORD_PIX);
@@ -557,6 +560,7 @@ module fdb_median
   assign oq_pop = o_med_valid && i_med_ready;
   assign o_busy = active_r || wq_used_r != '0 || final_pass_r || t_valid_r || tq_used_r != '0
                || ser_valid_r || pend_r || oq_used_r != '0;
+  assign o_frames = frame_r;
 
   // ==========================================================================
   // Assertions

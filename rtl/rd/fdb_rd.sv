@@ -46,7 +46,9 @@ module fdb_rd
     // Status
     output logic                                           o_rd_err,
     output logic                                           o_rd_err_bank,
-    output logic                                           o_busy
+    output logic                                           o_busy,
+    // Frames each stream has issued in full
+    output logic    [              7:0][     SEQ_BITS-1:0] o_stream_frames
 );
 
   // ==========================================================================
@@ -124,7 +126,8 @@ module fdb_rd
         .o_word_block (stream_block[k]),
         .o_ring_slot  (stream_ring[k]),
         .o_row_end    (stream_row_end[k]),
-        .o_bank       (stream_bank[k])
+        .o_bank       (stream_bank[k]),
+        .o_frames     (o_stream_frames[k])
     );
   end
 

@@ -26,7 +26,8 @@ module fdb_rd_stream
     output logic  [    BLOCK_BITS-1:0] o_word_block,
     output logic  [ TEX_SLOT_BITS-1:0] o_ring_slot,
     output logic                       o_row_end,
-    output logic                       o_bank
+    output logic                       o_bank,
+    output logic  [      SEQ_BITS-1:0] o_frames
 );
 
   localparam int KIND_CHROMA = 1;
@@ -240,6 +241,7 @@ module fdb_rd_stream
   assign o_ring_slot = ring_r;
   assign o_row_end = row_end;
   assign o_bank = frame_r[0];
+  assign o_frames = frame_r;
 
   // ==========================================================================
   // Assertions

@@ -77,6 +77,9 @@ module tb_fwd_band
   code_t                       med_code;
   logic                        fwd_busy;
   logic                        med_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [       SEQ_BITS-1:0] med_frames;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fdb_fwd #(
       .INDEX(INDEX)
@@ -151,7 +154,8 @@ module tb_fwd_band
       .o_med_code (med_code),
       .o_med_tag  (o_med_tag),
       .o_med_last (o_med_last),
-      .o_busy     (med_busy)
+      .o_busy     (med_busy),
+      .o_frames   (med_frames)
   );
 
   assign o_med_code = med_code;

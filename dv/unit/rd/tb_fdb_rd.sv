@@ -99,6 +99,7 @@ module tb_fdb_rd;
   logic                                           rd_err;
   logic                                           rd_err_bank;
   logic                                           busy;
+  logic    [              7:0][     SEQ_BITS-1:0] stream_frames;
   int                                             outstanding;
   int                                             slave_fails;
 
@@ -136,7 +137,8 @@ module tb_fdb_rd;
       .i_mesh_free  (mesh_free),
       .o_rd_err     (rd_err),
       .o_rd_err_bank(rd_err_bank),
-      .o_busy       (busy)
+      .o_busy       (busy),
+      .o_stream_frames(stream_frames)
   );
 
   tb_rd_slave u_slave (

@@ -70,6 +70,7 @@ module tb_wr;
   logic  [              1:0][SEQ_BITS-1:0] eye_seq;
   logic                                    frame_done;
   logic  [     SEQ_BITS-1:0]               frame_done_seq;
+  logic  [     SEQ_BITS-1:0]               next_seq;
   logic                                    frame_done_bank;
   logic  [              1:0]               bank_release;
   logic                                    wr_err;
@@ -110,6 +111,8 @@ module tb_wr;
       .o_eye_seq        (eye_seq),
       .o_frame_done     (frame_done),
       .o_frame_done_seq (frame_done_seq),
+      .o_next_seq       (next_seq),
+      .i_fwd_done       (1'b1),
       .o_frame_done_bank(frame_done_bank),
       .o_bank_release   (bank_release),
       .o_wr_err         (wr_err),
