@@ -235,8 +235,14 @@ the blender and hole filler of each eye once that eye's blend items are
 final. The control unit reads the bank only once it is valid. The transform
 generator fills the idle bank for frame n + 1 while frame n runs. A bank is
 released when the write engine completes its frame, which also waits for the
-bank to be valid, and errors are collected per bank so that each frame's
-completion entry carries only its own flags.
+bank to be valid and for every read stream and post-filter to have finished
+the frame. An unlit frame needs no reference row, so its write side can
+finish while the forward side still waits for the frame's ISP rows. Each read
+stream and post-filter reports its count of finished frames, and the write
+engine completes frame n only when every count has passed n. A post-filter
+finishes a frame after its forward warper has written back the frame's last
+row, so the forward warpers need no count of their own. Errors are collected
+per bank so that each frame's completion entry carries only its own flags.
 
 3.5 Signals between units
 -------------------------
@@ -1252,7 +1258,7 @@ counts as written when every burst of its luma row, and of its CbCr row on even
 rows, has its response. Each eye has a row counter and the frame's sequence
 number on ports and in a register. Rows are output rows, OUT_W pixels wide and
 OUT_H to a frame. Frame done is raised when both eyes have written every
-output row. An outside pixel is written as any other, with the black that the
+output row and the forward side has finished the frame (section 3.4). An outside pixel is written as any other, with the black that the
 hole filler gives it.
 
 Each eye has a 64-beat RAM (32 luma and 32 CbCr beats, four bursts of each)
@@ -1268,7 +1274,9 @@ final responses, together with the bank release. The packers start a frame at
 the take, because they read only the job's sizes and plane addresses. Frame
 done and the release also wait until the bank is valid, because a short frame
 can be written before the generator has finished the bounds and the pose flag
-of its bank. ``make test-wr`` measured
+of its bank. The forward side's flag is registered from the next frame's
+sequence number, so two frames never complete in consecutive cycles. ``make
+test-wr`` measured
 1.000 pixels per clock per eye, with both eyes running, 30% backpressure on AW
 and W, 30% delayed responses and widths of 256 to 512.
 

@@ -33,6 +33,8 @@ module fdb_wr
     output logic  [              1:0][SEQ_BITS-1:0] o_eye_seq,
     output logic                                    o_frame_done,
     output logic  [     SEQ_BITS-1:0]               o_frame_done_seq,
+    output logic  [     SEQ_BITS-1:0]               o_next_seq,
+    input  logic                                    i_fwd_done,
     output logic                                    o_frame_done_bank,
     output logic  [              1:0]               o_bank_release,
     output logic                                    o_wr_err,
@@ -315,9 +317,11 @@ module fdb_wr
 
   // The packers may finish a short frame before the generator has written
   // the last fields of its bank, so frame done and the release also wait for
-  // the complete bank.
+  // the complete bank. The forward side's flag is registered from o_next_seq,
+  // so it still describes the previous frame in the cycle after a completion,
+  // and a frame therefore never completes in the cycle after another.
   assign both_done = (eye_frames_r[0] != done_seq_r) && (eye_frames_r[1] != done_seq_r)
-                     && i_bank_complete[done_seq_r[0]];
+                     && i_bank_complete[done_seq_r[0]] && i_fwd_done && !done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -344,6 +348,7 @@ module fdb_wr
 
   assign o_frame_done      = done_r;
   assign o_frame_done_seq  = done_out_seq_r;
+  assign o_next_seq        = done_seq_r;
   assign o_frame_done_bank = done_out_seq_r[0];
   assign o_bank_release    = release_r;
   assign o_wr_err          = err_r;
