@@ -12,12 +12,15 @@ reading of the revised plan added three cases on frame bookkeeping, and the
 random top-level regression found one on reset. Later changes for timing,
 layout and latency were reviewed the same way, and the cases they raised are
 rows L1 to L9. The mesh output grid was reviewed before its design by a
-reviewer who had no part in its plan, and its cases are rows M1 to M5.
+reviewer who had no part in its plan, and its cases are rows M1 to M5. Rows
+M6 to M8 were found in its tests, and M9 by reading the RTL while the running
+row widths were derived.
 Per-strip poses were reviewed the same way before their design, and their
 cases are rows P1 to P4. Of that feature only the depth path is built, so the
 tests named for these rows are planned (verification plan, section 12), apart
-from the z-test proof on the key and the forward path's unit test of ties. The table below records
-each fault, its severity, the change made and the test or run that covers it.
+from the z-test proof on the key and the forward path's unit test of ties.
+The table below records each fault, its severity, the change made and the
+test or run that covers it.
 
 2 Findings
 ==========
