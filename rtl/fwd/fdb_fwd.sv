@@ -468,10 +468,10 @@ module fdb_fwd
     if (flush_pend_r) begin
       op_b.kind = OP_FLUSH;
     end else if (a_valid_r && a_live_r && in_frame && in_band) begin
-      op_b.kind = OP_PIX;
-      op_b.slot = slot_wrapped;
-      op_b.word = word_t'(a_tx_r >>> LANE_BITS);
-      op_b.lane = a_tx_r[LANE_BITS-1:0];
+      op_b.kind  = OP_PIX;
+      op_b.slot  = slot_wrapped;
+      op_b.word  = word_t'(a_tx_r >>> LANE_BITS);
+      op_b.lane  = a_tx_r[LANE_BITS-1:0];
       op_b.entry = '{code: a_code_r, tag: a_strip_r};
     end
   end
@@ -500,9 +500,9 @@ module fdb_fwd
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      op_r.slot <= op_b.slot;
-      op_r.word <= op_b.word;
-      op_r.lane <= op_b.lane;
+      op_r.slot  <= op_b.slot;
+      op_r.word  <= op_b.word;
+      op_r.lane  <= op_b.lane;
       op_r.entry <= op_b.entry;
     end
   end
@@ -574,11 +574,11 @@ module fdb_fwd
   end
 
   always_ff @(posedge i_clk) begin
-    m_r.slot <= op_r.slot;
-    m_r.word <= op_r.word;
-    m_r.lane <= op_r.lane;
+    m_r.slot  <= op_r.slot;
+    m_r.word  <= op_r.word;
+    m_r.lane  <= op_r.lane;
     m_r.entry <= op_r.entry;
-    m_hit_r  <= hit_nxt;
+    m_hit_r   <= hit_nxt;
   end
 
   always_ff @(posedge i_clk) begin
