@@ -86,38 +86,46 @@ equivalence of each routed netlist and the gate-level tests, described in
 `pnr/README.rst`). The programs behind each step and their versions are listed
 in `tools/README.rst`.
 
-## Release 1.1
+## Status
 
-This is release 1.1 of the block: release 1.0 with the lens-distortion mesh
-output grid. It has every feature listed above and no known data corruption
-or hang, and its RTL was signed off on these runs:
+Release 1.1 (release 1.0 with the lens-distortion mesh output grid) was
+signed off on `make lint test elab`, `make coverage`, `make formal`,
+`make mutants-parallel`, `make synth` at both builds and `make pnr`. The RTL
+has changed since in these ways:
 
-- `make lint test elab` (and CI's `.ci/run`, which passed in 51.7 minutes on
-  2 cores): every unit and top-level test passes, and every top-level test,
-  mesh test and random seed gives eye planes, counters, flags and completion
-  entries equal to the bit-exact model. Every test of release 1.0 gives the
-  same eye planes with the mesh disabled, and the identity mesh gives the
-  planes of the mesh disabled.
-- `make coverage`, `make formal` and `make mutants-parallel`: coverage,
-  proofs and mutants as in the table below.
-- `make synth` and `make synth SYN_BUILD=layout`: the whole block meets
-  2222 ps at both builds, and `make synth-unit` every unit.
-- `make pnr`: fourteen unit layouts of the layout build, the mesh unit and the
-  filtered depth ring among them, with every net routed, no router DRC
-  violation and no negative setup or hold slack at WC and BC, each routed
-  netlist proved equal to its RTL, and the gate-level checks, a scene posed
-  for BAND 8 and a mesh scene among them.
+- The read engine frees each read ID at the last beat of its burst and keeps
+  up to 64 bursts in its reorder buffer, and the blenders and hole fillers
+  start on their own eye's blend items instead of the whole table bank. The
+  frame time of 64-pixel frames and the eye-row latency of 64-pixel frames at
+  BAND 8 now meet their targets.
+- Running row numbers are 14 bits (13 for CbCr rows, 3 for knot rows), every
+  comparison of them is modular, and the wrap tests cross their wrap.
+- A table bank is released only once the read engine and the post-filters
+  have finished its frame, which removes a hang after frames whose output rows
+  are all unlit.
+- The depth path carries the strip tag of per-strip poses (specified, not yet
+  built otherwise).
 
-Seven top-level tests are known failures, each a missed latency or frame time
-target with eye planes equal to the model: four on frames 64 pixels wide, two
-with a radial mesh at the ring's limit and one with a mesh row range of
-exactly ZROWS rows. They and the other open items are listed in
+The changed RTL passes `.ci/run` (lint, every unit and top-level test,
+elaboration checks, proofs, coverage and the mutation campaign), with the
+results in the table below. Each changed unit was synthesized at both builds
+(`make synth-unit`) and the whole default and layout builds with `make synth`.
+`make pnr` was run again only for the four units of the depth path
+(`make pnr-layout-<module>`), and `make measure-full` and the gate-level
+checks were not run again, so this tree is not a release. The figures of the
+other unit layouts below are those of release 1.1.
+
+Four top-level tests are known failures, each a missed latency or frame time
+target with eye planes equal to the model: one on frames 64 pixels wide at
+BAND 32, two with a radial mesh at the ring's limit and one with a mesh row
+range of exactly ZROWS rows. They and the other open items are listed in
 `doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of release 1.1, on the scenes of
-the test suite, each by the make target it names.
+The figures below were measured on the RTL of this tree, on the scenes of the
+test suite, each by the make target it names, except where a row names
+release 1.1.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -128,7 +136,7 @@ the test suite, each by the make target it names.
 | Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0064 x W x H | `test-top-default-throughput` |
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
 | Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0124 x W x H | `test-top-backtoback` |
-| Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0039 and 1.0046 x W x H | `test-top-mesh-minify-default`, `-layout` |
+| Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0026 and 1.0031 x W x H | `test-top-mesh-minify-default`, `-layout` |
 | Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0193 x W x H | `test-top-narrow-throughput` |
 | Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
 | Frame time, guard-band mesh magnifying eye 0 | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
@@ -137,18 +145,22 @@ the test suite, each by the make target it names.
 | Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.21 row times | `test-top-middle-general` |
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
 | Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
-| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.94 and 16.70 row times | `test-top-mesh-minify-default`, `-layout` |
-| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 60.82 (BAND 32) and 51.79 (BAND 8) row times (known issue) | `test-top-narrow-latency`, `-narrow-latency8` |
+| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.98 and 16.69 row times | `test-top-mesh-minify-default`, `-layout` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 60.82 (BAND 32, known issue) and 38.07 (BAND 8) row times | `test-top-narrow-latency`, `-narrow-latency8` |
+| Eye-row latency, 64 x 84, layout build, random poses | 48 row times | 43.04 row times | `test-top-random201` |
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
-| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
+| Full 2048 x 2048 frames, default build, RTL of release 1.1 | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
+| Running row numbers across two wraps, reset in mid-frame between them, jobs with and without a mesh | equal to the model | 1,041 frames equal at the narrow build, 1,032 at the default build | `test-top-wrap8`, `test-top-wrap-default` |
+| Two frames with every output row unlit queued ahead of ordinary ones, ISP late | complete, equal to the model | equal, frame done after the forward path | `test-top-mesh-unlit` |
+| Read engine, bursts in flight with IDs returned at the last beat | up to 64 short bursts, 32 IDs | 63 bursts and 32 IDs at peak (responses reversed) | `test-rd` |
 | Transform generator, take to forward maps, reverse maps, blend items and whole bank | | 667, 877 to 1242, 1691 and 1695, and 2669 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
-| RTL line and branch coverage, unit and top-level tests | 90% | 98.8% and 97.4%, 40 of 40 cover points hit | `coverage` |
-| Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units) | all caught | 42 rows: 38 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
-| Proofs at small sizes: z-test, depth band, job and completion queues, read engine order and data, texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 15 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
+| RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.5%, 47 of 47 cover points hit | `coverage` |
+| Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, m016 removed when its line was replaced) | all caught | 41 rows: 37 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
+| Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 16 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
 | Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), table below | `synth-unit` |
 | Synthesis of the default build at 2222 ps | no negative slack | 864,328 cells, 1,165,538 um2, worst slack +78.9 ps | `synth` |
 | Synthesis of the layout build at 2222 ps | no negative slack | 1,019,535 cells, 341,004 um2, worst slack +114.5 ps (`make pnr` not run again on this RTL) | `synth SYN_BUILD=layout` |
