@@ -10,20 +10,21 @@ top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
 listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing test stays in the suite and is
-reported by it, and it does not fail the per-change suite.
+units only the depth path carries the strip tag (section 4). A listed failing
+test stays in the suite and is reported by it, and it does not fail the
+per-change suite.
 
-No known data corruption or hang remains. Every top-level test and random
-seed gives eye planes, counters, flags and completion entries equal to the
-fixed-point model, including the listed failures, which miss a latency
-figure on 64-pixel frames, or a latency or frame time figure with a radial
-mesh at the ring's limit. The RTL with the mesh output grid meets 2222 ps in
-synthesis in every unit and in the whole default and layout builds, and every
-unit layout of the layout build passes its sign-off with its routed netlist
-proved equal to its RTL (``make synth``, ``make synth-unit``, ``make pnr``).
-The read engine that frees its IDs at RLAST came later and was synthesized
-alone at both builds (``make synth-unit UNIT=fdb_rd``), with +109.8 and
-+142.5 ps. The whole-block synthesis and ``make pnr`` were not run on it.
+No known data corruption or hang remains. A hang after frames whose output
+rows are all unlit was found by reading the RTL and fixed (design review, row
+M9). Every top-level test and random seed gives eye planes, counters, flags
+and completion entries equal to the fixed-point model, including the listed
+failures, which miss a latency figure on 64-pixel frames at BAND 32, or a
+latency or frame time figure with a radial mesh at the ring's limit or a row
+range of ZROWS rows. The RTL of release 1.1 met 2222 ps in every unit layout
+of the layout build (``make pnr``). Since then the changed units were
+synthesized again (``make synth-unit``) and the whole default and layout
+builds (``make synth``), with the results in the README. ``make pnr`` was run
+again only for the four units of the depth path.
 
 2 Missed targets and failing tests
 ==================================
@@ -55,8 +56,8 @@ verification.
 
    * - Item
      - Reason
-   * - Unit timing margin below release 1.0
-     - Unit slack in synthesis is down to +32.9 ps (``fdb_xfm``, layout build, ``make synth-unit``). With 14-bit running rows the whole layout build met 2222 ps with +114.5 ps and the whole default build with +78.9 ps (``make synth SYN_BUILD=layout`` and ``make synth``), above the +63.5 and +41.0 ps of release 1.0. With the strip tag in the depth path the depth band's slack at the layout build fell from +248.2 to +49.3 ps (``make synth-unit UNIT=fdb_dband SYN_BUILD=layout``). Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which now loads 208 bits of the wrapper's side register and four macro columns. The forward warper's slack at the layout build fell from +217.5 to +122.3 ps on its free-slot check, a path that the tag does not touch. Both units meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
+   * - Unit timing margin
+     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the whole builds with +78.8 and +54.9 ps, above the +63.5 and +41.0 ps of release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band and the forward warper meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack

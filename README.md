@@ -161,9 +161,9 @@ release 1.1.
 | RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.5%, 47 of 47 cover points hit | `coverage` |
 | Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, m016 removed when its line was replaced) | all caught | 41 rows: 37 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 16 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +32.9 ps worst (`fdb_xfm`, layout build), table below | `synth-unit` |
-| Synthesis of the default build at 2222 ps | no negative slack | 864,328 cells, 1,165,538 um2, worst slack +78.9 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,019,535 cells, 341,004 um2, worst slack +114.5 ps (`make pnr` not run again on this RTL) | `synth SYN_BUILD=layout` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-units` |
+| Synthesis of the default build at 2222 ps | no negative slack | 875,847 cells, 1,204,159 um2, worst slack +78.8 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,025,660 cells, 356,596 um2, worst slack +54.9 ps (`make pnr` not run again on this RTL) | `synth SYN_BUILD=layout` |
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
@@ -179,25 +179,22 @@ register file macros (64x64 and 32x46) at the layout build.
 |---|---|---|
 | `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
 | `fdb_xfm` | +282.2, 100,999, 15,673 | +132.2, 102,064, 16,543 |
-| `fdb_rd` | +195.3, 24,148, 7,332 | +207.1, 31,121, 10,820 |
+| `fdb_rd` | +209.8, 27,263, 7,716 | +127.4, 33,217, 11,130 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
-| `fdb_fwd` (with its evaluator) | +300.1, 48,242, 7,158 | +122.3, 46,528, 7,099 |
+| `fdb_fwd` (with its evaluator) | +333.2, 48,153, 7,126 | +241.5, 46,516, 7,060 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
-| `fdb_median` | +346.7, 12,738, 3,753 | +120.4, 16,107, 3,234 |
-| `fdb_tband` | +221.4, 11,741, 265,915 | +95.5, 30,785, 48,479 |
-| `fdb_rev` | +75.8, 87,883, 12,993 | +74.1, 87,481, 12,948 |
-| `fdb_zring` | +255.1, 1,784, 32,463 | +292.4, 3,867, 6,068 |
-| `fdb_mesh` | +439.3, 14,494, 2,582 | +172.4, 29,512, 4,341 |
+| `fdb_median` | +539.5, 12,197, 3,686 | +380.2, 15,331, 3,178 |
+| `fdb_tband` | +747.0, 11,226, 265,841 | +414.3, 30,266, 48,410 |
+| `fdb_rev` | +270.6, 87,613, 12,905 | +251.4, 87,139, 12,857 |
+| `fdb_zring` | +222.3, 1,300, 32,390 | +334.4, 3,358, 5,993 |
+| `fdb_mesh` | +506.9, 14,122, 2,542 | +289.4, 29,297, 4,298 |
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
-| `fdb_wr` | +389.1, 24,385, 4,625 | +405.7, 26,994, 5,783 |
+| `fdb_wr` | +376.5, 24,380, 4,626 | +398.6, 26,946, 5,780 |
 
-The table is of the RTL before the running row numbers were narrowed to 14
-bits. The units that the narrowing changed were synthesized again, and their
-figures are in `syn/README.rst`, section 5. The rows of `fdb_fwd`,
-`fdb_dband`, `fdb_median` and `fdb_zring` in this table and in the layout
-table below (`make pnr-layout-<module>`, `pnr/README.rst`, section 7.3) were
-measured with the strip tag in the depth path.
+The table is of the RTL of this tree (`make synth-units`). The figures before
+and after the running row numbers were narrowed are in `syn/README.rst`,
+section 5.1.
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
