@@ -57,7 +57,7 @@ verification.
    * - Item
      - Reason
    * - Unit timing margin
-     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the whole builds with +78.8 and +54.9 ps, above the +63.5 and +41.0 ps of release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band and the forward warper meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
+     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band and the forward warper meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack
