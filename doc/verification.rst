@@ -1031,56 +1031,67 @@ copies of the job queue's 10,560-bit entries.
 11.1 Measured
 -------------
 
-``.ci/run`` was run on a clean clone with an empty home folder, so that the
+``.ci/run`` was run on clean clones with an empty home folder, so that the
 compiler cache started empty, pinned with ``taskset``. The table below gives
-the wall time of each part. The first column is the final tree, pinned to two
-cores (``nproc`` gives 2) while the other cores ran the end of the four-core
-run, one unit synthesis and the two full-frame runs of ``make measure-full``.
-The second is the same RTL and tests before the changes above, pinned to four
-cores while other builds and runs kept the other four busy. It used 136
-minutes of CPU (129 user and 7 system).
+the wall time of each part. The first column was pinned to two cores
+(``nproc`` gives 2) while the other six cores ran two six-core CI runs and the
+syntheses of the README, on the tree just before the table bank release was
+made to wait for the forward path. That change adds one top-level test of
+four small frames. The second column is the final tree, pinned to six cores
+while two cores ran the end of the two-core run. The third is the tree of
+release 1.1 on two cores, before the read engine, row width, blend item and
+strip tag changes and the wrap tests.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Make target
-     - 2 cores, final tree (min)
-     - 4 cores, before the changes above (min)
+     - 2 cores (min)
+     - 6 cores, final tree (min)
+     - 2 cores, release 1.1 (min)
    * - Lint
      - ``lint``
+     - 3.0
+     - 0.8
      - 2.1
-     - 0.9
    * - Tests
      - ``test``
+     - 55.5
+     - 16.5
      - 37.3
-     - 25.8
    * - Structural checks
      - ``elab``
+     - 0.1
      - 0.0
      - 0.0
    * - Proofs
      - ``formal``
+     - 2.2
+     - 1.9
      - 1.6
-     - 1.8
    * - Coverage report
      - ``coverage``
      - 0.0
      - 0.1
+     - 0.0
    * - Mutation campaign
      - ``mutants-parallel``
+     - 9.9
+     - 9.8
      - 10.6
-     - 11.9
    * - All parts, with the package installation
      - ``.ci/run``
+     - 70.8
+     - 29.1
      - 51.7
-     - 40.5
 
-Every part passed on two cores in 51.7 minutes, inside the hour aimed at and
-the two-hour limit of a CI run, with 100 minutes of CPU (96 user and 4
-system). The CPU of the two runs differs mostly through the load
-beside them. Measured side by side, the changes above saved a few minutes of
-CPU (section 11.2).
+Every part passed on two cores in 70.8 minutes with 129 minutes of CPU (122
+user and 7 system), inside the two-hour limit of a CI run and above the hour
+aimed at. The six-core run of the final tree used 112 minutes of CPU. The
+tests grew by 18 minutes on two cores, most of it the two wrap tests of
+section 2.4, which run about three million cycles each, with about 29 minutes
+of CPU between them including the build of the default harness.
 
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of

@@ -167,7 +167,7 @@ release 1.1.
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 51.7 minutes on 2 cores, 100 minutes of CPU (verification plan, section 11.1) | `.ci/run` |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 70.8 minutes on 2 cores, 129 minutes of CPU, and 29.1 minutes on 6 cores (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
