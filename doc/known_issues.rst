@@ -69,7 +69,7 @@ verification.
    * - Eye-row latency slightly above release 1.0 on narrow frames
      - A reverse warper reads the filtered depth ring, where release 1.0 took the post-filter's stream, and a cell that reaches the row still being written waits until the ring has written every column the cell can read. On 128-pixel frames this adds about 0.4 row times (random seed 104: 47.56 row times against 47.17 on the RTL of release 1.0, limit 48). At 256 pixels and wider the difference is under 0.05 row times.
    * - A read engine unit check that rests on a random draw
-     - The mesh session of ``test-rd`` requires at least one failed knot burst, while the slave fails each burst with a chance of 10%. With 30 to 45 knot bursts a session draws none in about 1 to 4% of schedules, so a change of the read engine's timing alone can fail the test. A variant of the read engine that left one of the 64 order entries unused drew none at the default build with seed 1.
+     - The mesh session of ``test-rd`` requires at least one failed knot burst, and the slave fails each knot burst at random with a chance of 30%. With 30 to 45 knot bursts a session draws none in fewer than 1 in 40,000 schedules, so a change of the read engine's timing alone can still fail the test in principle. At 10%, as before, a variant of the read engine that left one of the 64 order entries unused drew none at the default build with seed 1.
    * - Latency not checked for a reference delivered at once
      - The 48-row-time limit holds while the references deliver rows no faster than one per row time (interface document, section 6.4). Random seeds with a burst ISP report their latency without checking it.
    * - Registers above the 64-load limit
