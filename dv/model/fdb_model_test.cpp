@@ -1203,6 +1203,28 @@ void test_mesh_reduction() {
         "%d of 6 probes give another W than the floored row sums", wrong);
 }
 
+// Variants of a good job that the push checks must refuse
+struct BadJob {
+  const char* what;
+  std::function<void(fdb::Job&)> change;
+};
+
+// Counts the variants accepted anyway and lists their names
+int accepted_bad_jobs(const fdb::Job& good, const std::vector<BadJob>& bad,
+                      const fdb::BuildParams& build, std::string& names) {
+  std::string reason;
+  int accepted = 0;
+  for (const BadJob& b : bad) {
+    fdb::Job job = good;
+    b.change(job);
+    if (fdb::job_accepted(job, build, reason)) {
+      ++accepted;
+      names += std::string(" ") + b.what;
+    }
+  }
+  return accepted;
+}
+
 void test_mesh_push(const std::string& scenes, const fdb::BuildParams& build) {
   const Case c = load_case(scenes + "/general");
   if (!c.loaded) {
@@ -1210,11 +1232,7 @@ void test_mesh_push(const std::string& scenes, const fdb::BuildParams& build) {
     return;
   }
   const fdb::Job good = mesh_job(c.job, c.width / 2, c.height / 2, identity_knot);
-  struct Bad {
-    const char* what;
-    std::function<void(fdb::Job&)> change;
-  };
-  const Bad bad[] = {
+  const std::vector<BadJob> bad = {
       {"width 96", [](fdb::Job& j) { j.out_width = 96; }},
       {"width 0", [](fdb::Job& j) { j.out_width = 0; }},
       {"width above frame", [&](fdb::Job& j) { j.out_width = uint32_t(c.width + 64); }},
@@ -1225,15 +1243,7 @@ void test_mesh_push(const std::string& scenes, const fdb::BuildParams& build) {
       {"mesh stride short", [](fdb::Job& j) { j.plane_stride[10] = 0; }},
   };
   std::string reason, refused_wrongly;
-  int accepted_bad = 0;
-  for (const Bad& b : bad) {
-    fdb::Job job = good;
-    b.change(job);
-    if (fdb::job_accepted(job, build, reason)) {
-      ++accepted_bad;
-      refused_wrongly += std::string(" ") + b.what;
-    }
-  }
+  const int accepted_bad = accepted_bad_jobs(good, bad, build, refused_wrongly);
   // Garbage output size and mesh planes pass while the mesh is off
   fdb::Job off = good;
   off.mesh_en = 0;
@@ -1736,11 +1746,7 @@ void test_strip_push(const std::string& scenes, const fdb::BuildParams& build) {
   if (!c.loaded) return;
   const int strip_min = fdb::strip_min(build);
   const fdb::Job good = with_strips(c.job, strip_min, [&](int r, int) { return job_pose(c.job, r); });
-  struct Bad {
-    const char* what;
-    std::function<void(fdb::Job&)> change;
-  };
-  const Bad bad[] = {
+  const std::vector<BadJob> bad = {
       {"rows not a power of two", [&](fdb::Job& j) { j.strip_rows = uint32_t(strip_min + strip_min / 2); }},
       {"rows below STRIP_MIN", [&](fdb::Job& j) { j.strip_rows = uint32_t(strip_min / 2); }},
       {"rows above 2048", [](fdb::Job& j) { j.strip_rows = 4096; }},
@@ -1749,15 +1755,7 @@ void test_strip_push(const std::string& scenes, const fdb::BuildParams& build) {
       {"table 1 base", [](fdb::Job& j) { j.pose_addr[1] += 128; }},
   };
   std::string reason, accepted;
-  int accepted_bad = 0;
-  for (const Bad& b : bad) {
-    fdb::Job job = good;
-    b.change(job);
-    if (fdb::job_accepted(job, build, reason)) {
-      ++accepted_bad;
-      accepted += std::string(" ") + b.what;
-    }
-  }
+  const int accepted_bad = accepted_bad_jobs(good, bad, build, accepted);
   fdb::Job off = good;
   off.strip_en = 0;
   off.strip_rows = 3;
