@@ -62,6 +62,26 @@ package fdb_pkg;
   localparam int ZSLOT_BITS     = $clog2(ZROWS);
 
   // ==========================================================================
+  // Strips
+  // ==========================================================================
+  // STRIP_MIN covers the source rows of one output row's window, so that a
+  // window meets at most two strips. Running strip numbers only address and
+  // check slots, by equality.
+  localparam int STRIP_SPAN      = ZROWS + 2 * BAND + 2;
+  localparam int STRIP_MIN_LOG2  = $clog2(STRIP_SPAN);
+  localparam int STRIP_MIN       = 1 << STRIP_MIN_LOG2;
+  localparam int STRIP_PIX_MIN   = 4096;
+  localparam int STRIP_MAX       = MAX_HEIGHT;
+  localparam int STRIP_LOG2_BITS = 4;
+  localparam int STRIP_IDX_BITS  = $clog2(MAX_HEIGHT / STRIP_MIN) + 1;
+  localparam int STRIP_RUN_BITS  = 8;
+  localparam int STRIP_SLOTS     = 4;
+  localparam int STRIP_SLOT_BITS = $clog2(STRIP_SLOTS);
+  localparam int POSE_ENTRY_BYTES = 64;
+  localparam int POSE_ENTRY_BEATS = 2;
+  localparam int POSE_BUF_ENTRIES = 8;
+
+  // ==========================================================================
   // Sample and word formats
   // ==========================================================================
   localparam int PIX_BITS       = 10;
@@ -152,7 +172,17 @@ package fdb_pkg;
     logic [2:0]                     narrow;
     logic [1:0][SEQ_BITS-1:0]       isp_frame;
     plane_t [NUM_PLANES-1:0]        plane;
+    logic                           strip_en;
+    logic [STRIP_LOG2_BITS-1:0]     strip_log2;  // Y_BITS when strips are off
+    logic [STRIP_IDX_BITS-1:0]      strips;      // NS, 1 when strips are off
+    logic [1:0][AXI_ADDR_BITS-1:0]  pose_addr;   // pose table base per reference
   } job_t;
+
+  // One pose table entry, words 0 to 11, in the formats of camera_t
+  typedef struct packed {
+    logic [8:0][31:0] rot;
+    logic [2:0][31:0] trans;
+  } pose_t;
 
   // ==========================================================================
   // Map table format
@@ -182,20 +212,39 @@ package fdb_pkg;
   localparam int G_BITS         = 28;  // w_far / dw, unsigned Q20.8
   localparam int G_FRAC         = 8;
 
-  // One table bank: the shadowed job and everything derived from it.
-  // Forward map index is 2*ref + eye, reverse map index is 2*eye + ref.
+  // One table bank: the shadowed job and the frame-level results. The maps
+  // live in the strip slots.
   typedef struct packed {
     logic                           valid;
     job_t                           job;
-    map_t [3:0]                     fwd;
-    map_t [3:0]                     rev;
-    qconst_t [3:0]                  qc;
+    logic [STRIP_RUN_BITS-1:0]      strip_base; // running number of strip 0
     logic [G_BITS-1:0]              g;
     logic [1:0][WEIGHT_BITS-1:0]    weight;     // weight of reference 0, per eye
     logic [3:0]                     dir_left;   // per 2*eye + ref, expansion toward -x
-    logic [3:0][15:0]               bound;      // rows, per forward map, saturated
     logic                           pose_flag;
   } bank_t;
+
+  // One strip slot of one reference, indexed by eye. A consumer uses a slot
+  // only while its valid bit is set and run equals the strip it wants.
+  typedef struct packed {
+    logic                           fwd_valid;
+    logic                           rev_valid;
+    logic [STRIP_RUN_BITS-1:0]      run;
+    map_t [1:0]                     fwd;        // reference to eye
+    map_t [1:0]                     rev;        // eye to reference
+    qconst_t [1:0]                  qc;
+  } strip_t;
+
+  // Strip index within its frame of frame row y
+  function automatic logic [STRIP_IDX_BITS-1:0] strip_of_row(input logic [Y_BITS-1:0] y,
+                                                             input job_t job);
+    logic [Y_BITS-1:0] index;
+    index = y >> job.strip_log2;
+    if (index >= Y_BITS'(job.strips)) begin
+      return job.strips - 1'b1;
+    end
+    return STRIP_IDX_BITS'(index);
+  endfunction
 
   // ==========================================================================
   // Projective evaluator
@@ -347,6 +396,7 @@ package fdb_pkg;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP0        = 12'h050;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_ISP1        = 12'h054;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_BUILD_MESH  = 12'h058;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_BUILD_STRIP = 12'h05C;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_CAM_BASE    = 12'h100;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_NEAR        = 12'h200;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_FAR         = 12'h204;
@@ -358,9 +408,12 @@ package fdb_pkg;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_PLANE_BASE  = 12'h220;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_OUT_SIZE    = 12'h2E0;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_MESH        = 12'h2E4;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_STRIP       = 12'h2E8;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_POSE_BASE   = 12'h2EC;
 
   localparam int CAM_STRIDE   = 'h40;
   localparam int PLANE_STRIDE = 'h10;
+  localparam int POSE_STRIDE  = 'h8;
 
   localparam logic [31:0] FDB_ID = 32'h4644_4230;
 
