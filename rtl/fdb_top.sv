@@ -107,9 +107,9 @@ module fdb_top
   logic  [SEQ_BITS-1:0]            frame_done_seq;
   logic                            frame_done_bank;
   logic  [SEQ_BITS-1:0]            next_done_seq;
-  logic  [7:0][SEQ_BITS-1:0]       stream_frames;
+  logic  [8:0][SEQ_BITS-1:0]       stream_frames;
   logic  [3:0][SEQ_BITS-1:0]       median_frames;
-  logic  [11:0][SEQ_BITS-1:0]      forward_frames;
+  logic  [12:0][SEQ_BITS-1:0]      forward_frames;
   logic                            forward_done_r;
 
   logic                            xfm_busy;
@@ -188,6 +188,19 @@ module fdb_top
       .o_irq            (o_irq)
   );
 
+  // ==========================================================================
+  // Transform generator and strip ring
+  // ==========================================================================
+  logic                                 pose_valid;
+  logic                                 pose_ref;
+  logic                                 pose_beat;
+  logic   [AXI_DATA_BITS-1:0]           pose_data;
+  logic                                 pose_err;
+  logic   [1:0]                         pose_free;
+  strip_t [1:0][STRIP_SLOTS-1:0]        strip;
+  logic   [3:0][ROW_BITS-1:0]           fwd_rows;
+  logic   [3:0][ROW_BITS-1:0]           rev_need;
+
   fdb_xfm u_xfm (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -202,6 +215,15 @@ module fdb_top
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
+      .i_pose_valid  (pose_valid),
+      .i_pose_ref    (pose_ref),
+      .i_pose_beat   (pose_beat),
+      .i_pose_data   (pose_data),
+      .i_pose_err    (pose_err),
+      .o_pose_free   (pose_free),
+      .o_strip       (strip),
+      .i_fwd_rows    (fwd_rows),
+      .i_rev_need    (rev_need),
       .o_busy        (xfm_busy)
   );
 
@@ -284,6 +306,12 @@ module fdb_top
       .o_mesh_valid   (knot_valid),
       .o_mesh_data    (knot_data),
       .i_mesh_free    (knot_free),
+      .o_pose_valid   (pose_valid),
+      .o_pose_ref     (pose_ref),
+      .o_pose_beat    (pose_beat),
+      .o_pose_data    (pose_data),
+      .o_pose_err     (pose_err),
+      .i_pose_free    (pose_free),
       .o_rd_err       (rd_err),
       .o_rd_err_bank  (rd_err_bank),
       .o_busy         (rd_busy),
@@ -303,20 +331,10 @@ module fdb_top
   logic  [3:0][ZSLOT_BITS-1:0] zr_slot;
   logic  [3:0][X_BITS-1:0]     zr_x;
   code_t [3:0]                 zr_code;
-  // The reverse warpers take no tag until they select strip maps
-  /* verilator lint_off UNUSEDSIGNAL */
   logic  [3:0]                 zr_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic  [3:0][ROW_BITS-1:0]   zr_rows;
   logic  [3:0][DIM_BITS-1:0]   zr_cols;
   logic  [3:0][ROW_BITS-1:0]   zr_release;
-
-  // Strip tags of the source rows
-  // The generator's strip ring is to drive these with the row's strip
-  // parity. Until it exists a frame is one strip, and strip 0 has tag 0.
-  logic  [3:0]                 strip_tag;
-
-  assign strip_tag = '0;
 
   for (genvar i = 0; i < 4; i++) begin : g_fwd
     logic                       band_init_done;
@@ -346,7 +364,7 @@ module fdb_top
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_bank           (fwd_bank),
-        .i_strip_tag      (strip_tag[i]),
+        .i_strip          (strip[i/2]),
         .i_dep_valid      (dep_valid[i]),
         .o_dep_ready      (dep_ready[i]),
         .i_dep_data       (dep_data[i]),
@@ -368,6 +386,8 @@ module fdb_top
         .o_done_rows      (done_rows),
         .o_busy           (fwd_busy[i])
     );
+
+    assign fwd_rows[i] = done_rows;
 
     fdb_dband #(
         .INDEX(i)
@@ -506,6 +526,7 @@ module fdb_top
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
           .i_bank          (rev_bank[2*e+r]),
+          .i_strip         (strip[r]),
           .i_seed_valid    (seed_valid[e][r]),
           .o_seed_ready    (seed_ready[e][r]),
           .i_seed          (seed[e][r]),
@@ -513,6 +534,7 @@ module fdb_top
           .o_zr_slot       (zr_slot[2*r+e]),
           .o_zr_x          (zr_x[2*r+e]),
           .i_zr_code       (zr_code[2*r+e]),
+          .i_zr_tag        (zr_tag[2*r+e]),
           .i_zr_rows       (zr_rows[2*r+e]),
           .i_zr_cols       (zr_cols[2*r+e]),
           .o_zr_release    (zr_release[2*r+e]),
@@ -529,6 +551,8 @@ module fdb_top
           .i_tex_rows     (band_rows[r]),
           .i_tex_crows    (band_crows[r])
       );
+
+      assign rev_need[2*e+r] = tex_need[r][e].lrow;
     end
   end
 
@@ -585,7 +609,7 @@ module fdb_top
       forward_done_r <= 1'b0;
     end else begin
       forward_done_r <= 1'b1;
-      for (int k = 0; k < 12; k++) begin
+      for (int k = 0; k < 13; k++) begin
         if (forward_frames[k] == next_done_seq) begin
           forward_done_r <= 1'b0;
         end
@@ -667,7 +691,7 @@ module fdb_top
 
   // Every forward-side unit is at most two frames ahead of frame done, and a
   // released frame is behind all of them.
-  for (genvar k = 0; k < 12; k++) begin : g_forward_check
+  for (genvar k = 0; k < 13; k++) begin : g_forward_check
     a_forward_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       SEQ_BITS'(forward_frames[k] - next_done_seq) <= SEQ_BITS'(2))
       else $error("forward unit %0d is behind frame done or too far ahead", k);
