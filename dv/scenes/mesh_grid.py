@@ -15,7 +15,7 @@ KNOT_BITS = 21
 MESH_FRAC = KNOT_FRAC + 2 * CELL_LOG2
 
 KINDS = ("identity", "radial", "pincushion", "minify", "minify16", "offset40", "offset512",
-         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard", "unlit")
+         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard", "unlit", "offset1", "crop")
 
 
 # ============================================================================
@@ -210,6 +210,16 @@ def make_mesh(kind, width, height, mesh_rows):
         eye1 = lambda x, y: (x + 0.125, y + height / 2.0 + 0.375)
         knots = [quantize(f, out_width, out_height) for f in (eye0, eye1)]
         return Mesh(kind, out_width, out_height, knots, "%d rows apart" % (height // 2))
+    elif kind == "offset1":
+        # Eye 1 looks 5/8 of the frame up, so it finishes its frame early, holding a strip
+        # that the forward path left behind long before.
+        offset = height * 5 // 8
+        knots = [quantize(lambda x, y: (x, y), width, height),
+                 quantize(lambda x, y: (x, y - offset), width, height)]
+        return Mesh(kind, width, height, knots, "eye 1 at Y - %d" % offset)
+    elif kind == "crop":
+        out_height = max(2, height * 3 // 8 // 2 * 2)
+        same = lambda x, y: (x, y)
     elif kind == "guard":
         cx, cy = width / 2.0, height / 2.0
         eye0 = lambda x, y: (cx + 0.8 * (x - cx), cy + 0.8 * (y - cy))

@@ -13,6 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mesh_grid  # noqa: E402
 import raycast  # noqa: E402
+import strip_motion  # noqa: E402
 
 ROTATION_LIMIT = 10.0
 TRANSLATION_LIMIT = 40.0
@@ -229,7 +230,7 @@ def edge_poses(rng):
 # ============================================================================
 # Seeds
 # ============================================================================
-def draw_case(seed, max_width, band, beyond, edge):
+def draw_case(seed, max_width, band, beyond, edge, strip_plan=None):
     rng = np.random.default_rng(seed)
     # The widest frame is drawn more often than the others, as it meets the build's limits.
     width = max_width if rng.uniform() < 1.0 / 3.0 else 64 * int(rng.integers(1, max_width // 64))
@@ -239,11 +240,17 @@ def draw_case(seed, max_width, band, beyond, edge):
         width = 64 * int(rng.integers(1, 3))
         height = 2 * int(rng.integers(20, 41))
         jobs = int(rng.integers(1, 3))
+    if strip_plan is not None:
+        height = strip_plan.frame_height(width)
     focal = max(64.0, width * rng.uniform(0.6, 1.0))
     centre_offset = rng.uniform(-0.05, 0.05, 2) * np.array([width, height])
     near = rng.uniform(350.0, 650.0)
     far = rng.uniform(6000.0, 9000.0)
     limit = band - 1.5
+
+    # Strip seeds keep a third of the band for the head motion
+    if strip_plan is not None:
+        limit *= 2.0 / 3.0
 
     frames, scales = [], []
     for _ in range(jobs):
@@ -327,6 +334,67 @@ def draw_meshes(seed, frames, mesh_rows):
         frame.mesh_en = kind != "off"
 
 
+# ============================================================================
+# Strips
+# ============================================================================
+STRIP_MOTIONS = ("yaw", "pitch", "shift", "combined")
+
+
+class StripPlan:
+    """STRIP_ROWS, frame height and head motion, from a stream of their own so that the
+    draws of the seeds without strips stay as they are."""
+
+    def __init__(self, seed, band, mesh_rows):
+        self.rng = np.random.default_rng([seed, 2])
+        self.strip_min = strip_motion.strip_min(band, mesh_rows)
+        self.strip_rows = None
+
+    def frame_height(self, width):
+        """STRIP_MIN or twice it, at least STRIP_PIX_MIN pixels, and two or three strips with a
+        last strip of up to half a strip more."""
+        rows = self.strip_min
+        while rows * width < strip_motion.STRIP_PIX_MIN:
+            rows *= 2
+        self.strip_rows = rows * int(self.rng.integers(1, 3))
+        strips = int(self.rng.integers(2, 4))
+        extra = 2 * int(self.rng.integers(0, self.strip_rows // 4 + 1))
+        return strips * self.strip_rows + extra
+
+    def apply(self, frame, band):
+        """Strip poses of both references: the head motion at each strip's middle row applied to
+        the job's reference pose, shrunk until every strip stays inside the band and the range."""
+        kind = str(self.rng.choice(STRIP_MOTIONS))
+        scale = self.rng.uniform(0.3, 1.0)
+        amplitude = self.rng.uniform(0.2, 2.0)
+        times = strip_motion.strip_times(frame.height, self.strip_rows)
+        count = len(times)
+        eyes = frame.cams[2:]
+        limit = band - 1.5
+        while True:
+            strip_cams = []
+            for ref in frame.cams[:2]:
+                cams = []
+                for t in times:
+                    yaw, pitch, shift = strip_motion.head_motion(kind, t, count, scale, amplitude)
+                    head = raycast.rotation(yaw, pitch)
+                    cams.append(raycast.Camera(ref.fx, ref.fy, ref.cx, ref.cy, head @ ref.rot,
+                                               head @ ref.trans + shift))
+                strip_cams.append(cams)
+            bound = max(displacement_bound([strip_cams[0][k], strip_cams[1][k]] + eyes, frame.width,
+                                           frame.height, frame.near, frame.far) for k in range(count))
+            angle, offset = strip_motion.range_excess(
+                [(cam.rot, cam.trans) for cams in strip_cams for cam in cams], [eye.rot for eye in eyes])
+            if bound <= limit and angle <= ROTATION_LIMIT and offset <= TRANSLATION_LIMIT:
+                break
+            if scale < 0.01:
+                raise RuntimeError("no strip motion fits the band")
+            scale *= SHRINK
+        frame.strip_rows = self.strip_rows
+        frame.strip_cams = strip_cams
+        frame.strip_note = "%d strips of %d rows, %s motion at scale %.2f, bound %.1f rows" % (
+            count, self.strip_rows, kind, scale, bound)
+
+
 def harness_options(bus):
     return "--read-latency %d:%d --write-stall %d --isp %s" % (
         bus["latency_min"], bus["latency_max"], bus["write_stall"], bus["isp"])
@@ -344,14 +412,22 @@ def main():
                         help="small frames with near panels whose holes reach the frame edges")
     parser.add_argument("--mesh", action="store_true", help="draw a mesh and output size per job")
     parser.add_argument("--mesh-rows", type=int, default=32, help="MESH_ROWS of the build")
+    parser.add_argument("--strips", action="store_true",
+                        help="draw STRIP_ROWS, the frame height and a head motion per job")
     args = parser.parse_args()
     if args.edge and args.beyond_band:
         parser.error("--edge keeps the poses inside the band")
+    if args.strips and (args.edge or args.beyond_band):
+        parser.error("--strips keeps the poses inside the band and the frames ordinary")
 
+    strip_plan = StripPlan(args.seed, args.band, args.mesh_rows) if args.strips else None
     frames, scales, bus = draw_case(args.seed, args.max_width, args.band, args.beyond_band,
-                                    args.edge)
+                                    args.edge, strip_plan)
     if args.mesh:
         draw_meshes(args.seed, frames, args.mesh_rows)
+    if strip_plan is not None:
+        for frame in frames:
+            strip_plan.apply(frame, args.band)
     raycast.write_case(args.out, frames, args.depth_bits)
     with open(os.path.join(args.out, "options.txt"), "w") as out:
         out.write(harness_options(bus) + "\n")
@@ -364,6 +440,8 @@ def main():
              "/".join("%.2f" % s for s in scales), bound, bus["latency_min"], bus["latency_max"],
              bus["write_stall"], bus["isp"]))
     for j, frame in enumerate(frames):
+        if frame.strip_rows:
+            print("random_scene: job %d %s" % (j, frame.strip_note))
         if frame.mesh is not None:
             print("random_scene: job %d %s mesh, output %dx%d%s" % (
                 j, frame.mesh.kind if frame.mesh_en else "disabled",

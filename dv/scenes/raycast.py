@@ -521,14 +521,21 @@ MESH_POSES = [(7.0, -2.5, 1.5, (12.0, -6.0, -18.0)), (-6.0, -2.0, 2.0, (15.0, -5
 
 
 def scene_mesh(args):
-    """One job per kind of --mesh; the kind "off" is a job with the mesh disabled."""
+    """One job per kind of --mesh; the kind "off" is a job with the mesh disabled.
+
+    With --strips every job is also a rolling-shutter frame of that motion at
+    STRIP_MIN.
+    """
     width, height = args.width or 256, args.height or 128
     kinds = (args.mesh or "identity").split(",")
     frames = []
     for k, kind in enumerate(kinds):
-        cams = sized_rig(width, height, args.band, MESH_POSES[k % 3], 700.0, 6000.0)
-        frame = Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
-                                 box_yaw=30.0 + 10 * k), width, height, 700.0, 6000.0)
+        if args.strips:
+            frame = strip_frame(args, args.strips, width, height, variant=k)[0]
+        else:
+            cams = sized_rig(width, height, args.band, MESH_POSES[k % 3], 700.0, 6000.0)
+            frame = Frame(cams, room(depth_offset=60.0 * k, box_shift=(40.0 * k, 0.0),
+                                     box_yaw=30.0 + 10 * k), width, height, 700.0, 6000.0)
         frame.mesh_en = kind != "off"
         frame.mesh = mesh_grid.make_mesh("identity" if kind == "off" else kind, width, height,
                                          args.mesh_rows)
@@ -539,7 +546,7 @@ def scene_mesh(args):
 # ============================================================================
 # Rolling-shutter scenes
 # ============================================================================
-def strip_frame(args, kind):
+def strip_frame(args, kind, width=None, height=None, strips=None, variant=0, level=False):
     """Static room seen by references that move across their readout.
 
     Each reference row is rendered from the pose of its strip, the head pose
@@ -549,15 +556,16 @@ def strip_frame(args, kind):
     within 0.8 of the band.
     """
     strip_rows = strip_motion.strip_min(args.band, args.mesh_rows)
-    width = args.width or (256 if args.band >= 16 else 128)
+    width = width or args.width or (256 if args.band >= 16 else 128)
 
     # Four strips, or two where four would make the frame over twice as tall as wide
-    strips = 4 if 4 * strip_rows <= 2 * width else 2
-    height = args.height or (strips * strip_rows + (strip_rows // 2 if kind == "combined" else 0))
+    if strips is None:
+        strips = 4 if 4 * strip_rows <= 2 * width else 2
+    height = height or args.height or (strips * strip_rows + (strip_rows // 2 if kind == "combined" else 0))
     near, far = 700.0, 6000.0
     focal = max(FOCAL_MIN, 0.8 * width)
     centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
-    mounts = [(rotation(), np.array([x, 22.0, 12.0])) for x in (-34.0, 34.0)]
+    mounts = [(rotation(), np.array([x, 0.0, 0.0] if level else [x, 22.0, 12.0])) for x in (-34.0, 34.0)]
     eyes = [Camera(focal, focal, centre_x, centre_y, rotation(), [x, 0.0, 0.0])
             for x in (-32.0, 32.0)]
     bounds = strip_motion.strip_bounds(height, strip_rows)
@@ -587,7 +595,9 @@ def strip_frame(args, kind):
                              [eye.rot for eye in eyes])
 
     refs = [camera_at(0.5, mount, scale) for mount in mounts]
-    frame = Frame(refs + eyes, room(), width, height, near, far)
+    surfaces = room(depth_offset=60.0 * variant, box_shift=(40.0 * variant, 0.0),
+                    box_yaw=30.0 + 10 * variant)
+    frame = Frame(refs + eyes, surfaces, width, height, near, far)
     frame.strip_rows = strip_rows
     frame.strip_cams = strip_cams
     yaw, pitch, _ = strip_motion.head_motion(kind, 1.0, len(bounds), scale, amplitude)
@@ -614,6 +624,75 @@ def scene_strips_combined(args):
     return strip_frame(args, "combined")
 
 
+def scene_strips_frames(args):
+    """Frames of equal size back to back, the motion turning from yaw to pitch to shift."""
+    kinds = ("yaw", "pitch", "shift")
+    return [strip_frame(args, kinds[k % 3], variant=k, level=True)[0] for k in range(args.frames)]
+
+
+def tie_pixels(frame, depth_bits, band):
+    """Target pixels whose largest code comes from sources of both strip parities.
+
+    Positions are projected in double from each source's code, and a source
+    within 1/32 pixel of a rounding boundary is left out, because the fixed
+    path may round it the other way.
+    """
+    code_max = (1 << depth_bits) - 1
+    w_far = 1.0 / (q_unsigned(frame.far, 16) / 65536.0)
+    dw = (1.0 / (q_unsigned(frame.near, 16) / 65536.0) - w_far) / code_max
+    bounds = strip_motion.strip_bounds(frame.height, frame.strip_rows)
+    total = 0
+    for ref in range(2):
+        depth = render_strips(frame, ref, depth_bits)[2].astype(np.int64)
+        for eye in frame.cams[2:]:
+            keys, codes, parity = [], [], []
+            for k, ((first, last), cam) in enumerate(zip(bounds, frame.strip_cams[ref])):
+                ys, xs = np.mgrid[first:last, 0:frame.width].astype(float)
+                code = depth[first:last]
+                z = 1.0 / (w_far + code * dw)
+                point = cam.trans + (cam.rays_at(xs, ys) * z[..., None])
+                local = (point - eye.trans) @ eye.rot
+                with np.errstate(divide="ignore", invalid="ignore"):
+                    u = eye.fx * local[..., 0] / local[..., 2] + eye.cx
+                    v = eye.fy * local[..., 1] / local[..., 2] + eye.cy
+                tu, tv = np.floor(u + 0.5), np.floor(v + 0.5)
+                clear = (np.abs(u - tu) < 0.5 - 1.0 / 32) & (np.abs(v - tv) < 0.5 - 1.0 / 32)
+                keep = ((code > 0) & (local[..., 2] > 0) & clear & (tu >= 0) & (tu < frame.width)
+                        & (tv >= 0) & (tv < frame.height) & (np.abs(tv - ys) <= band))
+                keys.append((tv[keep] * frame.width + tu[keep]).astype(np.int64))
+                codes.append(code[keep])
+                parity.append(np.full(int(keep.sum()), k % 2))
+            keys, codes, parity = (np.concatenate(a) for a in (keys, codes, parity))
+            best = np.zeros(frame.width * frame.height, dtype=np.int64)
+            np.maximum.at(best, keys, codes)
+            seen = np.zeros(frame.width * frame.height, dtype=np.int64)
+            top = codes == best[keys]
+            np.bitwise_or.at(seen, keys[top], 1 << parity[top])
+            total += int((seen == 3).sum())
+    return total
+
+
+def scene_strips_tie(args):
+    """The pitch scene as job B, run first, after 16 strips and after 15 strips.
+
+    The pitch moves neighbouring strips up and down against each other, so
+    rows of two strips land on the same target rows, and the back wall gives
+    them equal codes there.
+    """
+    strip_rows = strip_motion.strip_min(args.band, args.mesh_rows)
+    narrowest = -(-strip_motion.STRIP_PIX_MIN // strip_rows)
+    width = args.width or max(64, (narrowest + 63) // 64 * 64)
+    tie = strip_frame(args, "pitch", width, 4 * strip_rows)[0]
+    ties = tie_pixels(tie, args.depth_bits, args.band)
+    tie.strip_note += ", %d tie pixels" % ties
+    if ties == 0:
+        raise ValueError("the pitch scene gives no target pixel with equal codes from two strips")
+    # Cameras level with the eyes keep frames 16 strips tall inside a narrow band
+    even = strip_frame(args, "yaw", width, 16 * strip_rows, variant=1, level=True)[0]
+    odd = strip_frame(args, "yaw", width, 15 * strip_rows, variant=2, level=True)[0]
+    return [tie, even, tie, odd, tie]
+
+
 SCENES = {
     "general": scene_general,
     "multiframe": scene_multiframe,
@@ -627,7 +706,12 @@ SCENES = {
     "strips_pitch": scene_strips_pitch,
     "strips_shift": scene_strips_shift,
     "strips_combined": scene_strips_combined,
+    "strips_frames": scene_strips_frames,
+    "strips_tie": scene_strips_tie,
 }
+
+# Rendered only when named, as the model's own scene set leaves them out
+ON_REQUEST = ("strips_frames", "strips_tie")
 
 
 def main():
@@ -643,13 +727,15 @@ def main():
     parser.add_argument("--mesh-rows", type=int, default=32, help="MESH_ROWS of the build")
     parser.add_argument("--mesh", help="mesh kinds of the mesh scene's jobs, comma separated, of "
                         + ", ".join(("off",) + mesh_grid.KINDS))
+    parser.add_argument("--strips", choices=strip_motion.KINDS,
+                        help="head motion of every job of the mesh scene, strips at STRIP_MIN")
     args = parser.parse_args()
     if args.width and not args.height:
         parser.error("--width needs --height")
     for kind in (args.mesh or "").split(","):
         if kind and kind != "off" and kind not in mesh_grid.KINDS:
             parser.error("unknown mesh kind %s" % kind)
-    for name in args.scene or sorted(SCENES):
+    for name in args.scene or sorted(set(SCENES) - set(ON_REQUEST)):
         frames = SCENES[name](args)
         write_case(os.path.join(args.out, name), frames, args.depth_bits)
         print("raycast: %s, %d frame(s) of %dx%d" % (name, len(frames), frames[0].width,

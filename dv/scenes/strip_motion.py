@@ -12,6 +12,7 @@ ROT_MAX = 10.0
 TRANS_MAX = 40.0
 YAW_TURN = 8.0
 SHIFT = (10.0, -16.0, 24.0)
+STRIP_PIX_MIN = 4096
 
 
 # ============================================================================
@@ -68,11 +69,17 @@ def rotation_angle(a, b):
     return math.degrees(math.acos(min(1.0, max(-1.0, cosine))))
 
 
+def range_excess(poses, eyes):
+    """Largest turn in degrees from an eye and largest offset in mm from the rig over the poses."""
+    angle = offset = 0.0
+    for rot, trans in poses:
+        offset = max(offset, float(np.abs(np.asarray(trans)).max()))
+        angle = max(angle, max(rotation_angle(rot, eye_rot) for eye_rot in eyes))
+    return angle, offset
+
+
 def check_range(poses, eyes):
     """Raise unless every pose turns at most ROT_MAX from every eye and sits within TRANS_MAX of the rig."""
-    for rot, trans in poses:
-        offset = np.abs(np.asarray(trans)).max()
-        angle = max(rotation_angle(rot, eye_rot) for eye_rot in eyes)
-        if angle > ROT_MAX or offset > TRANS_MAX:
-            raise ValueError("strip pose turned %.2f deg from an eye, %.1f mm off the rig"
-                             % (angle, offset))
+    angle, offset = range_excess(poses, eyes)
+    if angle > ROT_MAX or offset > TRANS_MAX:
+        raise ValueError("strip pose turned %.2f deg from an eye, %.1f mm off the rig" % (angle, offset))
