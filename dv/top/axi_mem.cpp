@@ -3,6 +3,7 @@
 // ============================================================================
 #include "axi_mem.h"
 
+#include <algorithm>
 #include <cstring>
 
 constexpr uint32_t RESP_OKAY = 0;
@@ -188,6 +189,17 @@ void AxiMemory::accept_read(const ReadPins& pins) {
   if (first.slot >= 0 && plane_is_mesh(first.plane)) {
     stats.mesh_bursts++;
     if (burst.error_beat >= 0) stats.mesh_errors++;
+  }
+
+  // A pose burst is one whole 256-byte chunk of its table, or the table's end.
+  if (first.slot >= 0 && plane_is_pose(first.plane)) {
+    stats.pose_bursts++;
+    if (burst.error_beat >= 0) stats.pose_errors++;
+    const int table_bytes = tracker.job(first.slot)->row_bytes(first.plane);
+    const uint32_t beats = uint32_t(std::min(256, table_bytes - first.column / 256 * 256) / BEAT_BYTES);
+    if (first.column % 256 || burst.beats != beats)
+      TB_ERROR("AXI AR: pose burst of job %d %s at byte %d has %u beats, expected a chunk start and %u beats",
+               first.slot, plane_name(first.plane), first.column, burst.beats, beats);
   }
   if (on_read && first.slot >= 0) on_read(first);
   stats.read_bursts++;

@@ -69,6 +69,7 @@ struct MemStats {
   uint64_t write_bursts = 0, write_beats = 0, write_errors = 0;
   uint64_t read_bytes_outside = 0, write_bytes_outside = 0, early_reads = 0;
   uint64_t mesh_bursts = 0, mesh_errors = 0;
+  uint64_t pose_bursts = 0, pose_errors = 0;
 };
 
 class AxiMemory {

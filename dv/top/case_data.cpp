@@ -77,7 +77,10 @@ bool DoubleMap::position(double x, double y, double code, double& u, double& v) 
 // ----------------------------------------------------------------------------
 // Forward and reverse maps
 // ----------------------------------------------------------------------------
-void Job::build_maps(int depth_bits) {
+static double signed_fixed(uint64_t reg, int frac) { return double(int32_t(uint32_t(reg))) / double(1ull << frac); }
+static double unsigned_fixed(uint64_t reg, int frac) { return double(uint32_t(reg)) / double(1ull << frac); }
+
+static void camera_maps(const Camera cam[4], double near_mm, double far_mm, int depth_bits, DoubleMap map[8]) {
   const double w_far = 1.0 / far_mm;
   const double dw = (1.0 / near_mm - 1.0 / far_mm) / double((1 << depth_bits) - 1);
 
@@ -120,35 +123,78 @@ void Job::build_maps(int depth_bits) {
   }
 }
 
-// Position from the model's double path: evaluators 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r. A
-// reverse evaluator of a mesh job reports output pixel (x, y) and evaluates the view at p(x, y).
-bool Job::model_position(int index, int x, int y, int code, double& u, double& v) const {
-  double px = x, py = y;
-  if (index >= 4 && mesh_en) fdb::mesh_position_double(model_job, (index - 4) / 2, x, y, px, py);
-  fdb::PosDouble p = index < 4 ? geometry->forward(index / 2, index % 2, px, py, code)
-                               : geometry->reverse((index - 4) / 2, (index - 4) % 2, px, py, code);
-  u = p.u;
-  v = p.v;
-  return p.ok;
+// Maps of the job's own cameras, and of every strip with the strip's reference poses
+void Job::build_maps(int depth_bits) {
+  camera_maps(cam, near_mm, far_mm, depth_bits, map);
+  strip_map.assign(size_t(strips), {});
+  for (int s = 0; s < strips; s++) {
+    Camera strip_cam[4] = {cam[0], cam[1], cam[2], cam[3]};
+    for (int r = 0; r < 2 && strip_en; r++) {
+      const fdb::PoseRegs pose = fdb::strip_pose(model_job, r, s);
+      for (int k = 0; k < 9; k++) strip_cam[r].rot[k / 3][k % 3] = signed_fixed(pose.rot[k], 30);
+      for (int k = 0; k < 3; k++) strip_cam[r].trans[k] = signed_fixed(pose.trans[k], 20);
+    }
+    camera_maps(strip_cam, near_mm, far_mm, depth_bits, strip_map[s].data());
+  }
 }
 
-// The harness derives its own maps from the registers, and they must agree with the model's geometry.
+std::vector<int> Job::row_strips(int index, int row) const {
+  if (index < 4) return {strip_of_row(row)};
+  const int eye = (index - 4) / 2;
+  std::vector<int> found;
+  if (!strip_en) return {0};
+  int first = 0, last = height - 1;
+  if (row < int(ranges[eye].size()) && ranges[eye][row].lit) {
+    first = std::max(0, ranges[eye][row].y_lo - FDB_BAND - 1);
+    last = std::min(height - 1, ranges[eye][row].y_hi + FDB_BAND + 1);
+  }
+  for (int s = strip_of_row(first); s <= strip_of_row(last); s++) found.push_back(s);
+  return found;
+}
+
+// Position from the model's double path: evaluators 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r. A
+// reverse evaluator of a mesh job reports output pixel (x, y) and evaluates the view at p(x, y).
+bool Job::model_position(int index, int x, int y, int code, double& u, double& v, double near_u,
+                         double near_v) const {
+  double px = x, py = y;
+  if (index >= 4 && mesh_en) fdb::mesh_position_double(model_job, (index - 4) / 2, x, y, px, py);
+  bool ok = false;
+  double best = 0;
+  for (int s : row_strips(index, y)) {
+    const fdb::Geometry& g = *strip_geometry[size_t(s)];
+    fdb::PosDouble p = index < 4 ? g.forward(index / 2, index % 2, px, py, code)
+                                 : g.reverse((index - 4) / 2, (index - 4) % 2, px, py, code);
+    if (!p.ok) continue;
+    double distance = std::max(std::fabs(p.u - near_u), std::fabs(p.v - near_v));
+    if (ok && distance >= best) continue;
+    ok = true;
+    best = distance;
+    u = p.u;
+    v = p.v;
+  }
+  return ok;
+}
+
+// The harness derives its own maps from the registers and the pose tables, and they must agree with
+// the model's geometry.
 static void cross_check_maps(const Job& job) {
   double worst = 0;
-  for (int i = 0; i < 8; i++)
-    for (int x : {0, job.width / 2, job.width - 1})
-      for (int y : {0, job.height / 3, job.height - 1})
-        for (int code : {0, 1, 200}) {
-          double u0, v0, u1, v1;
-          bool a = job.map[i].position(x, y, code, u0, v0);
-          bool b = job.model_position(i, x, y, code, u1, v1);
-          if (a != b) {
-            TB_ERROR("job %d evaluator %d (%d, %d) code %d: harness and model disagree on W > 0", job.index, i, x, y,
-                     code);
-            return;
+  for (int s = 0; s < job.strips; s++)
+    for (int i = 0; i < 8; i++)
+      for (int x : {0, job.width / 2, job.width - 1})
+        for (int y : {0, job.height / 3, job.height - 1})
+          for (int code : {0, 1, 200}) {
+            double u0, v0;
+            bool a = job.strip_map[size_t(s)][size_t(i)].position(x, y, code, u0, v0);
+            const fdb::Geometry& g = *job.strip_geometry[size_t(s)];
+            fdb::PosDouble p = i < 4 ? g.forward(i / 2, i % 2, x, y, code) : g.reverse((i - 4) / 2, (i - 4) % 2, x, y, code);
+            if (a != p.ok) {
+              TB_ERROR("job %d strip %d evaluator %d (%d, %d) code %d: harness and model disagree on W > 0", job.index,
+                       s, i, x, y, code);
+              return;
+            }
+            if (a) worst = std::max(worst, std::max(std::fabs(u0 - p.u), std::fabs(v0 - p.v)));
           }
-          if (a) worst = std::max(worst, std::max(std::fabs(u0 - u1), std::fabs(v0 - v1)));
-        }
   if (worst > 1e-6) TB_ERROR("job %d: harness and model double maps differ by %.3g px", job.index, worst);
 }
 
@@ -301,9 +347,6 @@ static bool parse_pairs(const std::string& path, std::map<std::string, std::stri
   return true;
 }
 
-static double signed_fixed(uint64_t reg, int frac) { return double(int32_t(uint32_t(reg))) / double(1ull << frac); }
-static double unsigned_fixed(uint64_t reg, int frac) { return double(uint32_t(reg)) / double(1ull << frac); }
-
 // ----------------------------------------------------------------------------
 // Job loader
 // ----------------------------------------------------------------------------
@@ -380,13 +423,26 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   }
 
   // planes
-  for (int p = 0; p < (job.mesh_keys ? NUM_PLANES : NUM_OLD_PLANES); p++) {
+  for (int p = 0; p < (job.mesh_keys ? NUM_REG_PLANES : NUM_OLD_PLANES); p++) {
     std::string name = "PLANE" + std::to_string(p) + "_";
     job.plane[p].addr = value(name + "ADDR");
     job.plane[p].stride = uint32_t(value(name + "STRIDE"));
     reg(0x220 + 0x10 * p, job.plane[p].addr & 0xFFFFFFFFu);
     reg(0x224 + 0x10 * p, (job.plane[p].addr >> 32) & 0xFF);
     reg(0x228 + 0x10 * p, job.plane[p].stride);
+  }
+
+  // strips and pose tables
+  job.strip_keys = job.values.count("STRIP_EN") != 0;
+  if (job.strip_keys) {
+    job.strip_en = value("STRIP_EN") & 1;
+    job.strip_rows = int(value("STRIP_ROWS"));
+    reg(0x2E8, (uint64_t(job.strip_rows & 0xFFFF) << 16) | (job.strip_en ? 1 : 0));
+    for (int r = 0; r < 2; r++) {
+      job.pose_addr[r] = value("POSE" + std::to_string(r) + "_ADDR");
+      reg(0x2EC + 8 * r, job.pose_addr[r] & 0xFFFFFFFFu);
+      reg(0x2F0 + 8 * r, (job.pose_addr[r] >> 32) & 0xFF);
+    }
   }
   if (Log::get().errors) return false;
 
@@ -402,10 +458,33 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
   model_build.band = FDB_BAND;
   model_build.depth_bits = FDB_DEPTH_BITS;
   model_build.mesh_rows = FDB_MESH_ROWS;
+  if (!fdb::read_poses(dir, j, model_job, problem)) {
+    TB_ERROR("model cannot read the pose tables of job %d: %s", j, problem.c_str());
+    return false;
+  }
+  job.model_job = model_job;
   job.geometry = std::make_shared<fdb::Geometry>(model_job, model_build);
   job.bank = fdb::generate_bank(model_job, model_build);
+  job.strips = fdb::strip_count(model_job);
+  job.strip_bank = job.strip_en ? fdb::generate_strips(model_job, model_build) : std::vector<fdb::Bank>{job.bank};
+  for (int s = 0; s < job.strips; s++)
+    job.strip_geometry.push_back(
+        job.strip_en ? std::make_shared<fdb::Geometry>(fdb::strip_job(model_job, s), model_build) : job.geometry);
+  if (int(job.strip_bank.size()) != job.strips) {
+    TB_ERROR("job %d: the model formed %zu strips, expected %d", j, job.strip_bank.size(), job.strips);
+    return false;
+  }
   job.build_maps(FDB_DEPTH_BITS);
   cross_check_maps(job);
+
+  // Each table is one row of NS entries. Failed bursts come from s{j}_fail.txt as the model reads it.
+  for (int r = 0; r < 2 && job.strip_en; r++) {
+    const int p = FIRST_POSE_PLANE + r;
+    job.plane[p].addr = job.pose_addr[r];
+    job.plane[p].stride = uint32_t((job.row_bytes(p) + 255) / 256 * 256);
+    job.image[p] = model_job.pose_table[r];
+    for (int burst : model_job.pose_errors[r]) job.pose_fails.push_back({r, burst});
+  }
 
   // reference planes
   const size_t luma_bytes = size_t(job.width) * job.height * 2;
@@ -432,7 +511,6 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
       std::copy(packed.begin() + row * knot_bytes, packed.begin() + (row + 1) * knot_bytes,
                 job.image[p].begin() + size_t(row) * job.row_bytes(p));
   }
-  job.model_job = model_job;
   if (job.mesh_en) {
     std::string knot_dir = std::ifstream(expect_dir + "/k" + tag + "_0.raw") ? expect_dir : dir;
     if (!fdb::read_mesh(knot_dir, j, job.model_job, problem)) {

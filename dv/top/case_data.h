@@ -3,6 +3,7 @@
 // ============================================================================
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <map>
@@ -61,6 +62,14 @@ struct Job {
   std::vector<MeshRow> ranges[2];  // per eye, from the knots the block is expected to see
   int outside_pixels = 0;          // luma samples of both eyes whose p rounds outside the view
 
+  // Per-strip poses. A job file without STRIP_EN names no strip register, and the harness writes none.
+  bool strip_keys = false;
+  bool strip_en = false;
+  int strip_rows = 0;
+  int strips = 1;                               // NS, 1 with strips disabled
+  uint64_t pose_addr[2] = {0, 0};
+  std::vector<std::pair<int, int>> pose_fails;  // reference and burst answered with an error
+
   std::vector<uint8_t> image[NUM_PLANES];  // reference inputs, expected eye planes, knots in memory
   std::vector<uint16_t> truth_y[2];
 
@@ -72,22 +81,39 @@ struct Job {
   DoubleMap map[8];  // 0..3 forward 2*r+e, 4..7 reverse 4+2*e+r
   std::shared_ptr<fdb::Geometry> geometry;  // the model's double path
   fdb::Bank bank;                            // the model's table bank
+
+  // Maps of every strip, one entry with strips disabled
+  std::vector<std::array<DoubleMap, 8>> strip_map;
+  std::vector<std::shared_ptr<fdb::Geometry>> strip_geometry;
+  std::vector<fdb::Bank> strip_bank;
   fdb::Job model_job;                        // with the knots the block is expected to see
 
   int plane_rows(int p) const {
+    if (plane_is_pose(p)) return strip_en ? 1 : 0;
     if (plane_is_mesh(p)) return mesh_en ? knot_rows : 0;
     int rows = plane_is_eye(p) ? out_height : height;
     return plane_is_chroma(p) ? rows / 2 : rows;
   }
   // Mesh rows are read in whole 32-byte beats.
   int row_bytes(int p) const {
+    if (plane_is_pose(p)) return strips * fdb::POSE_ENTRY;
     if (plane_is_mesh(p)) return (knot_columns * 8 + 31) / 32 * 32;
     return 2 * (plane_is_eye(p) ? out_width : width);
   }
   int eye_rows(int index) const { return index >= 4 ? out_height : height; }
   int reference_row(int eye, int row) const;
   void build_maps(int depth_bits);
-  bool model_position(int index, int x, int y, int code, double& u, double& v) const;
+  int strip_of_row(int row) const { return strip_en && strip_rows > 0 ? std::min(row / strip_rows, strips - 1) : 0; }
+  // Strips whose maps evaluator INDEX may use in row ROW: the strip of a source row, or the strips
+  // of the rows an output row can read
+  std::vector<int> row_strips(int index, int row) const;
+  const fdb::Map& model_map(int index, int strip) const {
+    return index < 4 ? strip_bank[strip].fwd[index] : strip_bank[strip].rev[index - 4];
+  }
+  // A reverse position of an output row that meets two strips is taken from the strip whose
+  // position lies nearer (near_u, near_v), because the monitor does not see the code's tag.
+  bool model_position(int index, int x, int y, int code, double& u, double& v, double near_u = 0,
+                      double near_v = 0) const;
 };
 
 // Loads job{j}.txt, its planes and, when need_expected is set, the model outputs from expect_dir

@@ -69,7 +69,8 @@ public:
     size_t index = size_t(owner.row) * jobs[owner.slot]->row_bytes(owner.plane) + owner.column;
     uint8_t& n = count[owner.slot][owner.plane][index];
     if (n)
-      TB_ERROR("%s byte 0x%llx (%s row %d) read twice", plane_is_mesh(owner.plane) ? "mesh" : "reference",
+      TB_ERROR("%s byte 0x%llx (%s row %d) read twice",
+               plane_is_pose(owner.plane) ? "pose table" : plane_is_mesh(owner.plane) ? "mesh" : "reference",
                (unsigned long long)addr, plane_name(owner.plane), owner.row);
     n++;
     data = jobs[owner.slot]->image[owner.plane][index];
@@ -86,9 +87,9 @@ public:
     return true;
   }
 
-  // Mesh reads wait for no ISP row.
+  // Mesh and pose table reads wait for no ISP row.
   bool ready(const ByteOwner& owner) const {
-    if (plane_is_mesh(owner.plane)) return true;
+    if (plane_is_mesh(owner.plane) || plane_is_pose(owner.plane)) return true;
     int luma_row = plane_is_chroma(owner.plane) ? 2 * owner.row + 1 : owner.row;
     return row_ready(plane_reference(owner.plane), owner.slot, luma_row);
   }

@@ -104,18 +104,21 @@ struct BuildParams {
 };
 
 // Planes: 0 R0_Y, 1 R0_C, 2 R0_D, 3 R1_Y, 4 R1_C, 5 R1_D, 6 E0_Y, 7 E0_C, 8 E1_Y, 9 E1_C,
-// 10 E0_M, 11 E1_M
-constexpr int NUM_PLANES = 12;
+// 10 E0_M, 11 E1_M, and the pose tables 12 P0, 13 P1, which have no PLANEp registers
+constexpr int NUM_PLANES = 14;
+constexpr int NUM_REG_PLANES = 12;
 constexpr int NUM_REF_PLANES = 6;
 constexpr int FIRST_EYE_PLANE = 6;
 constexpr int FIRST_MESH_PLANE = 10;
+constexpr int FIRST_POSE_PLANE = 12;
 constexpr int NUM_OLD_PLANES = 10;  // planes of a job file that names no mesh
 inline bool plane_is_chroma(int plane) { return plane == 1 || plane == 4 || plane == 7 || plane == 9; }
 inline bool plane_is_eye(int plane) { return plane >= FIRST_EYE_PLANE && plane < FIRST_MESH_PLANE; }
-inline bool plane_is_mesh(int plane) { return plane >= FIRST_MESH_PLANE && plane < NUM_PLANES; }
-inline int plane_reference(int plane) { return plane / 3; }
+inline bool plane_is_mesh(int plane) { return plane >= FIRST_MESH_PLANE && plane < FIRST_POSE_PLANE; }
+inline bool plane_is_pose(int plane) { return plane >= FIRST_POSE_PLANE && plane < NUM_PLANES; }
+inline int plane_reference(int plane) { return plane_is_pose(plane) ? plane - FIRST_POSE_PLANE : plane / 3; }
 inline const char* plane_name(int plane) {
-  static const char* names[NUM_PLANES] = {"R0_Y", "R0_C", "R0_D", "R1_Y", "R1_C", "R1_D",
-                                          "E0_Y", "E0_C", "E1_Y", "E1_C", "E0_M", "E1_M"};
+  static const char* names[NUM_PLANES] = {"R0_Y", "R0_C", "R0_D", "R1_Y", "R1_C", "R1_D", "E0_Y",
+                                          "E0_C", "E1_Y", "E1_C", "E0_M", "E1_M", "P0",   "P1"};
   return (plane >= 0 && plane < NUM_PLANES) ? names[plane] : "?";
 }

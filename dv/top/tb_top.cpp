@@ -42,11 +42,14 @@ enum : uint32_t {
   REG_EYE0_ROWS = 0x048,
   REG_ISP0 = 0x050,
   REG_BUILD_MESH = 0x058,
+  REG_BUILD_STRIP = 0x05C,
   REG_ISP_FRAME = 0x218,
   REG_PLANE0 = 0x220,
   REG_PLANE10 = 0x2C0,
   REG_OUT_SIZE = 0x2E0,
   REG_MESH = 0x2E4,
+  REG_STRIP = 0x2E8,
+  REG_POSE0 = 0x2EC,
   REG_UNMAPPED = 0x3FC,
 };
 
@@ -55,6 +58,7 @@ constexpr uint32_t STATUS_IDLE = 1u << 4;
 constexpr uint32_t CTRL_PUSH = 1u << 0;
 constexpr uint32_t CTRL_DONE_POP = 1u << 2;
 constexpr uint32_t RESP_SLVERR = 2;
+constexpr uint32_t ERR_PUSH_BAD = 1u << 3;
 
 // ----------------------------------------------------------------------------
 // Options
@@ -88,6 +92,8 @@ struct Options {
   bool garbage_out_size = false;
   bool check_mesh_ahead = false;
   bool pace_targets = false;  // frame time and latency checked also where the mesh falls behind
+  bool strip_refusals = false;  // pushes that the strip checks must refuse ahead of the first job
+  std::string dump_dir;         // eye planes as written, per job slot
   uint32_t pos_mask = 0xFF;
   uint32_t read_latency_min = 0, read_latency_max = 0;
   int write_stall_percent = -1;
@@ -151,6 +157,8 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--garbage-out-size") o.garbage_out_size = true;
     else if (a == "--check-mesh-ahead") o.check_mesh_ahead = true;
     else if (a == "--pace-targets") o.pace_targets = true;
+    else if (a == "--strip-refusals") o.strip_refusals = true;
+    else if (a == "--dump") o.dump_dir = next();
     else if (a == "--pos-mask") o.pos_mask = std::strtoul(next(), nullptr, 0);
     else if (a == "--read-latency") {
       if (std::sscanf(next(), "%u:%u", &o.read_latency_min, &o.read_latency_max) != 2 ||
@@ -266,9 +274,14 @@ static uint64_t address_span(const std::vector<Job>& jobs, uint64_t& end) {
   return low < end ? (end - low + mib - 1) / mib * mib : mib;
 }
 
-// A plane address register of a repeated job, moved by the repeat's offset
+// A plane or pose table address register of a repeated job, moved by the repeat's offset
 static uint32_t moved_register(const Job& job, uint32_t reg, uint32_t value, uint64_t offset) {
-  if (!offset || reg < REG_PLANE0 || reg >= REG_PLANE0 + 0x10 * NUM_PLANES) return value;
+  if (!offset) return value;
+  if (reg >= REG_POSE0 && reg < REG_POSE0 + 16) {
+    const uint64_t addr = job.pose_addr[(reg - REG_POSE0) / 8] + offset;
+    return (reg - REG_POSE0) % 8 ? uint32_t(addr >> 32) & 0xFF : uint32_t(addr & 0xFFFFFFFFu);
+  }
+  if (reg < REG_PLANE0 || reg >= REG_PLANE0 + 0x10 * NUM_REG_PLANES) return value;
   const uint64_t addr = job.plane[(reg - REG_PLANE0) / 0x10].addr + offset;
   switch ((reg - REG_PLANE0) % 0x10) {
     case 0: return uint32_t(addr & 0xFFFFFFFFu);
@@ -286,7 +299,8 @@ static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
     std::tie(slot, plane, row, chunk) = key;
     bool readable = plane < NUM_REF_PLANES || plane_is_mesh(plane);
     if (slot >= int(jobs.size()) || !readable || row >= jobs[slot].plane_rows(plane)) {
-      std::fprintf(stderr, "read error %d:%d:%d:%d is outside the case\n", slot, plane, row, chunk);
+      std::fprintf(stderr, "read error %d:%d:%d:%d is outside the case (pose bursts fail through s{j}_fail.txt)\n",
+                   slot, plane, row, chunk);
       return 1;
     }
     Job& job = jobs[slot];
@@ -324,6 +338,13 @@ static int prepare_error_case(const Options& o, std::vector<Job>& jobs) {
         return 1;
       }
     }
+
+  // pose tables and their failed bursts, unchanged
+  for (const Job& job : jobs)
+    if (job.strip_en && !fdb::write_poses(o.prepare_dir, job.index, job.model_job)) {
+      std::fprintf(stderr, "cannot write the pose tables of job %d\n", job.index);
+      return 1;
+    }
   return 0;
 }
 
@@ -350,9 +371,13 @@ public:
     pos_monitor().code_max = (1 << build.depth_bits) - 1;
     isp.skew = opt.isp_skew;
     isp.may_start = [this](int frame) { return frame_gate(frame); };
-    mem.on_read = [this](const ByteOwner& owner) { watch_mesh_read(owner); };
+    mem.on_read = [this](const ByteOwner& owner) {
+      watch_mesh_read(owner);
+      watch_pose_read(owner);
+    };
     row_time = 1.1 * jobs[0].width;
     for (const Job& job : jobs) mesh_case |= job.mesh_keys;
+    for (const Job& job : jobs) strip_case |= job.strip_keys;
   }
 
   int run();
@@ -413,6 +438,13 @@ private:
   uint64_t mesh_ahead_bursts = 0;
   uint64_t cover_outside = 0, cover_drops = 0, cover_ring_limit = 0, cover_pace = 0, cover_smaller = 0;
 
+  // per-strip poses
+  bool strip_case = false;       // some job names the strip registers, and BUILD_STRIP is read
+  bool refusals_done = false;
+  int refused = 0;               // pushes refused since reset, as CNT_REFUSED must count them
+  std::vector<int> pose_bursts;  // per slot, pose bursts requested in table order
+  uint64_t cover_strip_frames = 0, cover_long_last = 0, cover_one_strip = 0;
+
   void start_reset(int cycles);
   void tick();
   void check_reset_outputs();
@@ -434,6 +466,9 @@ private:
   uint32_t job_seq(int slot) const { return uint32_t(slot) & 0xFFFF; }
   void summary();
   void watch_mesh_read(const ByteOwner& owner);
+  void watch_pose_read(const ByteOwner& owner);
+  void push_refusals(int slot, uint64_t offset);
+  void dump_frame(int slot);
   void idle_poll(uint32_t status, Phase next);
   uint32_t expected_flags(int slot) const;
 };
@@ -475,6 +510,27 @@ void Harness::watch_mesh_read(const ByteOwner& owner) {
   if (isp.row_ready(0, 0, 0) && isp.row_ready(1, 0, 0)) mesh_ahead_late[owner.plane - FIRST_MESH_PLANE] = true;
 }
 
+// Pose bursts alternate between the tables, burst k of reference 0 before burst k of reference 1,
+// and a frame's tables are read in full before any entry of the next frame.
+void Harness::watch_pose_read(const ByteOwner& owner) {
+  if (!plane_is_pose(owner.plane)) return;
+  const int slot = owner.slot;
+  if (int(pose_bursts.size()) <= slot) pose_bursts.resize(slot + 1, 0);
+  const int seen = pose_bursts[slot]++;
+  const int ref = plane_reference(owner.plane), burst = owner.column / 256;
+  if (ref != seen % 2 || burst != seen / 2)
+    TB_ERROR("job %d: pose burst %d of reference %d requested as burst %d of the tables, expected burst %d of "
+             "reference %d", slot, burst, ref, seen, seen / 2, seen % 2);
+  for (int earlier = tracker.first_live(); earlier < slot; earlier++) {
+    const Job& job = *tracker.job(earlier);
+    const int table_bursts = job.strip_en ? 2 * ((job.strips + 3) / 4) : 0;
+    const int done_bursts = earlier < int(pose_bursts.size()) ? pose_bursts[earlier] : 0;
+    if (done_bursts < table_bursts)
+      TB_ERROR("job %d: pose table read while job %d has %d of its %d pose bursts to go", slot, earlier,
+               table_bursts - done_bursts, table_bursts);
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Reset
 // ----------------------------------------------------------------------------
@@ -495,6 +551,8 @@ void Harness::start_reset(int cycles) {
   isp.block_reset();
   plan_isp();
   pushed = done = done_checked = 0;
+  refused = 0;
+  pose_bursts.clear();
   busy_sequence = false;
   done_cycles.clear();
   push_cycles.clear();
@@ -738,6 +796,17 @@ void Harness::frame_done() {
   while (tracker.first_live() + 2 <= slot) retire_slot();
 }
 
+void Harness::dump_frame(int slot) {
+  static const char* names[4] = {"0_y", "0_c", "1_y", "1_c"};
+  for (int k = 0; k < 4; k++) {
+    const std::vector<uint8_t>& seen = tracker.eye_image(slot, FIRST_EYE_PLANE + k);
+    std::string name = opt.dump_dir + "/e" + std::to_string(slot) + "_" + names[k] + ".raw";
+    std::ofstream out(name, std::ios::binary);
+    out.write(reinterpret_cast<const char*>(seen.data()), std::streamsize(seen.size()));
+    if (!out) TB_ERROR("cannot write %s", name.c_str());
+  }
+}
+
 void Harness::retire_slot() {
   const int slot = tracker.first_live();
   for (int i = 0; i < NUM_EVALUATORS; i++)
@@ -773,7 +842,14 @@ void Harness::compare_frame(int slot) {
     }
   }
 
-  // cover points of the output grid
+  if (!opt.dump_dir.empty()) dump_frame(slot);
+
+  // cover points of per-strip poses and of the output grid
+  if (job.strip_en) {
+    cover_strip_frames++;
+    cover_long_last += job.height - (job.strips - 1) * job.strip_rows > job.strip_rows;
+    cover_one_strip += job.height < job.strip_rows;
+  }
   if (job.mesh_en) {
     const int zrows = FDB_MESH_ROWS + 4;
     cover_outside += uint64_t(job.outside_pixels);
@@ -787,7 +863,7 @@ void Harness::compare_frame(int slot) {
   // an eye that coincides with a reference must return it bit for bit, unless a read of it failed
   int identities = 0;
   bool read_failed = slot < int(mem.read_errors_per_slot.size()) && mem.read_errors_per_slot[slot];
-  for (int e = 0; e < 2 && !read_failed && !job.mesh_en; e++)
+  for (int e = 0; e < 2 && !read_failed && !job.mesh_en && !job.strip_en; e++)
     for (int r = 0; r < 2; r++) {
       bool same = true;
       for (const char* key : {"FX", "FY", "CX", "CY", "R00", "R01", "R02", "R10", "R11", "R12", "R20", "R21", "R22",
@@ -850,6 +926,13 @@ void Harness::boot() {
   csr.write(REG_IRQ_ENABLE, 0xF);
   csr.expect(REG_IRQ_ENABLE, 0xF, 0xF, "IRQ_ENABLE");
   if (mesh_case) csr.expect(REG_BUILD_MESH, uint32_t(build.mesh_rows), 0xFF, "BUILD_MESH");
+  if (strip_case) {
+    fdb::BuildParams model_build;
+    model_build.band = build.band;
+    model_build.mesh_rows = build.mesh_rows;
+    csr.expect(REG_BUILD_STRIP, (uint32_t(fdb::STRIP_PIX_MIN) << 16) | uint32_t(fdb::strip_min(model_build)), ~0u,
+               "BUILD_STRIP");
+  }
 
   csr.read(REG_STATUS, [this](uint32_t status, uint32_t) { idle_poll(status, Phase::Run); });
 }
@@ -869,6 +952,10 @@ void Harness::push_job() {
   int slot = pushed;
   const Job& job = *plan[slot];
   const uint64_t offset = slot_offset(slot);
+  if (opt.strip_refusals && !refusals_done) {
+    push_refusals(slot, offset);
+    return;
+  }
   busy_sequence = true;
   csr.read(REG_STATUS, [this, slot, &job, offset](uint32_t status, uint32_t) {
     if ((status & 7) >= 4) {
@@ -883,20 +970,89 @@ void Harness::push_job() {
         if (reg.first == REG_OUT_SIZE) value = random.range(0, 0xFFFFFFFFu) | 0x00010001u;
         if (reg.first >= REG_PLANE10 && reg.first < REG_OUT_SIZE) value = random.range(1, 0xFFFF) | 0x8u;
       }
-      csr.write(reg.first, value);
+      const uint32_t reg_offset = reg.first;
+      csr.write(reg.first, value, [reg_offset](uint32_t, uint32_t resp) {
+        if (resp) TB_ERROR("CSR write to staging register 0x%03x: resp %u, expected OKAY", reg_offset, resp);
+      });
     }
     csr.write(REG_ISP_FRAME, (uint32_t(slot) << 16) | uint32_t(slot));
     tracker.add_job(&job, offset);
+    for (const auto& fail : job.pose_fails)
+      mem.read_errors.insert(BurstKey(slot, FIRST_POSE_PLANE + fail.first, 0, fail.second));
     pushed++;
     csr.write(REG_CTRL, CTRL_PUSH, [this, slot](uint32_t, uint32_t) {
       if (int(push_cycles.size()) <= slot) push_cycles.resize(slot + 1, 0);
       push_cycles[slot] = csr_bvalid_rise - 1;
     });
     csr.expect(REG_JOB_SEQ, uint32_t(slot + 1), 0xFFFF, "JOB_SEQ after a push");
+    // PUSH_BAD stays set from the refusals of this run, and JOB_SEQ shows a refusal instead
     csr.read(REG_ERR_FLAGS, [this, slot](uint32_t flags, uint32_t) {
       busy_sequence = false;
-      if (flags & 0xC) TB_ERROR("push of job %d refused, ERR_FLAGS 0x%02x", slot, flags);
+      if (flags & (refused ? 0x4 : 0xC)) TB_ERROR("push of job %d refused, ERR_FLAGS 0x%02x", slot, flags);
     });
+  });
+}
+
+// Pushes of the first job with one strip field broken at a time. The model decides that each is
+// refused, and the block must count it, set PUSH_BAD and take no sequence number.
+void Harness::push_refusals(int slot, uint64_t offset) {
+  const Job& job = *plan[slot];
+  refusals_done = true;
+  busy_sequence = true;
+  fdb::BuildParams model_build;
+  model_build.max_width = build.max_width;
+  model_build.band = build.band;
+  model_build.depth_bits = build.depth_bits;
+  model_build.mesh_rows = build.mesh_rows;
+  const int strip_min = fdb::strip_min(model_build);
+  const uint32_t rows = job.strip_en ? uint32_t(job.strip_rows) : uint32_t(strip_min);
+  int narrow_rows = 0;
+  for (int r = strip_min; r <= 2048 && r * job.width < fdb::STRIP_PIX_MIN; r *= 2) narrow_rows = r;
+  if (!narrow_rows)
+    TB_ERROR("strip refusals: no STRIP_ROWS from %d gives a strip below %d pixels at width %d", strip_min,
+             fdb::STRIP_PIX_MIN, job.width);
+
+  struct Variant {
+    const char* what;
+    uint32_t rows;
+    uint64_t pose_addr[2];
+  };
+  const uint64_t base0 = job.pose_addr[0] + offset, base1 = job.pose_addr[1] + offset;
+  std::vector<Variant> variants = {
+      {"STRIP_ROWS below STRIP_MIN", uint32_t(strip_min / 2), {base0, base1}},
+      {"STRIP_ROWS not a power of two", uint32_t(strip_min + strip_min / 2), {base0, base1}},
+      {"STRIP_ROWS above 2048", 4096, {base0, base1}},
+      {"STRIP_ROWS x W below STRIP_PIX_MIN", uint32_t(narrow_rows), {base0, base1}},
+      {"POSE0 base not a multiple of 256", rows, {base0 + 64, base1}},
+      {"POSE1 base not a multiple of 256", rows, {base0, base1 + 128}},
+  };
+  for (const Variant& variant : variants) {
+    if (!variant.rows) continue;
+    fdb::Job model = job.model_job;
+    model.strip_en = 1;
+    model.strip_rows = variant.rows;
+    for (int r = 0; r < 2; r++) model.pose_addr[r] = variant.pose_addr[r];
+    std::string reason;
+    if (fdb::job_accepted(model, model_build, reason)) {
+      TB_ERROR("strip refusals: the model accepts the job with %s", variant.what);
+      continue;
+    }
+    for (auto& reg : job.registers) csr.write(reg.first, moved_register(job, reg.first, reg.second, offset));
+    csr.write(REG_STRIP, (variant.rows << 16) | 1u);
+    for (int r = 0; r < 2; r++) {
+      csr.write(REG_POSE0 + 8 * r, uint32_t(variant.pose_addr[r] & 0xFFFFFFFFu));
+      csr.write(REG_POSE0 + 8 * r + 4, uint32_t(variant.pose_addr[r] >> 32) & 0xFF);
+    }
+    csr.write(REG_CTRL, CTRL_PUSH);
+    refused++;
+    TB_INFO("push with %s, refused by the model: %s", variant.what, reason.c_str());
+    csr.expect(REG_JOB_SEQ, uint32_t(slot), 0xFFFF, "JOB_SEQ after a push the strip checks refuse");
+    csr.expect(REG_ERR_FLAGS, ERR_PUSH_BAD, 0xC, "ERR_FLAGS PUSH_BAD and PUSH_FULL after a refused push");
+    csr.expect(REG_CNT_REFUSED, uint32_t(refused), ~0u, "CNT_REFUSED after a refused push");
+  }
+  csr.read(REG_STATUS, [this](uint32_t status, uint32_t) {
+    busy_sequence = false;
+    if (status & 7) TB_ERROR("STATUS queue level %u after refused pushes only", status & 7);
   });
 }
 
@@ -971,7 +1127,8 @@ void Harness::final_checks() {
   csr.expect(REG_CNT_WIN, uint32_t(win), ~0u, "CNT_WIN", &cnt_win);
   csr.expect(REG_CNT_RD_ERR, uint32_t(mem.stats.read_errors), ~0u, "CNT_RD_ERR");
   csr.expect(REG_CNT_WR_ERR, uint32_t(mem.stats.write_errors), ~0u, "CNT_WR_ERR");
-  csr.expect(REG_CNT_REFUSED, 0, ~0u, "CNT_REFUSED");
+  csr.expect(REG_CNT_REFUSED, uint32_t(refused), ~0u, "CNT_REFUSED");
+  if (refused) flags |= ERR_PUSH_BAD;
   csr.expect(REG_CNT_FRAMES, uint32_t(done), ~0u, "CNT_FRAMES");
   csr.expect(REG_ERR_FLAGS, flags, mesh_case ? 0x1FF : 0xFF, "ERR_FLAGS");
   csr.expect(REG_DONE_INFO, 0, 0xC0000000u, "DONE_INFO after every pop");
@@ -1056,8 +1213,10 @@ int Harness::run() {
   for (int slot = 0; slot < pushed; slot++) {
     size_t missing = tracker.missing(slot, 0, NUM_REF_PLANES);
     if (missing) TB_ERROR("job %d: %zu reference bytes not read exactly once", slot, missing);
-    missing = tracker.missing(slot, FIRST_MESH_PLANE, NUM_PLANES);
+    missing = tracker.missing(slot, FIRST_MESH_PLANE, FIRST_POSE_PLANE);
     if (missing) TB_ERROR("job %d: %zu mesh bytes not read exactly once", slot, missing);
+    missing = tracker.missing(slot, FIRST_POSE_PLANE, NUM_PLANES);
+    if (missing) TB_ERROR("job %d: %zu pose table bytes not read exactly once", slot, missing);
   }
   if (opt.check_mesh_ahead) {
     if (!plan[0]->mesh_en) TB_ERROR("--check-mesh-ahead needs a first job with the mesh enabled");
@@ -1108,7 +1267,7 @@ void Harness::summary() {
   }
   char margin[32] = "none";
   if (worst_psnr_margin < 1e9) std::snprintf(margin, sizeof(margin), "%.3f", worst_psnr_margin);
-  char text[2048];
+  char text[3072];
   std::snprintf(text, sizeof(text),
                 "cycles %llu\nframes %d\nframe_time_max %llu\nframe_time_ratio %.4f\nlatency_rows_max %.2f\n"
                 "positions_checked %llu\nposition_error_max_px %.5f\npsnr_margin_min_db %s\n"
@@ -1120,7 +1279,8 @@ void Harness::summary() {
                 "cover_mesh_pace_frames %llu\ncover_mesh_read_errors %llu\ncover_mesh_smaller_frames %llu\n"
                 "frames_planned %zu\nrunning_rows_before_reset %llu\nrunning_rows_since_reset %llu\n"
                 "running_knot_rows_before_reset %llu\nrunning_knot_rows_since_reset %llu\nisp_rows_ignored %llu\n"
-                "errors %d\n",
+                "pose_bursts %llu\npose_read_errors %llu\nrefused_pushes %d\ncover_strip_frames %llu\n"
+                "cover_long_last_strip %llu\ncover_frame_below_strip %llu\nerrors %d\n",
                 (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
                 double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
                 (unsigned long long)checked, max_pos, margin, (unsigned long long)mem.stats.read_bursts,
@@ -1135,7 +1295,9 @@ void Harness::summary() {
                 (unsigned long long)mem.stats.mesh_errors, (unsigned long long)cover_smaller, plan.size(),
                 (unsigned long long)rows_before_reset, (unsigned long long)running_rows,
                 (unsigned long long)knot_rows_before_reset, (unsigned long long)running_knot_rows,
-                (unsigned long long)isp.orphan_rows, Log::get().errors);
+                (unsigned long long)isp.orphan_rows, (unsigned long long)mem.stats.pose_bursts,
+                (unsigned long long)mem.stats.pose_errors, refused, (unsigned long long)cover_strip_frames,
+                (unsigned long long)cover_long_last, (unsigned long long)cover_one_strip, Log::get().errors);
   std::fputs(text, stdout);
   if (!opt.report.empty()) {
     std::ofstream out(opt.report);
