@@ -103,7 +103,9 @@ int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distanc
   std::vector<double> distance(tracker->num_jobs());
   for (int slot = tracker->first_live(); slot < tracker->num_jobs(); slot++) {
     const Job* job = tracker->job(slot);
-    distance[slot] = map_distance(seen, job->map[index], job->width, job->height, code_max);
+    distance[slot] = 1e18;
+    for (const auto& maps : job->strip_map)
+      distance[slot] = std::min(distance[slot], map_distance(seen, maps[index], job->width, job->height, code_max));
     best_distance = std::min(best_distance, distance[slot]);
   }
   int best = -1;
@@ -165,17 +167,22 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
     TB_ERROR("evaluator %d row %d: map is %.3f px from the nearest job (%d), positions are checked against it",
              index, row_y, best_distance, best);
 
-  // table entries against the model's generator, bit for bit
-  const fdb::Map& want = index < 4 ? job.bank.fwd[index] : job.bank.rev[index - 4];
-  for (int k = 0; k < 18; k++) {
-    int64_t expected = k < 9 ? want.h0[k] : want.h1[k - 9];
-    int64_t seen = entry_bits(map_words, MAP_ENTRY_BITS * (k < 9 ? MAP_H1_ENTRIES + k : k - 9));
-    if (seen != expected) {
-      if (reported.insert({index + 100, best}).second)
-        TB_ERROR("evaluator %d job %d: %s[%d] = %lld, model %lld", index, best, k < 9 ? "h0" : "h1", k % 9,
-                 (long long)seen, (long long)expected);
-      break;
+  // table entries against the model's generator, bit for bit, for the strip of the row or one of
+  // the strips an output row can read
+  const std::vector<int> strips = job.row_strips(index, row_y);
+  for (size_t n = 0; n < strips.size(); n++) {
+    const fdb::Map& want = job.model_map(index, strips[n]);
+    int k = 0;
+    int64_t expected = 0, seen = 0;
+    for (; k < 18; k++) {
+      expected = k < 9 ? want.h0[k] : want.h1[k - 9];
+      seen = entry_bits(map_words, MAP_ENTRY_BITS * (k < 9 ? MAP_H1_ENTRIES + k : k - 9));
+      if (seen != expected) break;
     }
+    if (k == 18) break;
+    if (n + 1 == strips.size() && reported.insert({index + 100, best}).second)
+      TB_ERROR("evaluator %d job %d row %d: %s[%d] = %lld, model %lld (strip %d)", index, best, row_y,
+               k < 9 ? "h0" : "h1", k % 9, (long long)seen, (long long)expected, strips[n]);
   }
   check_exact(index, row_y, job, map_words, format);
 
@@ -210,7 +217,7 @@ void PosMonitor::position(int index, bool ok, int32_t u, int32_t v, int x, int y
   }
   const Job* job = tracker->job(queue.front().slot);
   double ud, vd;
-  if (!job->model_position(index, x, y, code, ud, vd)) {
+  if (!job->model_position(index, x, y, code, ud, vd, u / 256.0, v / 256.0)) {
     s.double_behind++;
     TB_ERROR("evaluator %d (%d, %d) code %d: position reported valid where the double map has W <= 0", index, x, y,
              code);
