@@ -32,10 +32,14 @@ mesh_figures = awk -v name=$(1) '/^frame_time_ratio/ { ratio = $$$$2 } /^latency
                        "Y-PSNR margin %s dB, mesh drops %d, mesh flags %d, pace flags %d\n", \
                        name, ratio, latency, pos, psnr, drops, flag, pace }' $(2)/report.txt $(TOP_OUT)/$(1)/mesh/m*_counters.txt
 
+# $(call mesh_run_check,NAME,CONFIG,FOLDER,OPTIONS,CHECK) runs the harness on the case and then CHECK,
+# as a known failure if listed
+mesh_run_check = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5) ) \
+                   && echo "test-top: $(1) passes but is listed as a known failure" \
+                   || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5))
+
 # $(call mesh_run,NAME,CONFIG,FOLDER,OPTIONS) runs the harness on the case, as a known failure if listed
-mesh_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) ) \
-             && echo "test-top: $(1) passes but is listed as a known failure" \
-             || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)))
+mesh_run = $(call mesh_run_check,$(1),$(2),$(3),$(4),true)
 
 # $(call mesh_key,CONFIG,KINDS,SCENE_OPTIONS) names the shared case of the mesh scene
 mesh_key = $(call top_case_key,$(1),mesh,--mesh $(2) $(3))
@@ -196,26 +200,52 @@ $(eval $(call mesh_test,mesh-unlit,b32d12,unlit$(comma)unlit$(comma)identity$(co
 # partly outside job behind a radial one, each later frame delivered late.
 MESH_RD_ERRORS := --rd-err 0:10:1:0 --rd-err 0:11:2:0 --rd-err 0:2:40:0
 
+# $(call mesh_error_test,NAME,CONFIG,KINDS,SCENE_OPTIONS,ERRORS,FAILED BURSTS)
 define mesh_error_test
-$(call mesh_case,b32d12,radial,$(MESH_SMALL))
-.PHONY: test-top-mesh-readerror
-test-top: test-top-mesh-readerror
-TOP_TESTS_b32d12 += mesh-readerror
-test-top-mesh-readerror: top-build-b32d12 top-scene-$(call mesh_key,b32d12,radial,$(MESH_SMALL)) $(TOP_OUT)/fdb_ref
-$(call mesh_scene,mesh-readerror,b32d12,radial,$(MESH_SMALL))
-	@mkdir -p $(TOP_OUT)/mesh-readerror/zeroed
-	@cp $(TOP_OUT)/mesh-readerror/mesh/job*.txt $(TOP_OUT)/mesh-readerror/mesh/t*.raw $(TOP_OUT)/mesh-readerror/zeroed/
-	@$(TOP_OUT)/b32d12/obj/Vfdb_top --case $(TOP_OUT)/mesh-readerror/mesh \
-	  --prepare-error-case $(TOP_OUT)/mesh-readerror/zeroed $(MESH_RD_ERRORS)
-	@$(TOP_OUT)/fdb_ref $(call top_model_opt,b32d12) $(TOP_OUT)/mesh-readerror/zeroed \
-	  > $(TOP_OUT)/mesh-readerror/model.log 2>&1 || { cat $(TOP_OUT)/mesh-readerror/model.log; exit 1; }
-	@$(call mesh_run,mesh-readerror,b32d12,$(TOP_OUT)/mesh-readerror,--case $(TOP_OUT)/mesh-readerror/mesh \
-	  --expect $(TOP_OUT)/mesh-readerror/zeroed --isp paced $(MESH_RD_ERRORS))
-	@awk '$$$$1 == "mesh_read_errors" && $$$$2 == 2 { hit = 1 } END { exit !hit }' $(TOP_OUT)/mesh-readerror/report.txt \
-	  || { echo "test-top: mesh-readerror FAIL, two mesh bursts should have failed"; exit 1; }
+$(call mesh_case,$(2),$(3),$(4))
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1)
+test-top-$(1): top-build-$(2) top-scene-$(call mesh_key,$(2),$(3),$(4)) $(TOP_OUT)/fdb_ref
+$(call mesh_scene,$(1),$(2),$(3),$(4))
+	@mkdir -p $(TOP_OUT)/$(1)/zeroed
+	@cp $(TOP_OUT)/$(1)/mesh/job*.txt $(TOP_OUT)/$(1)/mesh/t*.raw $(TOP_OUT)/$(1)/zeroed/
+	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/mesh \
+	  --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(5)
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed \
+	  > $(TOP_OUT)/$(1)/model.log 2>&1 || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(call mesh_run_check,$(1),$(2),$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/mesh --expect $(TOP_OUT)/$(1)/zeroed \
+	  --isp paced $(5),{ awk '$$$$1 == "mesh_read_errors" && $$$$2 == $(6) { hit = 1 } END { exit !hit }' \
+	  $(TOP_OUT)/$(1)/report.txt || { echo "test-top: $(1) FAIL$(comma) $(6) mesh bursts should have failed"; false; }; })
 endef
 
-$(eval $(call mesh_error_test))
+$(eval $(call mesh_error_test,mesh-readerror,b32d12,radial,$(MESH_SMALL),$(MESH_RD_ERRORS),2))
+
+# ----------------------------------------------------------------------------
+# Meshes with strips
+# ----------------------------------------------------------------------------
+# Every job is a yaw turn across the readout with strips at STRIP_MIN. At the
+# layout build the mesh at the ring's limit, a range wider than the ring and a
+# mesh that goes back run on 128 x 128 frames (four strips). The offset mesh
+# on eye 1 and the crop meshes finish both eyes' frames while later strips of
+# the frame are still to be formed, three frames of 128 x 256 back to back
+# (eight strips each). At the default build a failed knot burst of each eye
+# sends rows back above released rows on 256 x 512 frames (four strips).
+MESH_STRIPS_LAYOUT := --width 128 --height 128 --strips yaw
+MESH_STRIPS_TALL   := --width 128 --height 256 --strips yaw
+MESH_STRIPS_ERRORS := --rd-err 0:10:14:0 --rd-err 0:11:6:0
+
+# Known failures: the RTL in this tree has no strip registers (doc/known_issues.rst)
+TOP_KNOWN_FAIL += strip-zrows-layout strip-rolled-layout strip-back-layout strip-offset-layout strip-crop-layout \
+                  strip-mesherror-default
+
+$(eval $(call mesh_test,strip-zrows-layout,layout,zrows,$(MESH_STRIPS_LAYOUT),--isp paced,!flag && drops == 0))
+$(eval $(call mesh_test,strip-rolled-layout,layout,rolled,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))
+$(eval $(call mesh_test,strip-back-layout,layout,back,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))
+$(eval $(call mesh_test,strip-offset-layout,layout,offset1$(comma)offset1$(comma)offset1,$(MESH_STRIPS_TALL),--isp burst))
+$(eval $(call mesh_test,strip-crop-layout,layout,crop$(comma)crop$(comma)crop,$(MESH_STRIPS_TALL),--isp burst))
+$(eval $(call mesh_error_test,strip-mesherror-default,default,identity,--width 256 --height 512 --strips yaw,\
+  $(MESH_STRIPS_ERRORS),2))
 
 $(eval $(call mesh_test,mesh-change,b32d12,radial$(comma)off$(comma)minify$(comma)partial,$(MESH_SMALL),\
   --isp burst --late-from 1 --late-delay 2000 --late-pace 400))

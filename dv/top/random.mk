@@ -3,8 +3,9 @@
 # ============================================================================
 
 # Seeds: seed:build:kind, kind being band (poses kept inside the band), beyond,
-# edge (small frames whose holes reach the frame edges, poses inside the band)
-# or mesh (poses inside the band, a mesh per job)
+# edge (small frames whose holes reach the frame edges, poses inside the band),
+# mesh (poses inside the band, a mesh per job) or strip (poses inside two
+# thirds of the band, STRIP_ROWS, height and a head motion per job)
 TOP_RANDOM_SEEDS := 101:b32d12:band 102:b32d12:band 103:b32d12:band 104:b32d12:band 105:b32d12:band \
                     106:b32d12:band 107:b8d8:band 108:b8d8:band 109:b8d8:band 110:b8d8:band \
                     111:b32d12:beyond 112:b8d8:beyond 113:b32d12:beyond
@@ -17,6 +18,13 @@ TOP_RANDOM_SEEDS += 204:default:band 214:default:beyond 201:layout:band 212:layo
 
 # Seeds whose jobs each draw a mesh kind and output size from a stream of their own
 TOP_RANDOM_SEEDS += 301:b32d12:mesh 302:b8d8:mesh 303:b32d12:mesh 304:b8d8:mesh 305:b32d12:mesh 306:b8d8:mesh
+
+# Seeds with strips, chosen from the generator's draws alone for at most about
+# 70,000 pixels per case
+TOP_RANDOM_SEEDS += 408:b8d8:strip 409:b8d8:strip 414:layout:strip 420:layout:strip
+
+# Known failures: the RTL in this tree has no strip registers (doc/known_issues.rst)
+TOP_KNOWN_FAIL += random408 random409 random414 random420
 
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
 
@@ -62,6 +70,7 @@ test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	  --max-width $(call top_field,$(2),2) --band $(call top_field,$(2),3) --depth-bits $(call top_field,$(2),4) \
 	  $(if $(filter beyond,$(3)),--beyond-band) $(if $(filter edge,$(3)),--edge) \
 	  $(if $(filter mesh,$(3)),--mesh --mesh-rows $(call top_field,$(2),5)) \
+	  $(if $(filter strip,$(3)),--strips --mesh-rows $(call top_field,$(2),5)) \
 	  > $(TOP_OUT)/random$(1)/scene.log 2>&1 \
 	  || { cat $(TOP_OUT)/random$(1)/scene.log; exit 1; }
 	@echo "test-top: random$(1) (build $(2)) $$$$(sed 's/^random_scene: //' $(TOP_OUT)/random$(1)/scene.log)"

@@ -363,6 +363,7 @@ measure-full: test-top-full-latency test-top-full-throughput
 include $(TOP_DV)/random.mk
 include $(TOP_DV)/mesh.mk
 include $(TOP_DV)/wrap.mk
+include $(TOP_DV)/strip.mk
 
 test-top:
 	@echo "test-top: all top-level tests passed"
