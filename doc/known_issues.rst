@@ -44,6 +44,9 @@ The open items that miss a stated target are listed below.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
 
+   * - Per-strip tests on the RTL of this tree (``test-top-strip-*`` and ``test-top-random408``, ``-random409``, ``-random414`` and ``-random420``, known failures)
+     - The control unit decodes no strip register (section 4), so every STRIP and POSEr write of these tests meets SLVERR and each job runs as a release 1.1 job with the job's poses. The eye planes then differ from the model, the positions miss their strips' maps by up to 8.5 pixels, and no pose table is read. The yaw turn at the layout build, for example, gives a Y-PSNR of 17.0 dB against 28.3 dB for the model with strip poses (``test-top-strip-headturn-layout``). The model-side checks of these tests pass. They leave this list once the strip units are built and the tests pass.
+
 3 Weaknesses and limits
 =======================
 
@@ -112,6 +115,10 @@ verification.
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
      - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
+   * - Eye-row latency of 256-pixel frames at the default build
+     - The 256 × 512 yaw scene of the default build, with its strip keys removed, wrote eye rows 12 to 14 up to 49.06 row times after their reference rows were ready, against 48, with a paced ISP. This is a release 1.1 job at MAX_WIDTH 2048, where 256-pixel frames at MAX_WIDTH 256 meet the target (``test-top-general``). It was run by hand with the harness and is not in the suite, so ``test-top-strip-headturn-default`` does not check latency.
+   * - Eye-row latency of a mesh at the ring's limit on 128-pixel frames
+     - The zrows mesh (row range ZROWS − 1, 11 rows) on the 128 × 128 yaw scene of the layout build, with its strip keys removed, wrote output row 64 of each eye 48.5 row times after its last reference row was ready, and every later row later still, up to 77.19 row times, with a paced ISP and planes equal to the model. The rule of section 2 for wide row ranges (R + BAND + 5 under 48 row times) predicts a pass here, so the eyes fall behind by more than the foot of the frame explains. It was run by hand with the harness and is not in the suite, so ``test-top-strip-zrows-layout`` does not check latency.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells
@@ -142,4 +149,4 @@ The specified features that the RTL does not yet contain are listed below.
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The scene-based top-level strip tests and the strip seeds (verification plan, section 12) are in the suite as known failures (section 2). The other planned top-level strip tests and the cover points are not.

@@ -112,6 +112,16 @@ a job is redrawn unless eye 0 has five such pixels from x = 0 in some row and
 five in a row along row 0, and eye 1 the same at the right edge and in the last
 row.
 
+A seed marked strip enables strips in every job. It keeps the job's poses
+within two thirds of BAND − 1.5 rows and draws from a random stream of its
+own, so the draws of the other seeds are unchanged. STRIP_ROWS is the smallest
+power of two from STRIP_MIN that gives strips of at least STRIP_PIX_MIN
+pixels, or twice it. The frame has two or three strips and a last strip of up
+to a quarter of STRIP_ROWS more. Each job draws a head motion of section 12.1
+(yaw, pitch, shift or combined) and a scale, which are applied to the job's
+reference poses at the middle row of every strip and shrunk in steps of 0.9
+until every strip keeps within BAND − 1.5 rows and the pose range.
+
 Every seed is checked like the other top-level tests: eye planes, counters,
 flags and completion entries against the fixed-point model, every mapped
 position against the double path, the Y-PSNR margin of each eye and the byte
@@ -330,6 +340,38 @@ The seeds are listed below.
      - 2
      - 219 to 464
      - 15%
+     - paced
+   * - 408
+     - b8d8
+     - strip
+     - 64 × 134
+     - 4
+     - 396 to 438
+     - 7%
+     - paced
+   * - 409
+     - b8d8
+     - strip
+     - 256 × 130
+     - 2
+     - 249 to 445
+     - 20%
+     - paced
+   * - 414
+     - layout
+     - strip
+     - 192 × 110
+     - 1
+     - 219 to 463
+     - 15%
+     - paced
+   * - 420
+     - layout
+     - strip
+     - 64 × 208
+     - 4
+     - 322 to 390
+     - 10%
      - paced
 
 2.2 Window drops
@@ -1132,18 +1174,21 @@ to about 30%, so only figures taken side by side are compared.
 ==================
 
 Per-strip poses are specified (interface document, section 6.6). Of their
-units only the depth path carries the strip tag so far, so the top-level tests
-and cover points in this section are planned. None of them is in the suite or
-has been run. The strip tests will draw their scenes from
-the ray caster with references whose rows are each rendered from the pose of
-their strip, compare the eye planes, counters, flags and completion entries
-exactly with the model, check every mapped position against the double path
-that applies each strip's pose, and check that every byte of the NS entries
-of each pose table is read exactly once per frame with strips enabled and
-never with them disabled.
+units only the depth path carries the strip tag so far. The strip tests draw
+their scenes from the ray caster with references whose rows are each rendered
+from the pose of their strip, compare the eye planes, counters, flags and
+completion entries exactly with the model, check every mapped position against
+the double path that applies each strip's pose, and check that every byte of
+the NS entries of each pose table is read exactly once per frame with strips
+enabled and never with them disabled.
 
-The planned top-level tests are listed below. Each name is a ``test-top-``
-target.
+The scene tests of section 12.1 and the strip seeds of the random regression
+are in the suite. On the RTL of this tree every push with strips enabled meets
+SLVERR on its STRIP write and runs as a release 1.1 job, so each of them fails
+and is listed as a known failure. Their model-side checks pass. The other
+tests of the table below are planned.
+
+The top-level tests are listed below. Each name is a ``test-top-`` target.
 
 .. list-table::
    :header-rows: 1
@@ -1162,7 +1207,7 @@ target.
      - Poses that change from strip to strip, so that band windows, median windows and output rows meet two strips
    * - strip-tie, strip-tie-reset
      - b8d8
-     - Equal codes from two strips in one target pixel in both arrival orders, in a job run after jobs of 16 and of 15 strips and after a reset, with equal planes (review row P3)
+     - Equal codes from two strips in one target pixel, in a job run first, after a job of 16 strips, after one of 15 strips and after a reset, with planes equal to the model each time (review row P3)
    * - strip-slotwait
      - layout
      - Strips of STRIP_PIX_MIN pixels back to back with late pose reads, so that a forward warper waits for the maps of its next strip and the generator for a slot, and an offset mesh whose output rows reach strips not yet formed, so that a reverse warper waits for their maps
@@ -1177,13 +1222,13 @@ target.
      - Frames whose height is not a multiple of STRIP_ROWS, so that the last strip is long, and a frame shorter than STRIP_ROWS
    * - strip-mesherror-default
      - default
-     - A mesh read error that zeroes a knot row with strips at STRIP_MIN (review row P1)
-   * - strip-rolled-layout, strip-back-layout
+     - A failed knot burst of each eye with strips at STRIP_MIN sends output rows back above released rows (review row P1)
+   * - strip-zrows-layout, strip-rolled-layout, strip-back-layout
      - layout
-     - A range wider than the ring and a mesh that goes back, with strips at STRIP_MIN (P1)
-   * - strip-offset, strip-crop
+     - A mesh at the ring's limit, a range wider than the ring and a mesh that goes back, with strips at STRIP_MIN (P1)
+   * - strip-offset-layout, strip-crop-layout
      - layout
-     - An offset mesh on one eye and crop meshes on both, strips at STRIP_MIN, several frames back to back (P2)
+     - An offset mesh on eye 1 and crop meshes on both eyes, strips at STRIP_MIN, three frames back to back, each completing with planes equal to the model (P2)
    * - strip-change
      - b32d12
      - Jobs with strips on, off and at another STRIP_ROWS queued while the previous frame drains, each table changed only after its completion entry
@@ -1192,10 +1237,13 @@ target.
      - Reset in mid-frame with strips enabled, and a register access in the first cycle after it
    * - strip-throughput-default, strip-throughput-layout, strip-latency-default, strip-latency-layout
      - default, layout
-     - Frame time and eye-row latency at STRIP_MIN
-   * - strip-headturn-default, strip-headturn-layout
+     - Frame time (at most 1.1 × W × H) and eye-row latency (48 row times) at STRIP_MIN, measured as by ``test-top-default-throughput`` and ``test-top-default-latency``
+   * - strip-headturn-default, strip-headturn-layout, strip-pitch-layout, strip-combined-layout
      - default, layout
-     - A fast head turn of several degrees across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
+     - A fast head turn, a pitch and the combined motion across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
+   * - random408, random409, random414, random420
+     - b8d8, layout
+     - Random seeds that draw STRIP_ROWS, the frame height and a head motion per job
 
 The unit tests will gain the cases below: the control unit test the new
 registers and every strip refusal (``test-ctrl``), the generator test the strip
@@ -1237,3 +1285,72 @@ The planned cover points are listed below.
      - Transform generator, forward warper
    * - A push refused by each strip check
      - Control
+
+12.1 Scene tests
+----------------
+
+Every scene test runs at STRIP_MIN of its build. The references move across
+their readout, and each reference row is rendered from the head pose at the
+middle row of its strip. The job's reference poses and both eyes are those at
+mid-readout, so the frame warped with the job's poses alone shows the error
+that strips correct. The scenes and their sizes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scene
+     - Tests
+     - Content
+   * - strips_yaw, strips_pitch, strips_combined
+     - strip-headturn-default, strip-headturn-layout, strip-pitch-layout, strip-combined-layout
+     - A yaw turn of up to 8°, a pitch that moves neighbouring strips against each other, and both with a translation on a frame whose last strip is 1.5 STRIP_ROWS. Four strips, 256 × 512 at the default build and 128 × 128 at the layout build
+   * - strips_tie
+     - strip-tie, strip-tie-reset
+     - Job B is the pitch scene on 64 × 256 (four strips of 64 rows), run as jobs 0, 2 and 4 around a job of 16 strips (64 × 1024) and one of 15 strips. The scene projects every source pixel from its code in double and fails unless some target pixel takes its largest code from both strip parities (201 pixels). The reset comes in job 3, and the plan then runs again from job 0
+   * - strips_frames
+     - strip-throughput-default, strip-latency-default, strip-throughput-layout, strip-latency-layout
+     - Frames of equal size turning from yaw to pitch, 1024 × 256 at the default build (two strips of 128 rows) and 128 × 256 at the layout build (eight strips of 4,096 pixels). The throughput tests run two frames and the latency tests one
+   * - mesh with ``--strips yaw``
+     - strip-zrows-layout, strip-rolled-layout, strip-back-layout, strip-offset-layout, strip-crop-layout, strip-mesherror-default
+     - The mesh kinds of section 2.3 on frames with strips. The offset1 kind places eye 1 at p = (X, Y − 5H/8), and crop writes the top 3H/8 rows of both eyes, so each eye finishes its frame while strips further down are still to be formed. Knot row 14 of eye 0 and knot row 6 of eye 1 fail in strip-mesherror-default
+
+A motion test first runs the model on the case with its strip keys removed
+and requires the double path with strip poses to be closer to the true view
+than the double path with the job's poses. After the harness run, which
+compares planes and positions with the model and the Y-PSNR with its double
+path, the Y-PSNR of the block's eye planes must exceed that of the model with
+the job's poses. The model-side figures of ``make test-top-strip-headturn-default``
+and the other motion tests are listed below (Y-PSNR in dB, eye 0 and eye 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Double path, strip poses
+     - Double path, job's poses
+     - Smaller gain
+   * - strip-headturn-default
+     - 30.70, 30.84
+     - 16.90, 16.86
+     - 13.80
+   * - strip-headturn-layout
+     - 28.28, 28.13
+     - 17.01, 16.98
+     - 11.15
+   * - strip-pitch-layout
+     - 29.39, 29.48
+     - 20.70, 20.70
+     - 8.69
+   * - strip-combined-layout
+     - 31.04, 31.11
+     - 16.84, 16.77
+     - 14.20
+
+On the RTL of this tree every scene test and strip seed fails as described in
+the known issues, with the eye planes of the job's poses (17.0 dB on the yaw
+turn of the layout build). The 20 tests took 349.5 s of user CPU in one
+``make -j3`` call, scene renders and model runs included. The harness stopped
+two default-build timing runs at its limit of two million errors, and with
+their strip keys removed the throughput case took 81 s alone, so the tests
+should take about 390 s once they run to their end. Their pass figures on
+the strip RTL have not been measured.
