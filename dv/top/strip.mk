@@ -62,11 +62,36 @@ $(eval $(call strip_motion_test,strip-combined-layout,layout,strips_combined,--i
 # Ties between strips
 # ----------------------------------------------------------------------------
 # Job B, the pitch scene, gives equal codes from two strips in one target
-# pixel (the scene fails unless its own projection finds some). It runs first,
-# after a job of 16 strips and after one of 15 strips. The reset comes in the
-# job of 15 strips, and the plan then starts again with B.
-$(eval $(call top_test,strip-tie,b8d8,strips_tie,--isp burst))
-$(eval $(call top_test,strip-tie-reset,b8d8,strips_tie,--isp burst --reset-in-frame 3))
+# pixel (the scene fails unless its own projection finds some). It runs as
+# jobs 0, 2 and 4: first, after a job of 16 strips and after one of 15 strips.
+# Each run is compared with the model, and the eye planes that the block wrote
+# for the three runs of B must be equal. The reset comes in job 3, and the
+# plan then starts again with B, whose planes after the reset are compared.
+STRIP_TIE_KEY := $(call top_case_key,b8d8,strips_tie)
+
+# $(call strip_same_planes,NAME) fails unless jobs 0, 2 and 4 wrote equal eye planes
+strip_same_planes = ( for plane in 0_y 0_c 1_y 1_c; do \
+                      cmp -s $(TOP_OUT)/$(1)/dump/e0_$$$$plane.raw $(TOP_OUT)/$(1)/dump/e2_$$$$plane.raw && \
+                      cmp -s $(TOP_OUT)/$(1)/dump/e0_$$$$plane.raw $(TOP_OUT)/$(1)/dump/e4_$$$$plane.raw || \
+                      { echo "test-top: $(1) FAIL$(comma) eye plane e$$$$plane of job B differs between its runs"; exit 1; }; \
+                      done )
+
+# $(call strip_tie_test,NAME,OPTIONS)
+define strip_tie_test
+$(call top_case_rule,$(STRIP_TIE_KEY),b8d8,strips_tie)
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+TOP_TESTS_b8d8 += $(1)
+test-top-$(1): top-build-b8d8 top-case-$(STRIP_TIE_KEY)
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/dump
+	@echo "test-top: $(1) (strips_tie scene, build b8d8)"
+	@$(call top_case_link,$(1),$(STRIP_TIE_KEY),strips_tie)
+	@sed -n 's/^raycast: job /test-top: $(1) job /p' $(TOP_CASES)/$(STRIP_TIE_KEY)/scene.log
+	@$(call strip_run,$(1),b8d8,--case $(TOP_OUT)/$(1)/strips_tie --dump $(TOP_OUT)/$(1)/dump $(2),$(call strip_same_planes,$(1)))
+endef
+
+$(eval $(call strip_tie_test,strip-tie,--isp burst))
+$(eval $(call strip_tie_test,strip-tie-reset,--isp burst --reset-in-frame 3))
 
 # ----------------------------------------------------------------------------
 # Frame time and eye-row latency
