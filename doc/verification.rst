@@ -1312,7 +1312,7 @@ that strips correct. The scenes and their sizes are listed below.
      - Frames of equal size turning from yaw to pitch, 1024 × 256 at the default build (two strips of 128 rows) and 128 × 256 at the layout build (eight strips of 4,096 pixels). The throughput tests run two frames and the latency tests one
    * - mesh with ``--strips yaw``
      - strip-zrows-layout, strip-rolled-layout, strip-back-layout, strip-offset-layout, strip-crop-layout, strip-mesherror-default
-     - The mesh kinds of section 2.3 on frames with strips. The offset1 kind places eye 1 at p = (X, Y − 5H/8), and crop writes the top 3H/8 rows of both eyes, so each eye finishes its frame while strips further down are still to be formed. Knot row 14 of eye 0 and knot row 6 of eye 1 fail in strip-mesherror-default
+     - The mesh kinds of section 2.3 on frames with strips. The offset1 kind places eye 1 at p = (X, Y − 5H/8), and crop writes the top 3H/8 rows of both eyes, so each eye finishes its frame while strips further down are still to be formed. Knot row 14 of eye 0 and knot row 6 of eye 1 fail in strip-mesherror-default, which in the model raises the mesh flag with 57,856 mesh drops
 
 A motion test first runs the model on the case with its strip keys removed
 and requires the double path with strip poses to be closer to the true view
