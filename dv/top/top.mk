@@ -360,6 +360,114 @@ measure-full: test-top-full-latency test-top-full-throughput
 	  echo "measure-full: $$t"; grep -E "^(frame_time_ratio|latency_rows_max|position_error_max_px|psnr_margin_min_db)" \
 	    $(TOP_OUT)/$$t/report.txt | sed 's/^/  /'; done
 
+# ----------------------------------------------------------------------------
+# Per-strip poses
+# ----------------------------------------------------------------------------
+# Each test renders an ordinary scene, derives its strip jobs with
+# strip_case.py (SRC:ROWS:POSES[:FAILS] per job), runs the model on them and
+# then the harness. Jobs of the same pose with strips disabled come from the
+# same source job, so the model's planes and the planes written can be
+# compared between them.
+STRIP_CASE   := $(TOP_DV)/strip_case.py
+STRIP_TALL   := --width 64 --height 512
+
+# $(call strip_counter,TEST,FILE,AWK CONDITION) fails unless the model's counters of one job meet
+# the condition (pose, drops)
+strip_counter = { awk '$$$$1 == "POSE" { pose = $$$$2 } $$$$1 == "BAND_DROPS" { drops = $$$$2 } END { exit !($(3)) }' \
+                  $(TOP_OUT)/$(1)/strip/$(2) || { echo "test-top: $(1) FAIL, the model's $(2) does not meet $(3)"; exit 1; }; }
+
+# $(call strip_report,TEST,KEY,VALUE) fails unless the harness report holds KEY VALUE
+strip_report = { awk '$$$$1 == "$(2)" && $$$$2 == $(3) { hit = 1 } END { exit !hit }' $(TOP_OUT)/$(1)/report.txt \
+                 || { echo "test-top: $(1) FAIL, the report does not give $(2) $(3)"; false; }; }
+
+# $(call strip_same,TEST,STEM,REFERENCE JOB,JOBS) fails unless the planes of the jobs equal those
+# of the reference job, for the model (m) or the planes written (e)
+strip_same = for j in $(4); do for p in 0_y 0_c 1_y 1_c; do cmp -s $(2)$$$${j}_$$$${p}.raw $(2)$(3)_$$$${p}.raw || \
+               { echo "test-top: $(1) FAIL, plane $$$${p} of job $$$${j} differs from job $(3) in $(2)*"; exit 1; }; done; done
+
+# $(call strip_counters_same,TEST,REFERENCE JOB,JOBS) fails unless the model's counters of the jobs
+# equal those of the reference job
+strip_counters_same = for j in $(3); do cmp -s $(TOP_OUT)/$(1)/strip/m$$$${j}_counters.txt \
+                        $(TOP_OUT)/$(1)/strip/m$(2)_counters.txt || \
+                        { echo "test-top: $(1) FAIL, the model's counters of job $$$${j} differ from job $(2)"; exit 1; }; done
+
+# $(call strip_run,NAME,CONFIG,OPTIONS,CHECK) runs the harness on FOLDER/strip and then CHECK, as a
+# known failure if listed
+strip_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) && $(4) ) \
+              && echo "test-top: $(1) passes but is listed as a known failure" \
+              || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) && $(4))
+
+# $(call strip_test,NAME,CONFIG,SCENE,SCENE_OPTIONS,JOBS,OPTIONS[,READ ERRORS[,MODEL CHECK[,RUN CHECK]]])
+# With read errors the model runs again on a copy whose failed reference and knot bursts are zeroed.
+define strip_test
+$(call top_case_rule,$(call top_case_key,$(2),$(3),$(4)),$(2),$(3),$(4))
+.PHONY: test-top-$(1)
+test-top: test-top-$(1)
+TOP_TESTS_$(2) += $(1)
+test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(4)) $(TOP_OUT)/fdb_ref
+	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed $(TOP_OUT)/$(1)/seen
+	@echo "test-top: $(1) ($(3) scene with strips, build $(2))"
+	@$(PYTHON) $(STRIP_CASE) --src $(TOP_CASES)/$(call top_case_key,$(2),$(3),$(4))/$(3) --out $(TOP_OUT)/$(1)/strip $(5)
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/strip > $(TOP_OUT)/$(1)/model.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+	@$(if $(8),$(8),true)
+	@$(if $(7),cp $(TOP_OUT)/$(1)/strip/job*.txt $(TOP_OUT)/$(1)/strip/t*.raw $(TOP_OUT)/$(1)/zeroed/ && \
+	  $(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/strip --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(7) && \
+	  $(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed > $(TOP_OUT)/$(1)/zeroed.log 2>&1 \
+	  || { cat $(TOP_OUT)/$(1)/zeroed.log; exit 1; },true)
+	@$(call strip_run,$(1),$(2),--case $(TOP_OUT)/$(1)/strip $(if $(7),--expect $(TOP_OUT)/$(1)/zeroed $(7)) \
+	  --dump $(TOP_OUT)/$(1)/seen $(6),$(if $(9),$(9),true))
+endef
+
+# Known failures: the RTL of per-strip poses is not in this tree, so every
+# push with STRIP.ENABLE set fails at the write of STRIP (doc/known_issues.rst)
+TOP_STRIP_TESTS := strip-same strip-longlast strip-pose strip-readerror strip-mesherror-default strip-change \
+                   strip-reset strip-refused
+TOP_KNOWN_FAIL  += $(TOP_STRIP_TESTS)
+
+# A table of the job's own poses at STRIP_MIN and as one strip of H rows must
+# give the planes, counters and flags of the same job with strips disabled.
+$(eval $(call strip_test,strip-same,b32d12,general,$(STRIP_TALL),0:256:job 0:512:job 0:off:-,--isp paced,,\
+  $(call strip_same,strip-same,$(TOP_OUT)/strip-same/strip/m,2,0 1) && \
+  $(call strip_counters_same,strip-same,2,0 1),\
+  $(call strip_same,strip-same,$(TOP_OUT)/strip-same/seen/e,2,0 1)))
+
+# Five strips of STRIP_MIN with a last strip of 48 rows, two strips with a
+# last strip of 112 rows, and the largest STRIP_ROWS, 2048, on a frame of 176
+# rows, each strip of each reference with a pose of its own.
+$(eval $(call strip_test,strip-longlast,layout,general,--width 128 --height 176,0:32:step 0:64:step 0:2048:step,\
+  --isp paced,,,$(call strip_report,strip-longlast,cover_long_last_strip,2) && \
+  $(call strip_report,strip-longlast,cover_frame_below_strip,1)))
+
+# Strip 1 of reference 0 pitched by 8 degrees exceeds BAND, and the same job
+# with strips disabled does not.
+$(eval $(call strip_test,strip-pose,b32d12,general,$(STRIP_TALL),0:256:pitch0.1.-8 0:off:-,--isp paced,,\
+  $(call strip_counter,strip-pose,m0_counters.txt,pose == 1 && drops > 0) && \
+  $(call strip_counter,strip-pose,m1_counters.txt,pose == 0)))
+
+# A failed pose burst of each reference, in two jobs, and a failed depth burst
+$(eval $(call strip_test,strip-readerror,b32d12,general,$(STRIP_TALL),0:256:step:0.0 0:256:step:1.0,--isp paced,\
+  --rd-err 0:2:300:0,,$(call strip_report,strip-readerror,pose_read_errors,2)))
+
+# Two knot rows zeroed by failed mesh bursts with strips at STRIP_MIN
+$(eval $(call strip_test,strip-mesherror-default,default,mesh,--mesh radial --width 256 --height 256,0:128:step,\
+  --isp paced,--rd-err 0:10:1:0 --rd-err 0:11:2:0,,$(call strip_report,strip-mesherror-default,mesh_read_errors,2)))
+
+# Strips enabled, disabled with fields an enabled push would refuse, and at
+# twice STRIP_MIN, queued while the previous frame drains, later frames late
+$(eval $(call strip_test,strip-change,b32d12,multiframe,$(STRIP_TALL) --frames 3,0:256:step 1:off:- 2:512:step,\
+  --isp burst --late-from 1 --late-delay 2000 --late-pace 100))
+
+# Reset while eye 0 of the second frame is written, then every job again
+$(eval $(call strip_test,strip-reset,b8d8,multiframe,--width 128 --height 128 --frames 3,0:64:step 1:64:step 2:128:step,\
+  --isp 150 --reset-in-frame 1))
+
+# Pushes refused by each strip check ahead of the job that runs. At the
+# layout build a frame 64 pixels wide is the one whose STRIP_MIN strips are
+# below STRIP_PIX_MIN.
+$(eval $(call strip_test,strip-refused,layout,general,--width 64 --height 128,0:64:step,--isp paced --strip-refusals,,,\
+  $(call strip_report,strip-refused,refused_pushes,6)))
+
 include $(TOP_DV)/random.mk
 include $(TOP_DV)/mesh.mk
 include $(TOP_DV)/wrap.mk
