@@ -17,10 +17,11 @@ per-change suite.
 No known data corruption or hang remains. A hang after frames whose output
 rows are all unlit was found by reading the RTL and fixed (design review, row
 M9). Every top-level test and random seed gives eye planes, counters, flags
-and completion entries equal to the fixed-point model, including the listed
-failures, which miss a latency figure on 64-pixel frames at BAND 32, or a
-latency or frame time figure with a radial mesh at the ring's limit or a row
-range of ZROWS rows. The RTL of release 1.1 met 2222 ps in every unit layout
+and completion entries equal to the fixed-point model, apart from the strip
+tests, which wait for the RTL of per-strip poses. This includes the other
+listed failures, which miss a latency figure on 64-pixel frames at BAND 32,
+or a latency or frame time figure with a radial mesh at the ring's limit or a
+row range of ZROWS rows. The RTL of release 1.1 met 2222 ps in every unit layout
 of the layout build (``make pnr``). Since then the changed units were
 synthesized again (``make synth-unit``) and the whole default and layout
 builds (``make synth``), with the results in the README. ``make pnr`` was run
@@ -41,6 +42,8 @@ The open items that miss a stated target are listed below.
      - With the job pushed as its ISP frame starts, 64 × 128 frames at BAND 32 write their eye rows up to 60.82 row times after the matching reference row is ready, against 48 (93.0 while each read ID was held until its burst left the reorder buffer, and 92.78 on the RTL of release 1.0). Two changes were made for these frames. The read engine frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought their frame time under its target (1.019 × W × H, ``test-top-narrow-throughput``). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, instead of the whole table bank at 2669. Together they brought BAND 8 to 38.07 row times (``test-top-narrow-latency8``) and random seed 201 to 43.04 (``test-top-random201``), and both now pass. BAND 32 did not move with the second change. At this width a row time is 70.4 cycles, so the 37 reference rows that eye row t waits for (through t + BAND + 5) take 37 of the 48 row times, and a read latency of up to 600 cycles is another 8.5. The remaining excess lies in the pipeline from the last of those rows to the write response, which was not traced again. Frames of 256 pixels meet the target at BAND 32 (``test-top-general``, 43.14 row times).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
+   * - Top-level strip tests (``test-top-strip-same``, ``-longlast``, ``-pose``, ``-readerror``, ``-mesherror-default``, ``-change``, ``-reset``, ``-refused``, known failures)
+     - The control unit of this tree decodes none of the strip registers (section 4), so every strip case fails from the first job. BUILD_STRIP reads zero with SLVERR, the writes of STRIP and POSEr return SLVERR, no pose table is read, and every push runs with the job's poses. The test then fails on the unread table bytes, and wherever the table differs from the job's poses also on the map and position checks and the eye planes. strip-refused fails because the block accepts all six broken pushes. The cases and the model checks of every test pass. The tests must pass once the RTL of per-strip poses is in place.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
 
@@ -112,6 +115,12 @@ verification.
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
      - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
+   * - Reverse positions of output rows that meet two strips
+     - The position monitor does not see the tag of the code that a reverse evaluator maps, so for an output row that can read two strips it accepts the map of either strip and compares each position with the nearer of the two double-path positions. A pixel that used the wrong strip's map passes this check where the two strips' positions lie close together. The eye planes are still compared exactly with the model, which selects the strip by the tag. For a mesh job the candidate strips are taken from the rows y_lo − BAND − 1 to y_hi + BAND + 1, which contain those of lo_eff and y_top.
+   * - Identity and shared-centre map checks use the job's poses
+     - The position monitor's exact checks of identity maps and zero increments compare the job's reference and eye registers. A strip table whose poses differ from the job's for a job whose reference and eye coincide would be held to the job's relation. No test has such a job.
+   * - Strip refusals pushed ahead of the first job only
+     - ``--strip-refusals`` pushes its six broken jobs before the first job of the run, with the queue empty, so a refusal that meets a full queue or a take in the same cycle is not exercised at the top level.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells
@@ -142,4 +151,4 @@ The specified features that the RTL does not yet contain are listed below.
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The top-level strip tests that need no rolling-shutter scene (verification plan, section 12) are in the suite and fail as listed in section 2. The scene-based strip tests and the strip cover points are not in the suite.

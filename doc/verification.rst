@@ -39,7 +39,7 @@ per-change suite.
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4 and the tests of section 10)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4, the tests of section 10 and the strip tests of section 12)
    * - ``test-top-random``
      - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``measure-full``
@@ -1131,19 +1131,94 @@ to about 30%, so only figures taken side by side are compared.
 12 Per-strip poses
 ==================
 
-Per-strip poses are specified (interface document, section 6.6). Of their
-units only the depth path carries the strip tag so far, so the top-level tests
-and cover points in this section are planned. None of them is in the suite or
-has been run. The strip tests will draw their scenes from
-the ray caster with references whose rows are each rendered from the pose of
-their strip, compare the eye planes, counters, flags and completion entries
-exactly with the model, check every mapped position against the double path
-that applies each strip's pose, and check that every byte of the NS entries
-of each pose table is read exactly once per frame with strips enabled and
-never with them disabled.
+Per-strip poses are specified (interface document, section 6.6). The harness
+reads strip cases as the model does (model README, section 2): the keys
+STRIP_EN, STRIP_ROWS, POSE0_ADDR and POSE1_ADDR, the tables ``s{j}_{r}.raw``
+and the failed bursts of ``s{j}_fail.txt``. For a job that names the keys it
+writes STRIP and both POSEr registers with the other staging registers, and in
+a strip case it reads BUILD_STRIP after reset. Every write to a staging
+register must return OKAY. Each table is placed at its base in the memory
+model, and each burst that ``s{j}_fail.txt`` lists is answered with an error
+response on one of its beats.
 
-The planned top-level tests are listed below. Each name is a ``test-top-``
-target.
+The harness adds the checks below to those of section 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Table bytes
+     - Every byte of the NS entries of each table read exactly once per frame with strips enabled, and no table byte read with them disabled
+   * - Pose bursts
+     - Each burst is one 256-byte chunk of its table, or the rest of the table at its end. Burst k of reference 0 comes before burst k of reference 1 and burst k + 1 of reference 0, and the tables of a frame are read before any entry of the next frame
+   * - Maps and positions
+     - A forward table must equal the model's map of the strip of its source row, and each position is compared with that strip's double path. A reverse table must equal the map of one of the strips that its output row can read, and each position is compared with the nearer of their double-path positions
+   * - Refusals (``--strip-refusals``)
+     - Ahead of the first job, one push for each strip check with that field broken. The model must refuse each, and the block must count it in CNT_REFUSED, set PUSH_BAD and keep JOB_SEQ. PUSH_BAD is then expected at the end of the run
+
+The strip jobs of the tests are written at test time by
+``dv/top/strip_case.py`` from a scene rendered by the ray caster. A derived job
+keeps the reference planes and true views of its source job, moves its planes
+to addresses of its own and writes both tables. A table holds the job's own
+poses (job), small turns that differ from strip to strip and between the
+references (step: 0.25° or 0.375° of yaw, up to 0.02° of pitch and up to 1 mm
+of shift), or the job's poses with one strip pitched by a given angle. A job
+with strips disabled writes STRIP_ROWS 3 and table bases 64 bytes past a
+256-byte boundary, which an enabled push would refuse. Because the references
+are rendered from the job's poses, the Y-PSNR of these tests says nothing
+about rolling-shutter correction, and only its margin against the double path
+is checked.
+
+The tests below are in the suite. Each compares the eye planes, counters,
+flags and completion entries exactly with the model, checks every position
+against the double path and makes the checks of the table above. The RTL of
+per-strip poses is not in this tree, so each of them fails at the write of
+STRIP and is listed as a known failure (known issues, section 2). Their cases
+and model checks pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Case and purpose
+   * - strip-same
+     - b32d12
+     - General scene, 64 × 512. Tables of the job's poses at STRIP_MIN (two strips) and at twice it (one strip of H rows), then the job with strips disabled. The model's planes and counters of the three jobs must be equal, and so must the planes written
+   * - strip-longlast
+     - layout
+     - General scene, 128 × 176, step tables. Five strips of STRIP_MIN with a last strip of 48 rows, two strips of 64 rows with a last strip of 112, and STRIP_ROWS 2048, so that the frame is shorter than STRIP_ROWS
+   * - strip-pose
+     - b32d12
+     - General scene, 64 × 512. Strip 1 of reference 0 pitched by −8°, for which the model must raise POSE and count band drops, then the job with strips disabled, for which it must not raise POSE
+   * - strip-readerror
+     - b32d12
+     - General scene, 64 × 512, step tables. The pose burst of reference 0 fails in job 0 and that of reference 1 in job 1, and a depth burst of job 0 fails. Against the model run on the zeroed depth, with two pose read errors required
+   * - strip-mesherror-default
+     - default
+     - Radial mesh, 256 × 256, step tables at STRIP_MIN. Error responses on two mesh bursts zero knot rows 1 and 2 (review row P1)
+   * - strip-change
+     - b32d12
+     - Multiframe scene, 64 × 512. Strips at STRIP_MIN, disabled, and at twice it, queued while the previous frame drains, with every frame after the first delivered late
+   * - strip-reset
+     - b8d8
+     - Multiframe scene, 128 × 128, step tables at 64, 64 and 128 rows. Reset while eye 0 of the second frame is written, a register access in the first cycle after it, and every job again
+   * - strip-refused
+     - layout
+     - General scene, 64 × 128, step tables at 64 rows, with ``--strip-refusals``: STRIP_ROWS 16, 48, 4096 and 32 (2,048 pixels), and each table base moved off its 256-byte boundary
+
+The CPU time of each test was measured with its own ``make test-top-<name>``
+on this tree, one at a time on a machine shared with other builds, including
+the scene render and model runs and excluding the harness builds. The eight
+tests took 170 s in all, from 9.6 s (strip-refused) to 61.8 s (strip-change,
+whose late frames arrive at one row per 100 cycles). Each run completed its
+planned frames although it failed, so a passing run should take about as
+long, except strip-refused, whose six broken pushes were accepted and run.
+
+The planned tests below are not in the suite and have not been run. All but
+strip-off need references whose rows are rendered from their strips' poses
+(model README, section 3). Each name is a ``test-top-`` target.
 
 .. list-table::
    :header-rows: 1
@@ -1154,9 +1229,6 @@ target.
    * - strip-off
      - b32d12
      - Strips disabled with STRIP_ROWS and pose table bases that an enabled push would refuse. Planes equal to the same case without strip registers
-   * - strip-same
-     - b32d12
-     - Every entry equal to the job's poses, at STRIP_MIN and at twice it. Planes, counters and flags equal to strips disabled
    * - strip-window
      - b8d8
      - Poses that change from strip to strip, so that band windows, median windows and output rows meet two strips
@@ -1166,30 +1238,12 @@ target.
    * - strip-slotwait
      - layout
      - Strips of STRIP_PIX_MIN pixels back to back with late pose reads, so that a forward warper waits for the maps of its next strip and the generator for a slot, and an offset mesh whose output rows reach strips not yet formed, so that a reverse warper waits for their maps
-   * - strip-readerror
-     - b32d12
-     - Error responses on one pose burst of each reference and on one depth burst. The failed strips use the job's poses in the model too
-   * - strip-pose
-     - b32d12
-     - One strip of one reference whose bound exceeds BAND. POSE in ERR_FLAGS, IRQ_STATUS and DONE_INFO, and band drops equal to the model
-   * - strip-longlast
-     - layout
-     - Frames whose height is not a multiple of STRIP_ROWS, so that the last strip is long, and a frame shorter than STRIP_ROWS
-   * - strip-mesherror-default
-     - default
-     - A mesh read error that zeroes a knot row with strips at STRIP_MIN (review row P1)
    * - strip-rolled-layout, strip-back-layout
      - layout
      - A range wider than the ring and a mesh that goes back, with strips at STRIP_MIN (P1)
    * - strip-offset, strip-crop
      - layout
      - An offset mesh on one eye and crop meshes on both, strips at STRIP_MIN, several frames back to back (P2)
-   * - strip-change
-     - b32d12
-     - Jobs with strips on, off and at another STRIP_ROWS queued while the previous frame drains, each table changed only after its completion entry
-   * - strip-reset
-     - b8d8
-     - Reset in mid-frame with strips enabled, and a register access in the first cycle after it
    * - strip-throughput-default, strip-throughput-layout, strip-latency-default, strip-latency-layout
      - default, layout
      - Frame time and eye-row latency at STRIP_MIN

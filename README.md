@@ -48,7 +48,10 @@ views with full projective warping, at one pixel per clock per warper on one
 Per-strip poses for rolling-shutter cameras are specified (interface document,
 section 6.6) and not yet built. Of that feature only the depth path carries
 the strip tag, which is 0 for every row, and the block runs every job with
-the job's single pose per reference (`doc/known_issues.rst`, section 4).
+the job's single pose per reference (`doc/known_issues.rst`, section 4). The
+top-level harness already runs strip cases, and the strip tests that need no
+rolling-shutter scene are in the suite as known failures until the rest of
+the feature is built (`doc/verification.rst`, section 12).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
 memory formats), `architecture.rst`, `accuracy.rst` (arithmetic and error
