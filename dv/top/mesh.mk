@@ -237,14 +237,14 @@ MESH_STRIPS_ERRORS := --rd-err 0:10:14:0 --rd-err 0:11:6:0
 
 # Known failures: the RTL in this tree has no strip registers (doc/known_issues.rst)
 TOP_KNOWN_FAIL += strip-zrows-layout strip-rolled-layout strip-back-layout strip-offset-layout strip-crop-layout \
-                  strip-mesherror-default
+                  strip-knotback-default
 
 $(eval $(call mesh_test,strip-zrows-layout,layout,zrows,$(MESH_STRIPS_LAYOUT),--isp paced,!flag && drops == 0))
 $(eval $(call mesh_test,strip-rolled-layout,layout,rolled,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))
 $(eval $(call mesh_test,strip-back-layout,layout,back,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))
 $(eval $(call mesh_test,strip-offset-layout,layout,offset1$(comma)offset1$(comma)offset1,$(MESH_STRIPS_TALL),--isp burst))
 $(eval $(call mesh_test,strip-crop-layout,layout,crop$(comma)crop$(comma)crop,$(MESH_STRIPS_TALL),--isp burst))
-$(eval $(call mesh_error_test,strip-mesherror-default,default,identity,--width 256 --height 512 --strips yaw,\
+$(eval $(call mesh_error_test,strip-knotback-default,default,identity,--width 256 --height 512 --strips yaw,\
   $(MESH_STRIPS_ERRORS),2))
 
 $(eval $(call mesh_test,mesh-change,b32d12,radial$(comma)off$(comma)minify$(comma)partial,$(MESH_SMALL),\

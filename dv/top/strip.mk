@@ -18,9 +18,6 @@ TOP_KNOWN_FAIL += strip-headturn-default strip-headturn-layout strip-pitch-layou
                   strip-tie strip-tie-reset strip-throughput-default strip-throughput-layout \
                   strip-latency-default strip-latency-layout
 
-# $(call strip_run,NAME,CONFIG,OPTIONS,CHECK) runs the harness and then CHECK, as a known failure if listed
-strip_run = $(call mesh_run_check,$(1),$(2),$(TOP_OUT)/$(1),$(3),$(4))
-
 # $(call strip_plain,NAME,CONFIG,SCENE) runs the model on the case with its strip keys removed,
 # which warps the same references with the job's poses alone
 define strip_plain
@@ -69,13 +66,6 @@ $(eval $(call strip_motion_test,strip-combined-layout,layout,strips_combined,--i
 # plan then starts again with B, whose planes after the reset are compared.
 STRIP_TIE_KEY := $(call top_case_key,b8d8,strips_tie)
 
-# $(call strip_same_planes,NAME) fails unless jobs 0, 2 and 4 wrote equal eye planes
-strip_same_planes = ( for plane in 0_y 0_c 1_y 1_c; do \
-                      cmp -s $(TOP_OUT)/$(1)/dump/e0_$$$$plane.raw $(TOP_OUT)/$(1)/dump/e2_$$$$plane.raw && \
-                      cmp -s $(TOP_OUT)/$(1)/dump/e0_$$$$plane.raw $(TOP_OUT)/$(1)/dump/e4_$$$$plane.raw || \
-                      { echo "test-top: $(1) FAIL$(comma) eye plane e$$$$plane of job B differs between its runs"; exit 1; }; \
-                      done )
-
 # $(call strip_tie_test,NAME,OPTIONS)
 define strip_tie_test
 $(call top_case_rule,$(STRIP_TIE_KEY),b8d8,strips_tie)
@@ -87,7 +77,7 @@ test-top-$(1): top-build-b8d8 top-case-$(STRIP_TIE_KEY)
 	@echo "test-top: $(1) (strips_tie scene, build b8d8)"
 	@$(call top_case_link,$(1),$(STRIP_TIE_KEY),strips_tie)
 	@sed -n 's/^raycast: job /test-top: $(1) job /p' $(TOP_CASES)/$(STRIP_TIE_KEY)/scene.log
-	@$(call strip_run,$(1),b8d8,--case $(TOP_OUT)/$(1)/strips_tie --dump $(TOP_OUT)/$(1)/dump $(2),$(call strip_same_planes,$(1)))
+	@$(call strip_run,$(1),b8d8,--case $(TOP_OUT)/$(1)/strips_tie --dump $(TOP_OUT)/$(1)/dump $(2),$(call strip_same,$(1),$(TOP_OUT)/$(1)/dump/e,0,2 4))
 endef
 
 $(eval $(call strip_tie_test,strip-tie,--isp burst))
