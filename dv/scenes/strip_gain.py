@@ -58,7 +58,8 @@ def main():
                 print("%s: FAIL, the harness log has no Y-PSNR of job %d eye %d" % (args.name, job, eye))
                 failed = True
                 continue
-            closer = seen > alone
+            # The harness logs Y-PSNR to 0.001 dB, so both sides are compared at that precision
+            closer = round(seen, 3) > round(alone, 3)
             failed |= not closer
             print("%s: job %d eye %d, Y-PSNR %.3f dB with strip poses (%s), %.3f dB with the job's "
                   "pose alone, gain %.3f dB%s" % (args.name, job, eye, seen, source, alone, seen - alone,
