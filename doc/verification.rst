@@ -1371,7 +1371,7 @@ The scenes and their sizes are listed below.
      - A yaw turn of up to 8°, a pitch that moves neighbouring strips against each other, and both with a translation on a frame whose last strip is 1.5 STRIP_ROWS. Four strips, 256 × 512 at the default build and 128 × 128 at the layout build
    * - strips_tie
      - strip-tie, strip-tie-reset
-     - Job B is the pitch scene on 64 × 256 (four strips of 64 rows), run as jobs 0, 2 and 4 around a job of 16 strips (64 × 1024) and one of 15 strips. The scene projects every source pixel from its code in double and fails unless some target pixel takes its largest code from both strip parities (201 pixels). Each run of B is compared with the model, and the eye planes that the block wrote for the three runs must be equal. The reset comes in job 3, and the plan then runs again from job 0
+     - Job B is the pitch scene on 64 × 256 (four strips of 64 rows), run as jobs 0, 2 and 4 around a job of 16 strips (64 × 1024) and one of 15 strips. The scene projects every source pixel from its code in double and fails unless some target pixel takes its largest code from both strip parities (201 pixels). A copy of the model in which the odd strip wins ties, built by hand outside the suite, changed 56 and 64 luma and 20 and 24 CbCr samples of B's eye planes. Each run of B is compared with the model, and the eye planes that the block wrote for the three runs must be equal. The reset comes in job 3, and the plan then runs again from job 0
    * - strips_frames
      - strip-throughput-default, strip-latency-default, strip-throughput-layout, strip-latency-layout
      - Frames of equal size turning from yaw to pitch, 1024 × 256 at the default build (two strips of 128 rows) and 128 × 256 at the layout build (eight strips of 4,096 pixels). The throughput tests run two frames and the latency tests one
