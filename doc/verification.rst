@@ -1413,7 +1413,7 @@ and the other motion tests are listed below (Y-PSNR in dB, eye 0 and eye 1).
 
 On the RTL of this tree every scene test and strip seed fails as described in
 the known issues, with the eye planes of the job's poses (17.0 dB on the yaw
-turn of the layout build). The 20 tests took 349.5 s of user CPU in one
+turn of the layout build). The 20 tests took 351.8 s of user CPU in one
 ``make -j3`` call, scene renders and model runs included. The harness stopped
 two default-build timing runs at its limit of two million errors, and with
 their strip keys removed the throughput case took 81 s alone, so the tests
