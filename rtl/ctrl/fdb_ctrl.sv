@@ -113,6 +113,7 @@ module fdb_ctrl
   localparam int BUILD_BAND_LSB = 16;
   localparam int BUILD_DEPTH_LSB = 24;
   localparam int BUILD_MESH_BITS = 8;
+  localparam int BUILD_PIX_LSB = 16;
   localparam int ERR_LOW_BITS = 8;
   localparam int PACE_BITS = 2;
 
@@ -191,7 +192,7 @@ module fdb_ctrl
     logic [CSR_ADDR_BITS-1:0] word;
     word = {word_addr, 2'b00};
     return (word <= CSR_MESH_STATUS) || (word == CSR_DONE_INFO) ||
-           (word >= CSR_EYE0_ROWS && word <= CSR_BUILD_MESH);
+           (word >= CSR_EYE0_ROWS && word <= CSR_BUILD_STRIP);
   endfunction
 
   logic                 wr_word_ctrl;
@@ -553,6 +554,10 @@ module fdb_ctrl
         system_rd_data[ISP_STARTED]                 = o_isp_started[1];
       end
       CSR_BUILD_MESH:  system_rd_data[BUILD_MESH_BITS-1:0] = BUILD_MESH_BITS'(MESH_ROWS);
+      CSR_BUILD_STRIP: begin
+        system_rd_data[15:0]              = 16'(STRIP_MIN);
+        system_rd_data[BUILD_PIX_LSB+:16] = 16'(STRIP_PIX_MIN);
+      end
       default:         ;
     endcase
 

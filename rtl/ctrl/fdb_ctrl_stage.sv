@@ -44,7 +44,6 @@ module fdb_ctrl_stage
   localparam int MISC_HOLE = 5;
   localparam int MISC_ISP_FRAME = 6;
 
-  localparam int PLANE_LO = 0;
   localparam int PLANE_HI = 1;
   localparam int PLANE_STRIDE_W = 2;
   localparam int PLANE_FIRST_ROW = int'(CSR_PLANE_BASE[7:4]);
@@ -53,6 +52,11 @@ module fdb_ctrl_stage
   localparam int OUTPUT_MESH = 1;
   localparam int OUTPUT_WORDS = 2;
 
+  localparam int STRIP_WORD = int'(CSR_STRIP[4:2]);
+  localparam int POSE_WORD = int'(CSR_POSE_BASE[4:2]);
+  localparam int POSE_LAST = POSE_WORD + 2 * POSE_STRIDE / 4 - 1;
+  localparam int STRIP_ROWS_LSB = 16;
+
   localparam int HOLE_EXPAND_LSB = 0;
   localparam int HOLE_NARROW_LSB = 4;
   localparam int ADDR_HI_BITS = AXI_ADDR_BITS - WORD_BITS;
@@ -60,6 +64,7 @@ module fdb_ctrl_stage
   localparam int WIDTH_ALIGN = 6;
   localparam int KNOT_LOG2 = $clog2(KNOT_BYTES);
   localparam int KNOT_ROW_PAD = CELL_LOG2 - KNOT_LOG2;
+  localparam int ROWS_BITS = CSR_DATA_BITS - STRIP_ROWS_LSB;
 
   localparam logic [31:0] FOCAL_MIN = 32'(64) << INTR_FRAC;
   localparam logic [31:0] FOCAL_MAX = 32'(8192) << INTR_FRAC;
@@ -70,7 +75,8 @@ module fdb_ctrl_stage
     REGION_CAM,
     REGION_MISC,
     REGION_PLANE,
-    REGION_OUTPUT
+    REGION_OUTPUT,
+    REGION_STRIP
   } region_e;
 
   typedef struct packed {
@@ -80,8 +86,10 @@ module fdb_ctrl_stage
     logic [3:0] plane;
   } decode_t;
 
-  job_t stage_r;
-  job_t stage_nxt;
+  job_t                 stage_r;
+  job_t                 stage_nxt;
+  logic [ROWS_BITS-1:0] strip_rows_r;
+  logic [ROWS_BITS-1:0] strip_rows_nxt;
 
   // ==========================================================================
   // Address decode
@@ -107,6 +115,10 @@ module fdb_ctrl_stage
     end else if (addr[11:3] == CSR_OUT_SIZE[11:3] && int'(addr[2]) < OUTPUT_WORDS) begin
       result.region = REGION_OUTPUT;
       result.word   = {3'b000, addr[2]};
+    end else if (addr[11:5] == CSR_STRIP[11:5] && int'(addr[4:2]) >= STRIP_WORD &&
+                 int'(addr[4:2]) <= POSE_LAST) begin
+      result.region = REGION_STRIP;
+      result.word   = {1'b0, addr[4:2]};
     end
     return result;
   endfunction
@@ -148,31 +160,59 @@ module fdb_ctrl_stage
     return result;
   endfunction
 
+  // Plane and pose table bases keep address bits [31:0] in LO and the rest in
+  // byte 0 of HI
+  function automatic logic [AXI_ADDR_BITS-1:0] addr_write(
+      input logic [AXI_ADDR_BITS-1:0] addr, input logic high, input logic [WORD_BITS-1:0] data,
+      input logic [STRB_BITS-1:0] strb);
+    logic [AXI_ADDR_BITS-1:0] result;
+    result = addr;
+    if (!high) begin
+      result[WORD_BITS-1:0] = merge(addr[WORD_BITS-1:0], data, strb);
+    end else if (strb[0]) begin
+      result[AXI_ADDR_BITS-1:WORD_BITS] = data[ADDR_HI_BITS-1:0];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [WORD_BITS-1:0] addr_read(input logic [AXI_ADDR_BITS-1:0] addr,
+                                                     input logic high);
+    return high ? WORD_BITS'(addr[AXI_ADDR_BITS-1:WORD_BITS]) : addr[WORD_BITS-1:0];
+  endfunction
+
   function automatic plane_t plane_write(input plane_t plane, input logic [1:0] word,
                                          input logic [WORD_BITS-1:0] data,
                                          input logic [STRB_BITS-1:0] strb);
     plane_t result;
     result = plane;
-    unique case (int'(word))
-      PLANE_LO: result.addr[WORD_BITS-1:0] = merge(plane.addr[WORD_BITS-1:0], data, strb);
-      PLANE_HI: begin
-        if (strb[0]) begin
-          result.addr[AXI_ADDR_BITS-1:WORD_BITS] = data[ADDR_HI_BITS-1:0];
-        end
-      end
-      default:  result.stride = merge(plane.stride, data, strb);
-    endcase
+    if (int'(word) == PLANE_STRIDE_W) begin
+      result.stride = merge(plane.stride, data, strb);
+    end else begin
+      result.addr = addr_write(plane.addr, word == 2'(PLANE_HI), data, strb);
+    end
     return result;
   endfunction
 
   function automatic logic [WORD_BITS-1:0] plane_read(input plane_t plane, input logic [1:0] word);
+    if (int'(word) == PLANE_STRIDE_W) begin
+      return plane.stride;
+    end
+    return addr_read(plane.addr, word == 2'(PLANE_HI));
+  endfunction
+
+  // STRIP keeps ENABLE in bit 0 and STRIP_ROWS in the upper half
+  function automatic logic [WORD_BITS-1:0] strip_read(input logic enable,
+                                                      input logic [ROWS_BITS-1:0] rows);
     logic [WORD_BITS-1:0] result;
-    unique case (int'(word))
-      PLANE_LO: result = plane.addr[WORD_BITS-1:0];
-      PLANE_HI: result = WORD_BITS'(plane.addr[AXI_ADDR_BITS-1:WORD_BITS]);
-      default:  result = plane.stride;
-    endcase
+    result                            = '0;
+    result[0]                         = enable;
+    result[STRIP_ROWS_LSB+:ROWS_BITS] = rows;
     return result;
+  endfunction
+
+  // The pose words follow STRIP as LO and HI of reference 0, then of reference 1
+  function automatic logic [1:0] pose_word(input logic [3:0] word);
+    return 2'(int'(word) - POSE_WORD);
   endfunction
 
   // ==========================================================================
@@ -188,13 +228,18 @@ module fdb_ctrl_stage
 
   always_comb begin
     logic       [  WORD_BITS-1:0] hole_word;
+    logic       [  WORD_BITS-1:0] strip_word;
     logic       [QDEPTH_BITS-1:0] thr_word;
+    logic       [            1:0] pose;
     cam_words_t                   cam_word;
 
-    stage_nxt = stage_r;
-    cam_word  = '0;
-    hole_word = '0;
-    thr_word  = '0;
+    stage_nxt      = stage_r;
+    strip_rows_nxt = strip_rows_r;
+    cam_word       = '0;
+    hole_word      = '0;
+    strip_word     = '0;
+    thr_word       = '0;
+    pose           = '0;
 
     if (i_wr_en) begin
       unique case (wr_dec.region)
@@ -249,25 +294,84 @@ module fdb_ctrl_stage
           end
         end
 
+        REGION_STRIP: begin
+          if (int'(wr_dec.word) == STRIP_WORD) begin
+            strip_word         = strip_read(stage_r.strip_en, strip_rows_r);
+            strip_word         = merge(strip_word, i_wr_data, i_wr_strb);
+            stage_nxt.strip_en = strip_word[0];
+            strip_rows_nxt     = strip_word[STRIP_ROWS_LSB+:ROWS_BITS];
+          end else begin
+            pose = pose_word(wr_dec.word);
+            stage_nxt.pose_addr[pose[1]] =
+                addr_write(stage_r.pose_addr[pose[1]], pose[0], i_wr_data, i_wr_strb);
+          end
+        end
+
         default: ;
       endcase
     end
 
-    // The sequence number is filled in at the push
-    stage_nxt.seq = '0;
+    // The sequence number is filled in at the push, the strip counts below
+    stage_nxt.seq        = '0;
+    stage_nxt.strip_log2 = '0;
+    stage_nxt.strips     = '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r <= '0;
+      stage_r      <= '0;
+      strip_rows_r <= '0;
     end else begin
-      stage_r <= stage_nxt;
+      stage_r      <= stage_nxt;
+      strip_rows_r <= strip_rows_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Strip counts
+  // ==========================================================================
+  // STRIP_ROWS of an accepted job has exactly one bit set, so an OR over its
+  // set bits gives both log2(STRIP_ROWS) and H >> log2 without a shifter.
+  // Other values are refused by the push checks.
+  logic [STRIP_LOG2_BITS-1:0] strip_log2;
+  logic [ STRIP_IDX_BITS-1:0] strips;
+  logic [STRIP_LOG2_BITS-1:0] strip_log2_r;
+  logic [ STRIP_IDX_BITS-1:0] strips_r;
+
+  always_comb begin
+    logic [DIM_BITS-1:0] quotient;
+    quotient   = '0;
+    strip_log2 = STRIP_LOG2_BITS'(Y_BITS);
+    strips     = STRIP_IDX_BITS'(1);
+    if (stage_r.strip_en) begin
+      strip_log2 = '0;
+      for (int k = 0; k < ROWS_BITS; k++) begin
+        if (strip_rows_r[k]) begin
+          strip_log2 = strip_log2 | STRIP_LOG2_BITS'(k);
+          quotient   = quotient | (stage_r.height >> k);
+        end
+      end
+      if (quotient != '0) begin
+        strips = STRIP_IDX_BITS'(quotient);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strip_log2_r <= STRIP_LOG2_BITS'(Y_BITS);
+      strips_r     <= STRIP_IDX_BITS'(1);
+    end else begin
+      strip_log2_r <= strip_log2;
+      strips_r     <= strips;
     end
   end
 
   // The mesh-off job takes the frame size whatever OUT_SIZE holds
   always_comb begin
-    o_job = stage_r;
+    o_job            = stage_r;
+    o_job.strip_log2 = strip_log2_r;
+    o_job.strips     = strips_r;
     if (!stage_r.mesh_en) begin
       o_job.out_width  = stage_r.width;
       o_job.out_height = stage_r.height;
@@ -278,10 +382,12 @@ module fdb_ctrl_stage
   // Register read
   // ==========================================================================
   always_comb begin
-    cam_words_t cam_word;
+    cam_words_t       cam_word;
+    logic       [1:0] pose;
 
     o_rd_data = '0;
     cam_word  = '0;
+    pose      = '0;
     unique case (rd_dec.region)
       REGION_CAM: begin
         cam_word  = cam_words(stage_r.cam[rd_dec.cam]);
@@ -319,6 +425,15 @@ module fdb_ctrl_stage
         end
       end
 
+      REGION_STRIP: begin
+        if (int'(rd_dec.word) == STRIP_WORD) begin
+          o_rd_data = strip_read(stage_r.strip_en, strip_rows_r);
+        end else begin
+          pose      = pose_word(rd_dec.word);
+          o_rd_data = addr_read(stage_r.pose_addr[pose[1]], pose[0]);
+        end
+      end
+
       default: ;
     endcase
   end
@@ -338,7 +453,15 @@ module fdb_ctrl_stage
     logic                  planes;
     logic                  narrow;
     logic [3:0]            focal;
+    logic                  strip_rows;
+    logic                  strip_pixels;
+    logic [1:0]            pose_align;
   } checks_t;
+
+  // Narrowest frame whose strips of 2^k rows reach STRIP_PIX_MIN pixels
+  function automatic int strip_width_min(input int k);
+    return (STRIP_PIX_MIN + (1 << k) - 1) >> k;
+  endfunction
 
   checks_t checks;
   checks_t checks_r;
@@ -348,9 +471,12 @@ module fdb_ctrl_stage
     logic [  DIM_BITS:0] row_bytes;
     logic [DIM_BITS-1:0] knot_row_last;
     logic                mesh_off;
+    logic                strip_off;
+    logic                strip_wide;
 
     row_bytes = {stage_r.width, 1'b0};
     mesh_off = !stage_r.mesh_en;
+    strip_off = !stage_r.strip_en;
 
     // A knot row holds 8 * (OUT_W / 32 + 1) bytes. The stride is compared
     // with the offset of its last byte instead, which needs no adder.
@@ -386,6 +512,21 @@ module fdb_ctrl_stage
       checks.focal[c] = (stage_r.cam[c].fx >= FOCAL_MIN) && (stage_r.cam[c].fx <= FOCAL_MAX) &&
                         (stage_r.cam[c].fy >= FOCAL_MIN) && (stage_r.cam[c].fy <= FOCAL_MAX);
     end
+
+    // Strips, checked only while enabled
+    strip_wide = 1'b0;
+    for (int k = 0; k < ROWS_BITS; k++) begin
+      if (strip_rows_r[k] && stage_r.width >= DIM_BITS'(strip_width_min(k))) begin
+        strip_wide = 1'b1;
+      end
+    end
+    checks.strip_rows = strip_off || ((strip_rows_r & (strip_rows_r - 1'b1)) == '0 &&
+                                      strip_rows_r >= ROWS_BITS'(STRIP_MIN) &&
+                                      strip_rows_r <= ROWS_BITS'(STRIP_MAX));
+    checks.strip_pixels = strip_off || strip_wide;
+    for (int r = 0; r < 2; r++) begin
+      checks.pose_align[r] = strip_off || (stage_r.pose_addr[r][ALIGN_BITS-1:0] == '0);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -410,6 +551,10 @@ module fdb_ctrl_stage
   a_seq_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r.seq == '0)
   else $error("staging sequence field not zero");
+  a_strips_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_en |-> (strip_log2_r == strip_log2 && strips_r == strips))
+  else $error("register write arrived before the strip counts settled");
 `endif
 
 endmodule
