@@ -23,9 +23,11 @@ int fdb_regs_offset(int index)
         FDB_CNT_BAND,    FDB_CNT_WIN,     FDB_CNT_RD_ERR,  FDB_CNT_WR_ERR,
         FDB_CNT_REFUSED, FDB_CNT_FRAMES,  FDB_CNT_MESH,    FDB_MESH_STATUS,
         FDB_DONE_INFO,   FDB_EYE_ROWS(0), FDB_EYE_ROWS(1), FDB_ISP(0),
-        FDB_ISP(1),      FDB_BUILD_MESH,  FDB_NEAR,        FDB_FAR,
-        FDB_SIZE,        FDB_BLEND_THR,   FDB_BG_THR,      FDB_HOLE,
-        FDB_ISP_FRAME,   FDB_OUT_SIZE,    FDB_MESH
+        FDB_ISP(1),      FDB_BUILD_MESH,  FDB_BUILD_STRIP, FDB_NEAR,
+        FDB_FAR,         FDB_SIZE,        FDB_BLEND_THR,   FDB_BG_THR,
+        FDB_HOLE,        FDB_ISP_FRAME,   FDB_OUT_SIZE,    FDB_MESH,
+        FDB_STRIP,       FDB_POSE_LO(0),  FDB_POSE_HI(0),  FDB_POSE_LO(1),
+        FDB_POSE_HI(1)
     };
     if (index < 0 || index >= (int)(sizeof(offsets) / sizeof(offsets[0]))) {
         return -1;

@@ -159,10 +159,11 @@ module tb_fdb_ctrl;
   localparam int A_IRQ_STATUS = 'h010, A_IRQ_ENABLE = 'h014, A_ERR_FLAGS = 'h018;
   localparam int A_JOB_SEQ = 'h01C, A_CNT = 'h020, A_MESH_STATUS = 'h03C, A_DONE_INFO = 'h040;
   localparam int A_EYE0 = 'h048, A_EYE1 = 'h04C, A_ISP0 = 'h050, A_ISP1 = 'h054;
-  localparam int A_BUILD_MESH = 'h058;
+  localparam int A_BUILD_MESH = 'h058, A_BUILD_STRIP = 'h05C;
   localparam int A_CAM = 'h100, A_NEAR = 'h200, A_FAR = 'h204, A_SIZE = 'h208;
   localparam int A_BLEND = 'h20C, A_BG = 'h210, A_HOLE = 'h214, A_ISP_FRAME = 'h218;
   localparam int A_PLANE = 'h220, A_OUT_SIZE = 'h2E0, A_MESH = 'h2E4;
+  localparam int A_STRIP = 'h2E8, A_POSE = 'h2EC, POSE_WORDS = 4;
   localparam int PLANES = 12;
   localparam int IMAGE_PLANES = 10;
   localparam int COUNTERS = 7;
@@ -171,12 +172,26 @@ module tb_fdb_ctrl;
   // Counter order by offset: band, window, read error, write error, refused, frames, mesh
   localparam int C_BAND = 0, C_WIN = 1, C_RD = 2, C_WR = 3, C_REF = 4, C_FRAMES = 5, C_MESH = 6;
 
+  // Strip limits of the build, from the rules of the interface document
+  localparam int STRIP_SPAN_ROWS = `FDB_MESH_ROWS + 4 + 2 * BAND + 2;
+  localparam int STRIP_ROWS_TOP = 2048;
+  localparam int STRIP_PIXELS = 4096;
+  localparam int STRIP_OFF_LOG2 = 11;
+
+  function automatic int strip_min_rows();
+    int rows = 1;
+    while (rows < STRIP_SPAN_ROWS) rows *= 2;
+    return rows;
+  endfunction
+
+  localparam int STRIP_MIN_ROWS = strip_min_rows();
+
   function automatic kind_e reg_kind(input int addr);
     int a = addr & 'hFFC;
     if (a == A_ID || a == A_BUILD || a == A_STATUS || a == A_JOB_SEQ) return K_RO;
     if (a >= A_CNT && a < A_CNT + 4 * COUNTERS) return K_RO;
     if (a == A_DONE_INFO || a == A_EYE0 || a == A_EYE1 || a == A_ISP0 || a == A_ISP1) return K_RO;
-    if (a == A_BUILD_MESH) return K_RO;
+    if (a == A_BUILD_MESH || a == A_BUILD_STRIP) return K_RO;
     if (a == A_CTRL) return K_WO;
     if (a == A_IRQ_STATUS || a == A_ERR_FLAGS || a == A_MESH_STATUS) return K_W1C;
     if (a == A_IRQ_ENABLE) return K_RW;
@@ -184,6 +199,7 @@ module tb_fdb_ctrl;
     if (a >= A_NEAR && a <= A_ISP_FRAME) return K_RW;
     if (a >= A_PLANE && a < A_PLANE + PLANES * 'h10 && (a & 'hC) != 'hC) return K_RW;
     if (a == A_OUT_SIZE || a == A_MESH) return K_RW;
+    if (a == A_STRIP || (a >= A_POSE && a < A_POSE + 4 * POSE_WORDS)) return K_RW;
     return K_NONE;
   endfunction
 
@@ -194,6 +210,8 @@ module tb_fdb_ctrl;
     if (a == A_BLEND || a == A_BG) return 32'h00FF_FFFF;
     if (a == A_HOLE) return 32'h73;
     if (a == A_MESH) return 32'h1;
+    if (a == A_STRIP) return 32'hFFFF_0001;
+    if (a >= A_POSE && a < A_POSE + 4 * POSE_WORDS) return ((a - A_POSE) % 8 == 4) ? 32'hFF : '1;
     if (a >= A_PLANE && (a & 'hC) == 'h4) return 32'hFF;
     return 32'hFFFF_FFFF;
   endfunction
@@ -260,6 +278,24 @@ module tb_fdb_ctrl;
     return m_stage.exists(addr) ? m_stage[addr] : 32'h0;
   endfunction
 
+  function automatic bit [39:0] pose_base(input int r);
+    return {stage_word(A_POSE + 8 * r + 4) [7:0], stage_word(A_POSE + 8 * r)};
+  endfunction
+
+  // Strip counts of a job, log2(STRIP_ROWS) and NS = max(1, H / STRIP_ROWS),
+  // or 11 and 1 with strips off
+  function automatic int strip_log2_of(input bit enable, input int rows);
+    int log2 = 0;
+    if (!enable) return STRIP_OFF_LOG2;
+    while ((1 << log2) < rows) log2++;
+    return log2;
+  endfunction
+
+  function automatic int strip_count(input bit enable, input int rows, input int height);
+    if (!enable || rows == 0 || height < rows) return 1;
+    return height / rows;
+  endfunction
+
   // Job as the staging registers describe it
   function automatic job_t model_job(input bit [15:0] seq);
     job_t result;
@@ -298,6 +334,12 @@ module tb_fdb_ctrl;
       };
       result.plane[p].stride = stage_word(A_PLANE + 'h10 * p + 8);
     end
+    result.strip_en = stage_word(A_STRIP) [0];
+    for (int r = 0; r < 2; r++) result.pose_addr[r] = pose_base(r);
+    result.strip_log2 =
+        STRIP_LOG2_BITS'(strip_log2_of(result.strip_en, stage_word(A_STRIP) [31:16]));
+    result.strips = STRIP_IDX_BITS
+        '(strip_count(result.strip_en, stage_word(A_STRIP) [31:16], int'(result.height)));
     return result;
   endfunction
 
@@ -331,6 +373,17 @@ module tb_fdb_ctrl;
       longint fy = longint'(stage_word(A_CAM + 'h40 * c + 4));
       if (fx < 64 * 65536 || fx > 8192 * 65536 || fy < 64 * 65536 || fy > 8192 * 65536) ok = 1'b0;
     end
+    if (stage_word(A_STRIP) [0] && !strip_ok(int'(stage_word(A_STRIP) [31:16]), int'(width)))
+      ok = 1'b0;
+    return ok;
+  endfunction
+
+  // Checks of an enabled strip set
+  function automatic bit strip_ok(input int rows, input int width);
+    bit ok = 1'b1;
+    if ($countones(rows) != 1 || rows < STRIP_MIN_ROWS || rows > STRIP_ROWS_TOP) ok = 1'b0;
+    if (longint'(rows) * longint'(width) < longint'(STRIP_PIXELS)) ok = 1'b0;
+    for (int r = 0; r < 2; r++) if (pose_base(r) % 256 != 0) ok = 1'b0;
     return ok;
   endfunction
 
@@ -386,6 +439,7 @@ module tb_fdb_ctrl;
         end else if (a == A_JOB_SEQ) value = 32'(m_seq);
         else if (a >= A_CNT && a < A_CNT + 4 * COUNTERS) value = m_count[(a-A_CNT)/4];
         else if (a == A_BUILD_MESH) value = 32'(`FDB_MESH_ROWS);
+        else if (a == A_BUILD_STRIP) value = {16'(STRIP_PIXELS), 16'(STRIP_MIN_ROWS)};
         else if (a == A_DONE_INFO) begin
           if (m_done.size() != 0) value = {1'b1, 7'h0, m_done[0]};
           value[30] = m_overflow;
@@ -1036,7 +1090,36 @@ module tb_fdb_ctrl;
     write_reg(A_MESH, 32'(enable) | ($urandom & 32'hFFFF_FFFE));
   endtask
 
-  task automatic write_good_job(input int mesh = -1);
+  // A random power of two from STRIP_MIN to 2048 whose strips reach
+  // STRIP_PIX_MIN pixels at this width, or 0 if there is none
+  function automatic int good_strip_rows(input int width);
+    int choices[$];
+    for (int rows = STRIP_MIN_ROWS; rows <= STRIP_ROWS_TOP; rows *= 2) begin
+      if (rows * width >= STRIP_PIXELS) choices.push_back(rows);
+    end
+    return (choices.size() == 0) ? 0 : choices[rand_range(0, choices.size()-1)];
+  endfunction
+
+  // With strips off, STRIP_ROWS and the pose bases get values that would fail
+  // every strip check
+  task automatic write_strips(input bit enable);
+    int rows = good_strip_rows(good_width);
+    if (enable && rows != 0) begin
+      write_reg(A_STRIP, 32'(rows) << 16 | 32'h1 | ($urandom & 32'hFFFE));
+      for (int r = 0; r < 2; r++) begin
+        write_reg(A_POSE + 8 * r, $urandom & 32'hFFFF_FF00);
+        write_reg(A_POSE + 8 * r + 4, $urandom);
+      end
+    end else begin
+      write_reg(A_STRIP, 32'(STRIP_MIN_ROWS - 1) << 16 | ($urandom & 32'hFFFE));
+      for (int r = 0; r < 2; r++) begin
+        write_reg(A_POSE + 8 * r, $urandom | 32'h0000_0020);
+        write_reg(A_POSE + 8 * r + 4, $urandom);
+      end
+    end
+  endtask
+
+  task automatic write_good_job(input int mesh = -1, input int strip = -1);
     good_width  = 64 * rand_range(1, MAX_WIDTH / 64);
     good_height = 2 * rand_range(1, MAX_HEIGHT / 2);
     for (int c = 0; c < 4; c++) begin
@@ -1062,6 +1145,7 @@ module tb_fdb_ctrl;
                 ) + 255) & 32'hFFFF_FF00);
     end
     write_mesh((mesh < 0) ? chance(50) : mesh != 0);
+    write_strips((strip < 0) ? chance(50) : strip != 0);
     check(model_job_ok(), "model accepts the good job");
   endtask
 
@@ -1180,8 +1264,9 @@ module tb_fdb_ctrl;
   // Output grid
   // ==========================================================================
   // Push the staged job and compare the outcome with the one the test
-  // expects, besides the model's check of every register read
-  task automatic push_expect(input bit accept, input string what);
+  // expects, besides the model's check of every register read. An accepted
+  // job is then offered to the generator.
+  task automatic push_outcome(input bit accept, input string what);
     bit [15:0] seq_before = m_seq;
     check(model_job_ok() == accept, $sformatf("model outcome of %s", what));
     drain_queue();
@@ -1190,10 +1275,13 @@ module tb_fdb_ctrl;
     read_check(A_CNT + 4 * C_REF);
     read_check(A_JOB_SEQ);
     check((m_seq != seq_before) == accept, $sformatf("push of %s", what));
+    if (accept) wait_cycles(JOB_LOAD + 2);
+  endtask
 
-    // The offered job carries the output size of the job
+  // The offered job carries the output size of the job
+  task automatic push_expect(input bit accept, input string what);
+    push_outcome(accept, what);
     if (accept) begin
-      wait_cycles(JOB_LOAD + 2);
       check(
           job_valid && job.mesh_en == good_mesh &&
               int'(job.out_width) == (good_mesh ? good_out_width : good_width) &&
@@ -1373,6 +1461,178 @@ module tb_fdb_ctrl;
     check(!irq, "ERROR cleared after ERR_FLAGS.MESH");
     write_reg(A_MESH_STATUS, 32'h3);
     write_reg(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Strips
+  // ==========================================================================
+  // STRIP acts on ENABLE with WSTRB[0] and on STRIP_ROWS byte by byte, and
+  // POSEr_HI only with WSTRB[0]
+  task automatic test_strip_strobes();
+    read_check(A_BUILD_STRIP);
+    write_reg(A_STRIP, 32'h0);
+    write_reg(A_STRIP, 32'hFFFF_FFFF, 4'b1110);
+    read_check(A_STRIP);
+    check(stage_word(A_STRIP) == 32'hFFFF_0000, "STRIP keeps ENABLE without WSTRB[0]");
+    write_reg(A_STRIP, 32'h1234_5601, 4'b0001);
+    read_check(A_STRIP);
+    write_reg(A_STRIP, 32'h0080_0000, 4'b0100);
+    read_check(A_STRIP);
+    check(stage_word(A_STRIP) == 32'hFF80_0001, "STRIP_ROWS written by byte");
+    write_reg(A_STRIP, 32'h0100_0000, 4'b1000);
+    read_check(A_STRIP);
+    for (int r = 0; r < 2; r++) begin
+      write_reg(A_POSE + 8 * r, 32'h0);
+      write_reg(A_POSE + 8 * r + 4, 32'h0);
+      write_reg(A_POSE + 8 * r, 32'hA5C3_E1F0, 4'b0101);
+      read_check(A_POSE + 8 * r);
+      write_reg(A_POSE + 8 * r + 4, 32'hFFFF_FF7E, 4'b1110);
+      read_check(A_POSE + 8 * r + 4);
+      check(stage_word(A_POSE + 8 * r + 4) == 0, $sformatf("POSE%0d_HI ignores bytes 1 to 3", r));
+      write_reg(A_POSE + 8 * r + 4, 32'hFFFF_FF7E, 4'b0001);
+      read_check(A_POSE + 8 * r + 4);
+    end
+    for (int r = 0; r < 2; r++) read_check(A_POSE + 8 * r + 4);
+    write_reg(A_STRIP, 32'h0);
+  endtask
+
+  int cov_strip_accept, cov_strip_refuse, cov_strip_ignored, cov_strip_pixels;
+
+  // Push the staged job with the outcome the test expects, and compare the
+  // strip fields offered to the generator with the rules of the interface
+  task automatic push_expect_strip(input bit accept, input string what);
+    bit enable = stage_word(A_STRIP) [0];
+    int rows = int'(stage_word(A_STRIP) [31:16]);
+    int log2 = strip_log2_of(enable, rows);
+    int strips = strip_count(enable, rows, int'(stage_word(A_SIZE) [31:16]));
+
+    if (enable && accept) cov_strip_accept++;
+    if (enable && !accept) cov_strip_refuse++;
+    if (!enable && !strip_ok(rows, int'(stage_word(A_SIZE) [15:0]))) cov_strip_ignored++;
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    push_outcome(accept, what);
+    check(m_err[3] == !accept, $sformatf("PUSH_BAD after %s", what));
+    if (accept) begin
+      check(
+          job_valid && job.strip_en == enable && int'(job.strip_log2) == log2 &&
+                int'(job.strips) == strips && job.pose_addr[0] == pose_base(
+          0) && job.pose_addr[1] == pose_base(1), $sformatf(
+          "strip fields offered for %s: log2 %0d strips %0d", what, job.strip_log2, job.strips));
+    end
+    write_reg(A_ERR_FLAGS, ERR_ALL);
+    drain_queue();
+  endtask
+
+  task automatic set_strip(input bit enable, input int rows);
+    write_reg(A_STRIP, 32'(rows) << 16 | 32'(enable));
+  endtask
+
+  task automatic set_size(input int width, input int height);
+    good_width  = width;
+    good_height = height;
+    write_reg(A_SIZE, {16'(height), 16'(width)});
+    for (int p = 0; p < IMAGE_PLANES; p++) write_reg(A_PLANE + 'h10 * p + 8, 32'(4 * MAX_WIDTH));
+  endtask
+
+  // Smallest legal width whose strips of the given rows hold enough pixels
+  function automatic int strip_width(input int rows);
+    int width = 64;
+    while (width * rows < STRIP_PIXELS) width += 64;
+    return width;
+  endfunction
+
+  // Each boundary with strips on, then the same staging with strips off
+  task automatic strip_case(input int rows, input int width, input bit accept, input string what);
+    set_size(width, good_height);
+    for (int enable = 1; enable >= 0; enable--) begin
+      set_strip(enable[0], rows);
+      push_expect_strip(enable == 0 || accept, $sformatf(
+                        "%s, strips %s", what, (enable != 0) ? "on" : "off"));
+    end
+  endtask
+
+  task automatic test_strip_checks();
+    int min_width = strip_width(STRIP_MIN_ROWS);
+    int short_width;
+
+    write_good_job(0, 1);
+    good_height = 2 * rand_range(1, MAX_HEIGHT / 2);
+    write_reg(A_SIZE, {16'(good_height), 16'(good_width)});
+
+    // STRIP_ROWS range and form
+    strip_case(STRIP_MIN_ROWS, min_width, 1'b1, "STRIP_ROWS at STRIP_MIN");
+    strip_case(STRIP_MIN_ROWS / 2, MAX_WIDTH, 1'b0, "STRIP_ROWS at STRIP_MIN/2");
+    strip_case(STRIP_ROWS_TOP, 64, 1'b1, "STRIP_ROWS at 2048");
+    strip_case(2 * STRIP_ROWS_TOP, 64, 1'b0, "STRIP_ROWS at 4096");
+    strip_case(STRIP_MIN_ROWS + STRIP_MIN_ROWS / 2, MAX_WIDTH, 1'b0, "STRIP_ROWS of two bits");
+    strip_case(STRIP_MIN_ROWS + 1, MAX_WIDTH, 1'b0, "STRIP_ROWS one above STRIP_MIN");
+    strip_case(0, MAX_WIDTH, 1'b0, "zero STRIP_ROWS");
+    strip_case('hFFFF, MAX_WIDTH, 1'b0, "STRIP_ROWS of all ones");
+    strip_case(1 << 15, MAX_WIDTH, 1'b0, "STRIP_ROWS at 32768");
+
+    // Strip pixels at the boundary, where a legal width reaches it
+    for (int rows = STRIP_MIN_ROWS; rows <= STRIP_ROWS_TOP; rows *= 2) begin
+      if (STRIP_PIXELS % rows == 0 && (STRIP_PIXELS / rows) % 64 == 0) begin
+        strip_case(rows, STRIP_PIXELS / rows, 1'b1, $sformatf("%0d rows of 4096 pixels", rows));
+        cov_strip_pixels++;
+      end
+      short_width = STRIP_PIXELS / 2 / rows;
+      if (STRIP_PIXELS / 2 % rows == 0 && short_width % 64 == 0 && short_width >= 64) begin
+        strip_case(rows, short_width, 1'b0, $sformatf("%0d rows of 2048 pixels", rows));
+        cov_strip_pixels++;
+      end
+    end
+
+    // Pose table bases
+    set_size(min_width, good_height);
+    write_reg(A_POSE, 32'h0000_0080);
+    strip_case(STRIP_MIN_ROWS, min_width, 1'b0, "POSE0 base at 128 bytes");
+    write_reg(A_POSE, 32'hFFFF_FF00);
+    write_reg(A_POSE + 8, 32'h0000_0101);
+    strip_case(STRIP_MIN_ROWS, min_width, 1'b0, "POSE1 base at 257 bytes");
+    write_reg(A_POSE + 8, 32'h8000_0000);
+    write_reg(A_POSE + 4, 32'hFFFF_FFFF);
+    write_reg(A_POSE + 12, 32'h0000_0080);
+    strip_case(STRIP_MIN_ROWS, min_width, 1'b1, "pose bases in the upper bytes");
+
+    // Strip counts
+    for (int rows = STRIP_MIN_ROWS; rows <= STRIP_ROWS_TOP; rows *= 2) begin
+      int width = strip_width(rows);
+      set_size(width, MAX_HEIGHT);
+      set_strip(1'b1, rows);
+      push_expect_strip(1'b1, $sformatf("%0d rows at full height", rows));
+      if (rows + rows / 2 <= MAX_HEIGHT) begin
+        set_size(width, rows + rows / 2 + 2 * rand_range(0, rows / 4 - 1));
+        push_expect_strip(1'b1, $sformatf("%0d rows and a long last strip", rows));
+      end
+      set_size(width, rows - 2);
+      push_expect_strip(1'b1, $sformatf("%0d rows on a shorter frame", rows));
+      set_size(width, 2);
+      push_expect_strip(1'b1, $sformatf("%0d rows on a frame of two rows", rows));
+    end
+    set_strip(1'b0, 0);
+  endtask
+
+  // A queued job keeps its strip fields when the staging set changes
+  task automatic test_strip_shadow();
+    drain_queue();
+    take_enable = 1'b0;
+    for (int j = 0; j < 4; j++) begin
+      write_good_job(-1, j % 2);
+      push();
+      write_reg(A_STRIP, $urandom);
+      write_reg(A_POSE + 8 * (j % 2), $urandom);
+    end
+    read_check(A_STATUS);
+    while (m_queue.size() != 0) begin
+      wait_cycles(JOB_LOAD + 1);
+      check(
+          job_valid && job.strip_en == m_queue[0].strip_en && job.pose_addr == m_queue[0].pose_addr,
+          "shadowed strip fields");
+      inject_next.take = 1'b1;
+      wait_cycles(2);
+    end
+    take_enable = 1'b1;
   endtask
 
   // Mesh events up to four a cycle, then a clear
@@ -1659,6 +1919,7 @@ module tb_fdb_ctrl;
         CSR_ISP0,
         CSR_ISP1,
         CSR_BUILD_MESH,
+        CSR_BUILD_STRIP,
         CSR_NEAR,
         CSR_FAR,
         CSR_SIZE,
@@ -1667,7 +1928,12 @@ module tb_fdb_ctrl;
         CSR_HOLE,
         CSR_ISP_FRAME,
         CSR_OUT_SIZE,
-        CSR_MESH
+        CSR_MESH,
+        CSR_STRIP,
+        CSR_POSE_BASE,
+        CSR_POSE_BASE + 12'h4,
+        CSR_POSE_BASE + 12'(POSE_STRIDE),
+        CSR_POSE_BASE + 12'(POSE_STRIDE + 4)
     };
     foreach (expected[i]) begin
       check(fdb_regs_offset(i) == int'(expected[i]) && reg_kind(int'(expected[i])) != K_NONE,
@@ -1899,6 +2165,9 @@ module tb_fdb_ctrl;
     test_push_checks();
     test_mesh_checks();
     test_mesh_strobes();
+    test_strip_strobes();
+    test_strip_checks();
+    test_strip_shadow();
     test_queue_full();
     test_w1c_collisions();
     test_counters();
@@ -1949,6 +2218,12 @@ module tb_fdb_ctrl;
     check(cov_mesh_drop4 > 0, "cover four mesh drops in one cycle");
     check(cov_w1c_pace > 0, "cover pace clear with a new pace event");
     check(cov_mesh_done > 0, "cover completion with mesh frame flags");
+    check(cov_strip_accept > 0, "cover accepted push with strips on");
+    check(cov_strip_refuse > 0, "cover refused push with strips on");
+    check(cov_strip_ignored > 0, "cover strip registers ignored with strips off");
+    if (STRIP_MIN_ROWS * 64 < STRIP_PIXELS) begin
+      check(cov_strip_pixels > 0, "cover strips of 2048 and 4096 pixels");
+    end
 
     $display("ctrl: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ctrl: mismatches");
