@@ -1301,6 +1301,17 @@ bank, and a pace event of eye e into bit e of MESH_STATUS and the pace frame
 flag of its bank. Each event arrives with the bank of its frame, as the other
 frame events do.
 
+A job also carries the strip enable, both pose table bases, log2(STRIP_ROWS)
+and the strip count NS. STRIP_ROWS itself is held beside the staging set, and
+the two counts are registered one cycle behind it, as 11 and 1 while strips
+are disabled. Because an accepted STRIP_ROWS has a single bit set, an OR over
+its set bits gives both log2(STRIP_ROWS) and H >> log2(STRIP_ROWS), so neither
+a priority encoder nor a shifter is needed. The strip checks join the other
+push checks. The strip pixel check needs no multiplier, because each power of
+two of STRIP_ROWS is paired with the narrowest width that reaches
+STRIP_PIX_MIN with it. While strips are disabled the strip checks pass
+whatever STRIP_ROWS and the POSEr registers hold.
+
 The register slave takes a write one cycle after the later of its AW and W
 handshakes and samples a read one cycle after its AR handshake.
 ``make test-ctrl`` measured one write and one read every three clocks with
@@ -1448,10 +1459,10 @@ of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
 9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
-engine and the path of the depth codes, and leaves texture, blending, hole
-filling and writing as they are.
+units only the depth path, which carries the tag, and the control unit are
+built so far (section 7.2 and the known issues). The feature changes the
+transform generator, the read engine and the path of the depth codes, and
+leaves texture, blending, hole filling and writing as they are.
 
 7.1 Units that change
 ---------------------

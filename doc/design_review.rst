@@ -16,9 +16,10 @@ reviewer who had no part in its plan, and its cases are rows M1 to M5. Rows
 M6 to M8 were found in its tests, and M9 by reading the RTL while the running
 row widths were derived.
 Per-strip poses were reviewed the same way before their design, and their
-cases are rows P1 to P4. Of that feature only the depth path is built, so the
-tests named for these rows are planned (verification plan, section 12), apart
-from the z-test proof on the key and the forward path's unit test of ties.
+cases are rows P1 to P4. Of that feature only the depth path and the control
+unit are built, so the tests named for these rows are planned (verification
+plan, section 12), apart from the z-test proof on the key and the forward
+path's unit test of ties.
 The table below records each fault, its severity, the change made and the
 test or run that covers it.
 

@@ -1197,11 +1197,22 @@ target.
      - default, layout
      - A fast head turn of several degrees across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
 
-The unit tests will gain the cases below: the control unit test the new
-registers and every strip refusal (``test-ctrl``), the generator test the strip
-maps against a double-precision reference, the slot releases, the pose event
-per strip and the failed entry (``test-xfm``), the read engine test the pose
-stream's order, burst lengths, gate and error marking (``test-rd``).
+The control unit test (``make test-ctrl``) covers the strip registers. It
+checks the reset values, read-back and byte strobes of BUILD_STRIP, STRIP and
+the POSEr words, and pushes every strip refusal at its boundary, both with
+strips enabled and with the same staging and strips disabled: STRIP_ROWS at
+STRIP_MIN, STRIP_MIN/2, 2048 and 4096, values that are not a power of two,
+strips of exactly 4096 and 2048 pixels, and pose table bases that are not a
+multiple of 256. For every accepted job it compares the strip enable, log2
+(STRIP_ROWS), NS and both table bases offered to the generator with values
+computed in the testbench from the interface document, including frames with
+a long last strip and frames shorter than STRIP_ROWS. Strips of 4096 and 2048
+pixels occur only where a legal width meets them, so the test runs at the
+default build and again at the layout build (STRIP_MIN 32). The generator
+test will gain the strip maps against a double-precision reference, the slot
+releases, the pose event per strip and the failed entry (``test-xfm``), and
+the read engine test the pose stream's order, burst lengths, gate and error
+marking (``test-rd``).
 
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, session "strip tags" at the three builds of
