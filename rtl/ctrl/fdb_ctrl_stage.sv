@@ -194,10 +194,8 @@ module fdb_ctrl_stage
   endfunction
 
   function automatic logic [WORD_BITS-1:0] plane_read(input plane_t plane, input logic [1:0] word);
-    if (int'(word) == PLANE_STRIDE_W) begin
-      return plane.stride;
-    end
-    return addr_read(plane.addr, word == 2'(PLANE_HI));
+    return (int'(word) == PLANE_STRIDE_W) ? plane.stride :
+        addr_read(plane.addr, word == 2'(PLANE_HI));
   endfunction
 
   // STRIP keeps ENABLE in bit 0 and STRIP_ROWS in the upper half
@@ -551,6 +549,13 @@ module fdb_ctrl_stage
   a_seq_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r.seq == '0)
   else $error("staging sequence field not zero");
+  a_strip_log2_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_wr_en && job_ok_r && stage_r.strip_en) |->
+      ((ROWS_BITS'(1) << strip_log2_r) == strip_rows_r &&
+       strips_r == STRIP_IDX_BITS'((stage_r.height < strip_rows_r) ?
+                                   DIM_BITS'(1) : stage_r.height >> strip_log2_r)))
+  else $error("strip counts of an accepted STRIP_ROWS not exact");
   a_strips_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_en |-> (strip_log2_r == strip_log2 && strips_r == strips))
