@@ -1505,6 +1505,7 @@ module tb_fdb_ctrl;
     int rows = int'(stage_word(A_STRIP) [31:16]);
     int log2 = strip_log2_of(enable, rows);
     int strips = strip_count(enable, rows, int'(stage_word(A_SIZE) [31:16]));
+    bit fields_ok;
 
     if (enable && accept) cov_strip_accept++;
     if (enable && !accept) cov_strip_refuse++;
@@ -1513,11 +1514,11 @@ module tb_fdb_ctrl;
     push_outcome(accept, what);
     check(m_err[3] == !accept, $sformatf("PUSH_BAD after %s", what));
     if (accept) begin
-      check(
-          job_valid && job.strip_en == enable && int'(job.strip_log2) == log2 &&
-                int'(job.strips) == strips && job.pose_addr[0] == pose_base(
-          0) && job.pose_addr[1] == pose_base(1), $sformatf(
-          "strip fields offered for %s: log2 %0d strips %0d", what, job.strip_log2, job.strips));
+      fields_ok = job_valid && job.strip_en == enable && int'(job.strip_log2) == log2 &&
+          int'(job.strips) == strips;
+      for (int r = 0; r < 2; r++) fields_ok &= (job.pose_addr[r] == pose_base(r));
+      check(fields_ok, $sformatf(
+            "strip fields offered for %s: log2 %0d strips %0d", what, job.strip_log2, job.strips));
     end
     write_reg(A_ERR_FLAGS, ERR_ALL);
     drain_queue();
@@ -1556,8 +1557,7 @@ module tb_fdb_ctrl;
     int short_width;
 
     write_good_job(0, 1);
-    good_height = 2 * rand_range(1, MAX_HEIGHT / 2);
-    write_reg(A_SIZE, {16'(good_height), 16'(good_width)});
+    set_size(good_width, 2 * rand_range(1, MAX_HEIGHT / 2));
 
     // STRIP_ROWS range and form
     strip_case(STRIP_MIN_ROWS, min_width, 1'b1, "STRIP_ROWS at STRIP_MIN");
