@@ -236,6 +236,8 @@ package fdb_pkg;
   } strip_t;
 
   // Strip index within its frame of frame row y
+  // Only the strip fields of the job are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [STRIP_IDX_BITS-1:0] strip_of_row(input logic [Y_BITS-1:0] y,
                                                              input job_t job);
     logic [Y_BITS-1:0] index;
@@ -245,6 +247,7 @@ package fdb_pkg;
     end
     return STRIP_IDX_BITS'(index);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Projective evaluator
