@@ -7,9 +7,10 @@ module fdb_dband_fv
 #(
     parameter int WAIT_MAX = 4
 ) (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input bank_t [1:0] i_bank,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input bank_t  [            1:0] i_bank,
+    input strip_t [STRIP_SLOTS-1:0] i_strip,
 
     // Post-filter requests
     input logic                       i_pf_req,
@@ -64,7 +65,7 @@ module fdb_dband_fv
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (i_bank),
-      .i_strip_tag      (1'b0),
+      .i_strip          (i_strip),
       .i_dep_valid      (1'b0),
       .o_dep_ready      (),
       .i_dep_data       ('0),

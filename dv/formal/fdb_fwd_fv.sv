@@ -76,7 +76,7 @@ module fdb_fwd_fv
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
-      .i_strip_tag      (1'b0),
+      .i_strip          ('0),
       .i_dep_valid      (1'b0),
       .o_dep_ready      (),
       .i_dep_data       ('0),

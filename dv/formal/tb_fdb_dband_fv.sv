@@ -36,6 +36,7 @@ module tb_fdb_dband_fv;
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_bank    (bank),
+      .i_strip   ('0),
       .i_pf_req  (pf_req),
       .i_pf_slot (pf_slot),
       .i_pf_word (pf_word),

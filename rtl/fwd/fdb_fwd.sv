@@ -11,8 +11,8 @@ module fdb_fwd
     input logic        i_rst_n,
     input bank_t [1:0] i_bank,
 
-    // Strip tag of the next source row, taken when the row is announced
-    input logic i_strip_tag,
+    // Strip slots of this warper's reference
+    input strip_t [STRIP_SLOTS-1:0] i_strip,
 
     // Depth stream
     input  logic                  i_dep_valid,
@@ -51,6 +51,7 @@ module fdb_fwd
   localparam int TPOS_BITS = POS_BITS - POS_FRAC + 1;
   localparam int DY_BITS = TPOS_BITS + 1;
   localparam int SLOT_CALC = DBAND_SLOT_BITS + 2;
+  localparam int EYE = INDEX % 2;
 
   typedef logic [DBAND_SLOT_BITS-1:0] slot_t;
   typedef logic [WORD_IDX_BITS-1:0] word_t;
@@ -59,14 +60,18 @@ module fdb_fwd
   // ==========================================================================
   // Frame sequencing
   // ==========================================================================
-  logic [SEQ_BITS-1:0] frame_r;
-  logic                frame_active_r;
-  logic                frame_bank_r;
-  logic [DIM_BITS-1:0] width_r;
-  logic [DIM_BITS-1:0] height_r;
-  logic [ROW_BITS-1:0] frame_base_r;
-  logic                frame_start;
-  logic                frame_end;
+  logic [       SEQ_BITS-1:0] frame_r;
+  logic                       frame_active_r;
+  logic                       frame_bank_r;
+  logic [       DIM_BITS-1:0] width_r;
+  logic [       DIM_BITS-1:0] height_r;
+  logic [       ROW_BITS-1:0] frame_base_r;
+  logic                       frame_start;
+  logic                       frame_end;
+
+  logic [ STRIP_RUN_BITS-1:0] strip_base_r;
+  logic [STRIP_LOG2_BITS-1:0] strip_log2_r;
+  logic [ STRIP_IDX_BITS-1:0] strips_r;
 
   assign frame_start = !frame_active_r && i_band_init_done && i_bank[frame_r[0]].valid
                     && i_bank[frame_r[0]].job.seq == frame_r;
@@ -84,6 +89,7 @@ module fdb_fwd
   logic [$clog2(PROJ_ROW_SETUP+1)-1:0] nxt_wait_r;
   logic                                cur_valid_r;
   logic [                  X_BITS-1:0] cur_x_r;
+  logic                                strip_ready_r;
   logic                                announce;
   logic                                promote;
   logic                                feed;
@@ -92,7 +98,7 @@ module fdb_fwd
 
   assign slot_margin = clr_rows_r + ROW_BITS'(DBAND_ROWS) - ann_run_r - ROW_BITS'(BAND);
   assign announce    = frame_active_r && (ann_row_r < height_r) && !nxt_valid_r
-                    && (!cur_valid_r || cur_x_r != '0) && slot_free_r;
+                    && (!cur_valid_r || cur_x_r != '0) && slot_free_r && strip_ready_r;
   assign promote     = nxt_valid_r && (int'(nxt_wait_r) >= PROJ_ROW_SETUP)
                     && (!cur_valid_r || (feed && feed_last));
   assign frame_end = frame_active_r && (ann_row_r == height_r) && !nxt_valid_r && !cur_valid_r;
@@ -121,6 +127,9 @@ module fdb_fwd
       frame_base_r   <= '0;
       width_r        <= '0;
       height_r       <= '0;
+      strip_base_r   <= '0;
+      strip_log2_r   <= '0;
+      strips_r       <= '0;
       ann_row_r      <= '0;
       ann_run_r      <= '0;
       nxt_valid_r    <= 1'b0;
@@ -133,6 +142,9 @@ module fdb_fwd
         frame_bank_r   <= frame_r[0];
         width_r        <= i_bank[frame_r[0]].job.width;
         height_r       <= i_bank[frame_r[0]].job.height;
+        strip_base_r   <= i_bank[frame_r[0]].strip_base;
+        strip_log2_r   <= i_bank[frame_r[0]].job.strip_log2;
+        strips_r       <= i_bank[frame_r[0]].job.strips;
         ann_row_r      <= '0;
         ann_run_r      <= frame_base_r;
       end else if (frame_end) begin
@@ -164,6 +176,67 @@ module fdb_fwd
     end
   end
 
+  // ==========================================================================
+  // Strip of the next row
+  // ==========================================================================
+  // The strip, running number and slot of the next row are formed in three
+  // register steps after each announcement or frame start. strip_wait_r
+  // covers those steps, so the slot check and the map select never see a
+  // stale row.
+  localparam int MAP_HALF = MAP_BITS / 2;
+  localparam int MAP_SELECTS = 36;
+
+  typedef logic [STRIP_SLOT_BITS-1:0] strip_slot_t;
+
+  job_t                      strip_job;
+  logic [STRIP_IDX_BITS-1:0] row_strip_r;
+  logic [STRIP_RUN_BITS-1:0] row_run_r;
+  logic [               1:0] strip_wait_r;
+  logic                      row_slot_valid;
+  logic [STRIP_RUN_BITS-1:0] row_slot_run;
+
+  always_comb begin
+    strip_job            = '0;
+    strip_job.strip_log2 = strip_log2_r;
+    strip_job.strips     = strips_r;
+  end
+
+  assign row_slot_valid = i_strip[row_run_r[STRIP_SLOT_BITS-1:0]].fwd_valid;
+  assign row_slot_run   = i_strip[row_run_r[STRIP_SLOT_BITS-1:0]].run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_strip_r   <= '0;
+      row_run_r     <= '0;
+      strip_wait_r  <= '1;
+      strip_ready_r <= 1'b0;
+    end else begin
+      row_strip_r <= strip_of_row(Y_BITS'(ann_row_r), strip_job);
+      row_run_r   <= strip_base_r + STRIP_RUN_BITS'(row_strip_r);
+      if (frame_start || announce) begin
+        strip_wait_r <= '1;
+      end else if (strip_wait_r != '0) begin
+        strip_wait_r <= strip_wait_r - 1'b1;
+      end
+      strip_ready_r <= !frame_start && !announce && strip_wait_r <= 2'd1
+                    && row_slot_valid && row_slot_run == row_run_r;
+    end
+  end
+
+  // Map select
+  // The slot select is copied once per half map entry, so that no register
+  // drives the whole map multiplexer. It moves to the next row's slot three
+  // cycles after an announcement, when the evaluator has taken the map.
+  (* keep *) strip_slot_t [MAP_SELECTS-1:0] map_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_slot_r <= '0;
+    end else begin
+      map_slot_r <= {MAP_SELECTS{row_run_r[STRIP_SLOT_BITS-1:0]}};
+    end
+  end
+
   // Evaluator announcement
   // The announcement reaches the evaluator a cycle late from its own
   // registers, to keep the row check off the evaluator's row logic. The row
@@ -172,34 +245,13 @@ module fdb_fwd
   logic [Y_BITS-1:0] proj_row_y_r;
   map_t              proj_map;
 
-  // The map's bank select is copied once per half map entry, so that no
-  // register drives the whole map multiplexer. Each copy follows frame_bank_r.
-  localparam int MAP_HALF = MAP_BITS / 2;
-  localparam int MAP_SELECTS = 36;
-
-  (* keep *) logic [MAP_SELECTS-1:0] map_bank_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      map_bank_r <= '0;
-    end else if (frame_start) begin
-      map_bank_r <= {MAP_SELECTS{frame_r[0]}};
-    end
-  end
-
-  map_t bank0_map;
-  map_t bank1_map;
-
-  assign bank0_map = i_bank[0].fwd[INDEX];
-  assign bank1_map = i_bank[1].fwd[INDEX];
-
   always_comb begin
     for (int k = 0; k < 9; k++) begin
       for (int h = 0; h < 2; h++) begin
-        proj_map.h0[k][h*MAP_HALF+:MAP_HALF] = map_bank_r[2*k+h] ?
-            bank1_map.h0[k][h*MAP_HALF+:MAP_HALF] : bank0_map.h0[k][h*MAP_HALF+:MAP_HALF];
-        proj_map.h1[k][h*MAP_HALF+:MAP_HALF] = map_bank_r[18+2*k+h] ?
-            bank1_map.h1[k][h*MAP_HALF+:MAP_HALF] : bank0_map.h1[k][h*MAP_HALF+:MAP_HALF];
+        proj_map.h0[k][h*MAP_HALF+:MAP_HALF] =
+            i_strip[map_slot_r[2*k+h]].fwd[EYE].h0[k][h*MAP_HALF+:MAP_HALF];
+        proj_map.h1[k][h*MAP_HALF+:MAP_HALF] =
+            i_strip[map_slot_r[18+2*k+h]].fwd[EYE].h1[k][h*MAP_HALF+:MAP_HALF];
       end
     end
   end
@@ -224,7 +276,7 @@ module fdb_fwd
 
   always_ff @(posedge i_clk) begin
     if (announce) begin
-      nxt_strip_r <= i_strip_tag;
+      nxt_strip_r <= row_strip_r[0];
     end
     if (promote) begin
       cur_strip_r <= nxt_strip_r;
@@ -768,9 +820,10 @@ module fdb_fwd
   a_hit_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_hit_copy_r == {HIT_COPIES{m_hit_r}})
   else $error("fwd %0d: write-back hit copies differ", INDEX);
-  a_map_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_bank_r == {MAP_SELECTS{frame_bank_r}})
-  else $error("forward warper %0d: map bank copies differ", INDEX);
+  a_map_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce |-> map_slot_r == {MAP_SELECTS{row_run_r[STRIP_SLOT_BITS-1:0]}})
+  else $error("fwd %0d: map select copies off the slot of the announced row", INDEX);
   a_ev_hit_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ev_hit_copy_r == {HIT_COPIES{ev_valid_r && ev_slot_r == m_r.slot && ev_word_r == m_r.word}})
@@ -781,6 +834,78 @@ module fdb_fwd
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dep_ready)
   else $error("fwd %0d: ready during reset", INDEX);
+
+  // Rows in flight
+  // Every announced row keeps its running strip number here until o_done_rows
+  // counts it. Rows are counted in announcement order.
+  localparam int FLIGHT_ROWS = 8;
+
+  logic        [STRIP_RUN_BITS-1:0] flight_run_r   [FLIGHT_ROWS];
+  logic        [               3:0] flight_count_r;
+  logic                             flight_pop;
+  logic                             flight_held;
+  logic        [      ROW_BITS-1:0] rows_left_r;
+  logic signed [      ROW_BITS-1:0] done_lead;
+
+  assign flight_pop = m_r.kind == OP_FLUSH;
+  assign done_lead  = done_rows_r - rows_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_count_r <= '0;
+      rows_left_r    <= '0;
+    end else begin
+      flight_count_r <= flight_count_r + 4'(announce) - 4'(flight_pop);
+      if (pr_valid && pr_tag[0]) begin
+        rows_left_r <= rows_left_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flight_pop) begin
+      for (int i = 0; i < FLIGHT_ROWS - 1; i++) begin
+        flight_run_r[i] <= flight_run_r[i+1];
+      end
+    end
+    if (announce) begin
+      flight_run_r[int'(flight_count_r)-int'(flight_pop)] <= row_run_r;
+    end
+  end
+
+  always_comb begin
+    flight_held = 1'b1;
+    for (int i = 0; i < FLIGHT_ROWS; i++) begin
+      if (i < int'(flight_count_r)) begin
+        flight_held &= i_strip[flight_run_r[i][STRIP_SLOT_BITS-1:0]].fwd_valid
+                     && i_strip[flight_run_r[i][STRIP_SLOT_BITS-1:0]].run == flight_run_r[i];
+      end
+    end
+  end
+
+  a_strip_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce |-> row_slot_valid && row_slot_run == row_run_r)
+  else $error("fwd %0d: row %0d started without the maps of run %0d", INDEX, ann_row_r, row_run_r);
+  a_strip_of_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announce |-> row_strip_r == strip_of_row(
+      Y_BITS'(ann_row_r), strip_job
+  ))
+  else $error("fwd %0d: row %0d announced with a stale strip", INDEX, ann_row_r);
+  a_strip_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    announce |-> row_run_r == strip_base_r + STRIP_RUN_BITS'(row_strip_r))
+  else $error("fwd %0d: row %0d announced with a stale running strip", INDEX, ann_row_r);
+  a_strip_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_held)
+  else $error("fwd %0d: strip slot released or rewritten under a row in flight", INDEX);
+  a_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(flight_count_r) < FLIGHT_ROWS || !announce || flight_pop)
+  else $error("fwd %0d: more rows in flight than tracked", INDEX);
+  a_done_after_eval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_lead <= 0)
+  else $error("fwd %0d: row counted done before its last pixel left the evaluator", INDEX);
 
   // Rows are announced at most two bands past the cleared rows, and never
   // fall behind them.

@@ -24,22 +24,53 @@ using namespace fwd_model;
 #ifndef DEPTH_BITS
 #define DEPTH_BITS 12
 #endif
+#ifndef MESH_ROWS
+#define MESH_ROWS 32
+#endif
 
 static const int WORD_PIX = 16;
 static const int PF_WAIT_MAX = 4;
+
+// Strips
+static const int Y_BITS = 11;
+static const int MAX_HEIGHT = 2048;
+static const int ROW_MASK = (1 << 14) - 1;
+
+static int strip_min_log2() {
+  const int span = MESH_ROWS + 4 + 2 * BAND + 2;
+  int log2 = 0;
+  while ((1 << log2) < span) log2++;
+  return log2;
+}
+
+static const int STRIP_MIN_LOG2 = strip_min_log2();
+static const int STRIP_MIN = 1 << STRIP_MIN_LOG2;
+static const int STRIPS_MAX = MAX_HEIGHT / STRIP_MIN;
+
+static int strip_idx_width() {
+  int bits = 1;
+  while ((1 << (bits - 1)) < STRIPS_MAX) bits++;
+  return bits;
+}
+
+static const int STRIP_IDX_WIDTH = strip_idx_width();
 
 // ============================================================================
 // Jobs and the reference of the warp and the median
 // ============================================================================
 struct Job {
   int width, height;
-  int strip_rows;   // rows per strip, 0 for one strip
+  int strip_log2;         // Y_BITS with strips off
+  int strips;
   Map map;
+  std::vector<Map> maps;  // per strip
+  int strip_delay;        // cycles a strip's maps may come late, at most
   std::vector<int> depth;
   std::vector<int> expect;  // key of each filtered pixel
   long drops;
   long median_ties;   // windows whose median code comes with both tags
   long filled_tag1;   // holes filled from an entry of tag 1
+  long filled_tag0;   // holes filled from an entry of tag 0
   long half_below;  // sources at exactly half a pixel in u or v, rounded down
   int gap;          // idle cycles before its bank is loaded
   double dep_gap;   // probability of an idle cycle on the depth input
@@ -47,9 +78,26 @@ struct Job {
   const char* kind;
 };
 
-// Strip tag of a source row: the parity of its strip within the frame
-static int row_tag(const Job& job, int row) {
-  return job.strip_rows ? (row / job.strip_rows) & 1 : 0;
+// Strip of a source row within its frame, and its tag
+static int strip_of(const Job& job, int row) {
+  return std::min(row >> job.strip_log2, job.strips - 1);
+}
+
+static int row_tag(const Job& job, int row) { return strip_of(job, row) & 1; }
+
+// Strips of STRIP_ROWS = 2^log2 rows, made longer where the frame would have
+// more strips than the largest legal count. Every strip takes the frame map.
+static void set_strips(Job& job, int log2) {
+  while (log2 < Y_BITS && (job.height >> log2) > STRIPS_MAX) log2++;
+  job.strip_log2 = log2;
+  job.strips = std::max(1, job.height >> log2);
+  job.maps.assign(job.strips, job.map);
+}
+
+// First and last row of a strip within its frame
+static int strip_first(const Job& job, int k) { return k << job.strip_log2; }
+static int strip_last(const Job& job, int k) {
+  return (k == job.strips - 1) ? job.height - 1 : ((k + 1) << job.strip_log2) - 1;
 }
 
 // The z-test and the median order entries by the key {code, inverted tag}.
@@ -64,12 +112,13 @@ static void reference(Job& job) {
   job.drops = 0;
   job.median_ties = 0;
   job.filled_tag1 = 0;
+  job.filled_tag0 = 0;
   job.half_below = 0;
   for (int s = 0; s < h; s++)
     for (int x = 0; x < w; x++) {
       const int d = job.depth[s * w + x];
       if (d == 0) continue;
-      const Proj p = project(job.map, x, s, d);
+      const Proj p = project(job.maps[strip_of(job, s)], x, s, d);
       if (!p.ok) continue;
       const int tx = p.tx;
       const int ty = p.ty;
@@ -103,7 +152,30 @@ static void reference(Job& job) {
         }
       job.median_ties += tag0 && tag1;
       job.filled_tag1 += band[t * w + x] == key_of(0, 0) && tag_of(window[4]) == 1;
+      job.filled_tag0 += band[t * w + x] == key_of(0, 0) && window[4] != key_of(0, 0) &&
+                         tag_of(window[4]) == 0;
     }
+}
+
+// A crack inside a field of one code, with one-row strips, takes the code of
+// the field and the tag of the rows above and below it, which hold six of the
+// nine keys. Returns the cracks checked, or -1 when one differs.
+static long median_rule(const Job& job) {
+  const int w = job.width, h = job.height;
+  const int field = job.depth[0];
+  long checked = 0;
+  for (int y = 1; y < h - 1; y++)
+    for (int x = 1; x < w - 1; x++) {
+      if (job.depth[y * w + x] != 0) continue;
+      bool uniform = true;
+      for (int j = -1; j <= 1; j++)
+        for (int i = -1; i <= 1; i++)
+          if ((i || j) && job.depth[(y + j) * w + x + i] != field) uniform = false;
+      if (!uniform) continue;
+      if (job.expect[y * w + x] != key_of(field, 1 - row_tag(job, y))) return -1;
+      checked++;
+    }
+  return checked;
 }
 
 // ============================================================================
@@ -221,6 +293,22 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
       job.kind = "strip merge";
       job.map = affine(1, 0, 0, 0, 0.5, 0.1, 0, 0);
       break;
+    case 14:
+      job.kind = "strip maps";
+      job.map = affine(1, 0, 0, 0, 1, 0, 0, 0);
+      break;
+    case 15:
+      job.kind = "strip near";
+      job.map = affine(0, 0, -1, 0, 1, 0, 1.0, 0);
+      break;
+    case 16:
+      job.kind = "strip far";
+      job.map = affine(0, 0, -1, 0, 1, 0, 1.0, 0);
+      break;
+    case 17:
+      job.kind = "median key";
+      job.map = affine(1, 0, 0, 0, 1, 0, 0, 0);
+      break;
     case 6:
     default: {
       job.kind = "camera";
@@ -243,9 +331,34 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
       if (kind == 11) d = 1 + (x % 2) * 32 + (x / 2) % 16;
       if (kind == 13) d = (x % 11 == 0) ? 0 : 1 + (x * 5) % ((1 << DEPTH_BITS) - 1);
       if (kind == 12) d = (rng() % 4 == 0) ? 0 : low + (int)(rng() % 2);
+      if (kind == 15 || kind == 16) d = 1 + (x % 2) * 32 + (x / 2) % 16;
+      // cracks in a field of one code, with a few pixels one code nearer
+      if (kind == 17) d = (x % 5 == 2 && s % 3 == 1) ? 0 : (x % 7 == 3) ? low + 1 : low;
       job.depth[s * width + x] = d;
     }
-  job.strip_rows = (kind == 11 || kind == 13) ? 2 : (kind == 12) ? 1 + (int)(rng() % 3) : 0;
+  const int log2 = (kind == 11 || kind == 13) ? 1
+                   : (kind == 12)             ? (int)(rng() % 3)
+                   : (kind == 17)             ? 0
+                   : (kind >= 14)             ? STRIP_MIN_LOG2
+                                              : Y_BITS;
+  set_strips(job, log2);
+  // Per-strip maps. Strip k of a tie frame moves its rows by an offset that
+  // falls by one row (near) or by BAND / 2 rows (far) per strip, so the last
+  // rows of a strip and the first rows of the next land on the same target
+  // rows in either tag order.
+  for (int k = 0; k < job.strips; k++) {
+    if (kind == 14) {
+      const double codes = (double)((1 << DEPTH_BITS) - 1);
+      job.maps[k] = affine(1, 0, (double)(rng() % 7) - 3, 0, 1,
+                           (double)(rng() % (BAND + 1)) - BAND / 2, (rng() % 2) ? 6.0 / codes : 0,
+                           (rng() % 2) ? -4.0 / codes : 0);
+    } else if (kind == 15 || kind == 16) {
+      const int step = (kind == 15) ? 1 : BAND / 2;
+      const double offset = step * ((job.strips - 1) / 2.0 - k) + 0.1;
+      job.maps[k] = affine(0, 0, -1, 0, 1, offset, 1.0, 0);
+    }
+  }
+  job.strip_delay = 0;
   reference(job);
   return job;
 }
@@ -258,6 +371,93 @@ struct Session {
   std::vector<Job> jobs;
   long reset_at;  // cycle offset of a reset inside the session, or -1
 };
+
+// ============================================================================
+// Strip ring
+// ============================================================================
+// Stands in for the transform generator. Strips are formed one at a time in
+// running order, each into slot run mod 4 once the strip four before has been
+// released. A slot is released, and its map overwritten with noise, once the
+// warper's done count passes the strip's last running row.
+template <typename T>
+static void put_field(T& word, int width, int index, uint32_t value) {
+  const T mask = (T)(((1ull << width) - 1) << (width * index));
+  word = (T)((word & ~mask) | (((T)value << (width * index)) & mask));
+}
+
+template <typename W>
+static void put_map(W& words, int slot, const Map& map) {
+  const int base = slot * 864;
+  for (int k = 0; k < 9; k++)
+    for (int bit = 0; bit < 48; bit++) {
+      auto put = [&](int pos, uint64_t v) {
+        const int at = base + pos + bit;
+        if ((v >> bit) & 1)
+          words[at / 32] |= 1u << (at % 32);
+        else
+          words[at / 32] &= ~(1u << (at % 32));
+      };
+      put(48 * k, (uint64_t)map.h1[k]);
+      put(432 + 48 * k, (uint64_t)map.h0[k]);
+    }
+}
+
+static Map noise_map(std::mt19937_64& rng) {
+  Map map;
+  for (int k = 0; k < 9; k++) {
+    map.h0[k] = (int64_t)(rng() >> 16);
+    map.h1[k] = (int64_t)(rng() >> 16);
+  }
+  return map;
+}
+
+struct RingStrip {
+  size_t job;
+  int index;
+  int run;
+  int last_row;  // running row
+  int delay;
+};
+
+struct Ring {
+  enum { FREE, FORMING, VALID };
+  int state[4];
+  int run[4];
+  int last_row[4];
+  uint64_t valid_at[4];
+  Map map[4];
+  std::deque<RingStrip> pending;
+  int next_run;
+  int next_row;
+  long formed;
+
+  void reset(int run_start) {
+    for (int j = 0; j < 4; j++) {
+      state[j] = FREE;
+      run[j] = 0;
+      last_row[j] = 0;
+      valid_at[j] = 0;
+    }
+    pending.clear();
+    next_run = run_start & 255;
+    next_row = 0;
+    formed = 0;
+  }
+
+  // A frame taken into a bank: its strip base, and its strips queued
+  int take(size_t index, const Job& job, std::mt19937_64& rng) {
+    const int base = next_run;
+    for (int k = 0; k < job.strips; k++) {
+      const int delay = job.strip_delay ? (int)(rng() % job.strip_delay) : 0;
+      pending.push_back({index, k, (base + k) & 255, (next_row + strip_last(job, k)) & ROW_MASK,
+                         delay});
+    }
+    next_run = (base + job.strips) & 255;
+    next_row = (next_row + job.height) & ROW_MASK;
+    return base;
+  }
+};
+
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -365,10 +565,11 @@ int main(int argc, char** argv) {
     const int kinds[] = {11, 13, 12, 11, 13, 12, 6, 7, 9};
     for (int k = 0; k < 9; k++) {
       const int width = 64 * (1 + k % 2);
-      const int height = (kinds[k] == 11 || kinds[k] == 13) ? 2 * BAND : 2 * (2 + (int)(strip_rng() % BAND));
+      const int height = (kinds[k] == 11 || kinds[k] == 13) ? 2 * std::min(BAND, STRIPS_MAX)
+                                                            : 2 * (2 + (int)(strip_rng() % BAND));
       Job job = make_job(strip_rng, width, height, kinds[k]);
-      if (!job.strip_rows) {
-        job.strip_rows = 1 + (int)(strip_rng() % 8);
+      if (job.strips == 1) {
+        set_strips(job, (int)(strip_rng() % 4));
         reference(job);
       }
       job.dep_gap = (k % 3) * 0.2;
@@ -377,8 +578,47 @@ int main(int argc, char** argv) {
     }
     sessions.push_back(s);
   }
+  {
+    // Maps of their own per strip at STRIP_MIN and twice that, strip maps
+    // made valid late, and the tie frames, on a generator of their own. The
+    // running strip numbers pass 255.
+    std::mt19937_64 slot_rng(0x510full);
+    Session s{"strip slots", {}, -1};
+    const int kinds[] = {14, 15, 16, 14, 16, 15, 14};
+    for (int k = 0; k < 7; k++) {
+      const int rows = (k == 3) ? 2 * STRIP_MIN : STRIP_MIN;
+      const int height = (k == 3) ? 2 * rows + rows / 2 : 3 * rows + 2 * (int)(slot_rng() % (rows / 2));
+      Job job = make_job(slot_rng, 64 * (1 + k % 2), height, kinds[k]);
+      if (k == 3) {
+        set_strips(job, STRIP_MIN_LOG2 + 1);
+        for (int j = 0; j < job.strips; j++)
+          job.maps[j] = affine(1, 0, (double)j, 0, 1, (double)(BAND / 4) * (j % 2 ? -1 : 1), 0, 0);
+        reference(job);
+      }
+      job.strip_delay = (k % 3 == 1) ? 0 : 4 * rows * job.width;
+      job.dep_gap = (k % 3) * 0.2;
+      job.out_stall = (k % 2) ? 0.3 : 0.05;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
+  {
+    // Median on the key: one-row strips, so that the tags of a window
+    // alternate by row, over cracks in a field of one code
+    std::mt19937_64 median_rng(0x3ed1ull);
+    Session s{"median key", {}, -1};
+    for (int k = 0; k < 3; k++) {
+      Job job = make_job(median_rng, 64, std::min(16, STRIPS_MAX), 17);
+      job.strip_delay = 200 * k;
+      job.dep_gap = 0.1 * k;
+      job.out_stall = 0.1 * k;
+      s.jobs.push_back(job);
+    }
+    sessions.push_back(s);
+  }
 
   double fwd_rate = 0, pf_rate = 0;
+  long sessions_run = 0;
   long ties[4][2] = {};
   long holds = 0, merges = 0, forwards = 0;
   long pf_streak = 0, pf_longest = 0, pf_won = 0;
@@ -412,6 +652,23 @@ int main(int argc, char** argv) {
     dut->i_dep_valid = 0;
     dut->i_med_ready = 0;
 
+    // running strip numbers start anywhere, as after earlier jobs
+    std::mt19937_64 ring_rng(0x41a9ull + sessions_run);
+    std::vector<int> strip_base(n, 0);
+    long strips_taken = 0;
+    Ring ring;
+    ring.reset(std::string(ses.name) == "strip slots" ? 250 : (int)(61 * sessions_run));
+    sessions_run++;
+    dut->i_slot_valid = 0;
+    for (int j = 0; j < 4; j++) {
+      ring.map[j] = noise_map(ring_rng);
+      put_map(dut->i_slot_map, j, ring.map[j]);
+      put_field(dut->i_slot_run, 8, j, (uint32_t)j);
+    }
+    long strip_waits = 0, waited_rows = 0;
+    bool was_waiting = false;
+    long session_ties[4][2] = {};
+
     while (out_job < n) {
       // reset in mid-frame: the session ends here with its frames unfinished
       if (ses.reset_at >= 0 && cycle - start == (uint64_t)ses.reset_at) {
@@ -433,21 +690,44 @@ int main(int argc, char** argv) {
           set16(dut->i_bank_seq, (uint32_t)loaded);
           set16(dut->i_bank_width, (uint32_t)job.width);
           set16(dut->i_bank_height, (uint32_t)job.height);
-          for (int k = 0; k < 9; k++) {
-            for (int bit = 0; bit < 48; bit++) {
-              auto put = [&](int pos, uint64_t v) {
-                const int at = b * 864 + pos + bit;
-                uint32_t& word = dut->i_bank_map[at / 32];
-                if ((v >> bit) & 1)
-                  word |= 1u << (at % 32);
-                else
-                  word &= ~(1u << (at % 32));
-              };
-              put(48 * k, (uint64_t)job.map.h1[k]);
-              put(432 + 48 * k, (uint64_t)job.map.h0[k]);
-            }
-          }
+          strip_base[loaded] = ring.take(loaded, job, ring_rng);
+          strips_taken += job.strips;
+          put_field(dut->i_bank_strip_base, 8, b, (uint32_t)strip_base[loaded]);
+          put_field(dut->i_bank_strip_log2, 4, b, (uint32_t)job.strip_log2);
+          put_field(dut->i_bank_strips, STRIP_IDX_WIDTH, b, (uint32_t)job.strips);
           loaded++;
+        }
+      }
+
+      // strip ring: releases, then the next strip's maps, late by its delay
+      const int done_rows = dut->o_done_rows;
+      for (int j = 0; j < 4; j++) {
+        if (ring.state[j] == Ring::VALID &&
+            ((done_rows - ring.last_row[j] - 1) & ROW_MASK) < (ROW_MASK + 1) / 2) {
+          ring.state[j] = Ring::FREE;
+          dut->i_slot_valid &= ~(1u << j);
+          put_map(dut->i_slot_map, j, noise_map(ring_rng));
+        }
+        if (ring.state[j] == Ring::FORMING && cycle >= ring.valid_at[j]) {
+          ring.state[j] = Ring::VALID;
+          dut->i_slot_valid |= 1u << j;
+          put_map(dut->i_slot_map, j, ring.map[j]);
+        }
+      }
+      bool forming = false;
+      for (int j = 0; j < 4; j++) forming |= ring.state[j] == Ring::FORMING;
+      if (!forming && !ring.pending.empty()) {
+        const RingStrip next = ring.pending.front();
+        const int j = next.run & 3;
+        if (ring.state[j] == Ring::FREE) {
+          ring.pending.pop_front();
+          ring.state[j] = Ring::FORMING;
+          ring.run[j] = next.run;
+          ring.last_row[j] = next.last_row;
+          ring.valid_at[j] = cycle + next.delay;
+          ring.map[j] = ses.jobs[next.job].maps[next.index];
+          ring.formed++;
+          put_field(dut->i_slot_run, 8, j, (uint32_t)next.run);
         }
       }
 
@@ -475,13 +755,16 @@ int main(int argc, char** argv) {
       const double stall = (out_job < n) ? ses.jobs[out_job].out_stall : 0;
       dut->i_med_ready = unit(rng) >= stall;
 
-      // strip tag of the next row to be announced
-      dut->i_strip_tag = (ann_job < n) ? row_tag(ses.jobs[ann_job], ann_row) : 0;
-
       dut->i_clk = 0;
       dut->eval();
       const bool announce = dut->o_announce;
-      if (dut->o_tie) ties[dut->o_tie_path][dut->o_tie_tag]++;
+      if (dut->o_tie) {
+        ties[dut->o_tie_path][dut->o_tie_tag]++;
+        session_ties[dut->o_tie_path][dut->o_tie_tag]++;
+      }
+      strip_waits += dut->o_strip_wait;
+      waited_rows += dut->o_strip_wait && !was_waiting;
+      was_waiting = dut->o_strip_wait;
       const bool dep_take = dut->i_dep_valid && dut->o_dep_ready;
       const bool out_take = dut->o_med_valid && dut->i_med_ready;
       const int out_code = dut->o_med_code;
@@ -504,6 +787,18 @@ int main(int argc, char** argv) {
       dut->eval();
       cycle++;
 
+      // a row starts only with the maps of its strip in place
+      if (announce && ann_job < n) {
+        const int run = (strip_base[ann_job] + strip_of(ses.jobs[ann_job], ann_row)) & 255;
+        if (ring.state[run & 3] != Ring::VALID || ring.run[run & 3] != run) {
+          char text[160];
+          std::snprintf(text, sizeof text, "%s frame %zu row %d: started without strip %d", ses.name,
+                        ann_job, ann_row, run);
+          fail(text);
+        } else {
+          passed++;
+        }
+      }
       if (announce && ann_job < n && ++ann_row == ses.jobs[ann_job].height) {
         ann_row = 0;
         ann_job++;
@@ -603,15 +898,47 @@ int main(int argc, char** argv) {
     if (std::string(ses.name) == "half pixel" && !half_below)
       fail("half pixel: no source at exactly half a pixel rounded down");
 
-    long median_ties = 0, filled_tag1 = 0;
+    long median_ties = 0, filled_tag1 = 0, filled_tag0 = 0;
     for (const Job& job : ses.jobs) {
       median_ties += job.median_ties;
       filled_tag1 += job.filled_tag1;
+      filled_tag0 += job.filled_tag0;
     }
-    std::printf("session %s: %ld median windows tied across tags, %ld holes filled with tag 1\n",
-                ses.name, median_ties, filled_tag1);
+    std::printf("session %s: %ld median windows tied across tags, %ld holes filled with tag 1, "
+                "%ld with tag 0\n",
+                ses.name, median_ties, filled_tag1, filled_tag0);
     if (std::string(ses.name) == "strip tags" && (!median_ties || !filled_tag1))
       fail("strip tags: no median tie across tags or no hole filled with tag 1");
+
+    if (std::string(ses.name) == "median key") {
+      long cracks = 0;
+      for (const Job& job : ses.jobs) {
+        const long checked = median_rule(job);
+        if (checked < 0) fail("median key: a crack in a uniform field breaks the majority tag rule");
+        cracks += std::max(0L, checked);
+      }
+      std::printf("session %s: %ld cracks in a uniform field take the tag of their neighbours\n",
+                  ses.name, cracks);
+      if (!cracks || !median_ties || !filled_tag0 || !filled_tag1)
+        fail("median key: no crack, median tie or hole filled with each tag");
+      else
+        passed++;
+    }
+
+    // strips: every taken strip formed, waits for late maps, ties of two strips
+    std::printf("session %s: %ld strips formed, %ld rows waited %ld cycles for their maps\n",
+                ses.name, ring.formed, waited_rows, strip_waits);
+    std::printf("session %s: ties of two strips, tag 0 / tag 1 arriving: band read %ld / %ld, "
+                "merge %ld / %ld, forwarded %ld / %ld\n",
+                ses.name, session_ties[1][0], session_ties[1][1], session_ties[2][0],
+                session_ties[2][1], session_ties[3][0], session_ties[3][1]);
+    if (!cut && ring.formed != strips_taken) fail("strip ring: a taken strip was never formed");
+    if (std::string(ses.name) == "strip slots") {
+      if (!waited_rows) fail("strip slots: no row waited for its strip's maps");
+      if (!(session_ties[1][0] && session_ties[1][1]) ||
+          !(session_ties[2][0] + session_ties[3][0]) || !(session_ties[2][1] + session_ties[3][1]))
+        fail("strip slots: a tie of two strips was not met in both arrival orders");
+    }
 
     if (std::string(ses.name) == "throughput") {
       const Job& job = ses.jobs[0];

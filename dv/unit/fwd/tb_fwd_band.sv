@@ -5,52 +5,77 @@
 module tb_fwd_band
   import fdb_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic [           1:0]                   i_bank_valid,
-    input  logic [           1:0][    SEQ_BITS-1:0] i_bank_seq,
-    input  logic [           1:0][    DIM_BITS-1:0] i_bank_width,
-    input  logic [           1:0][    DIM_BITS-1:0] i_bank_height,
-    input  logic [           1:0][$bits(map_t)-1:0] i_bank_map,
-    input  logic                                    i_strip_tag,
-    output logic                                    o_announce,
-    input  logic                                    i_dep_valid,
-    output logic                                    o_dep_ready,
-    input  logic [DWORD_BITS-1:0]                   i_dep_data,
-    output logic                                    o_band_drop,
-    output logic                                    o_band_drop_bank,
-    output logic                                    o_med_valid,
-    input  logic                                    i_med_ready,
-    output logic [DEPTH_BITS-1:0]                   o_med_code,
-    output logic                                    o_med_tag,
-    output logic                                    o_med_last,
-    output logic                                    o_feed,
-    output logic                                    o_hold,
-    output logic                                    o_pf_req,
-    output logic                                    o_pf_gnt,
-    output logic                                    o_busy,
-    output logic                                    o_merge,
-    output logic                                    o_forward,
-    output logic                                    o_tie,
-    output logic [           1:0]                   o_tie_path,
-    output logic                                    o_tie_tag,
-    output logic                                    o_init_done,
-    output logic [  ROW_BITS-1:0]                   o_done_rows,
-    output logic [  ROW_BITS-1:0]                   o_clr_rows
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic [            1:0]                      i_bank_valid,
+    input  logic [            1:0][       SEQ_BITS-1:0] i_bank_seq,
+    input  logic [            1:0][       DIM_BITS-1:0] i_bank_width,
+    input  logic [            1:0][       DIM_BITS-1:0] i_bank_height,
+    input  logic [            1:0][ STRIP_RUN_BITS-1:0] i_bank_strip_base,
+    input  logic [            1:0][STRIP_LOG2_BITS-1:0] i_bank_strip_log2,
+    input  logic [            1:0][ STRIP_IDX_BITS-1:0] i_bank_strips,
+    input  logic [STRIP_SLOTS-1:0]                      i_slot_valid,
+    input  logic [STRIP_SLOTS-1:0][ STRIP_RUN_BITS-1:0] i_slot_run,
+    input  logic [STRIP_SLOTS-1:0][   $bits(map_t)-1:0] i_slot_map,
+    output logic                                        o_announce,
+    output logic                                        o_strip_wait,
+    input  logic                                        i_dep_valid,
+    output logic                                        o_dep_ready,
+    input  logic [ DWORD_BITS-1:0]                      i_dep_data,
+    output logic                                        o_band_drop,
+    output logic                                        o_band_drop_bank,
+    output logic                                        o_med_valid,
+    input  logic                                        i_med_ready,
+    output logic [ DEPTH_BITS-1:0]                      o_med_code,
+    output logic                                        o_med_tag,
+    output logic                                        o_med_last,
+    output logic                                        o_feed,
+    output logic                                        o_hold,
+    output logic                                        o_pf_req,
+    output logic                                        o_pf_gnt,
+    output logic                                        o_busy,
+    output logic                                        o_merge,
+    output logic                                        o_forward,
+    output logic                                        o_tie,
+    output logic [            1:0]                      o_tie_path,
+    output logic                                        o_tie_tag,
+    output logic                                        o_init_done,
+    output logic [   ROW_BITS-1:0]                      o_done_rows,
+    output logic [   ROW_BITS-1:0]                      o_clr_rows
 );
 
   localparam int INDEX = 1;
 
-  bank_t [1:0] bank;
+  localparam int EYE = INDEX % 2;
+
+  bank_t  [            1:0] bank;
+  strip_t [STRIP_SLOTS-1:0] strip;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank[b]            = bank_t'(0);
-      bank[b].valid      = i_bank_valid[b];
-      bank[b].job.seq    = i_bank_seq[b];
-      bank[b].job.width  = i_bank_width[b];
-      bank[b].job.height = i_bank_height[b];
-      bank[b].fwd[INDEX] = map_t'(i_bank_map[b]);
+      bank[b]                = bank_t'(0);
+      bank[b].valid          = i_bank_valid[b];
+      bank[b].job.seq        = i_bank_seq[b];
+      bank[b].job.width      = i_bank_width[b];
+      bank[b].job.height     = i_bank_height[b];
+      bank[b].job.strip_log2 = i_bank_strip_log2[b];
+      bank[b].job.strips     = i_bank_strips[b];
+      bank[b].strip_base     = i_bank_strip_base[b];
+    end
+  end
+
+  // The other eye's map and the reverse maps hold the complement, so that a
+  // warper reading the wrong map moves every pixel.
+  always_comb begin
+    for (int s = 0; s < STRIP_SLOTS; s++) begin
+      strip[s]             = strip_t'(0);
+      strip[s].fwd_valid   = i_slot_valid[s];
+      strip[s].rev_valid   = !i_slot_valid[s];
+      strip[s].run         = i_slot_run[s];
+      strip[s].fwd[EYE]    = map_t'(i_slot_map[s]);
+      strip[s].fwd[1-EYE]  = ~map_t'(i_slot_map[s]);
+      strip[s].rev[0]      = ~map_t'(i_slot_map[s]);
+      strip[s].rev[1]      = ~map_t'(i_slot_map[s]);
     end
   end
 
@@ -87,7 +112,7 @@ module tb_fwd_band
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
-      .i_strip_tag      (i_strip_tag),
+      .i_strip          (strip),
       .i_dep_valid      (i_dep_valid),
       .o_dep_ready      (o_dep_ready),
       .i_dep_data       (i_dep_data),
@@ -168,6 +193,10 @@ module tb_fwd_band
   assign o_forward   = u_fwd.m_r.kind == 2'd1 && !u_fwd.m_hit_r && u_fwd.ev_valid_r
                     && u_fwd.ev_slot_r == u_fwd.m_r.slot && u_fwd.ev_word_r == u_fwd.m_r.word;
   assign o_announce = u_fwd.announce;
+  // A row that waits only for the maps of its strip
+  assign o_strip_wait = u_fwd.frame_active_r && u_fwd.ann_row_r < u_fwd.height_r
+                     && !u_fwd.nxt_valid_r && (!u_fwd.cur_valid_r || u_fwd.cur_x_r != '0)
+                     && u_fwd.slot_free_r && u_fwd.strip_wait_r == '0 && !u_fwd.strip_ready_r;
   assign o_init_done = init_done;
   assign o_done_rows = done_rows;
   assign o_clr_rows = clr_rows;
