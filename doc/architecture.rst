@@ -981,7 +981,7 @@ reads its first entry two cycles after the announcement.
 The forward warper starts source row R (a running number across frames) only
 when R + BAND lies below the post-filter's count of cleared rows plus
 DBAND_ROWS. The count is registered on arrival and the check is registered
-too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 2 cycles, and later
+too, so a cleared slot allows an announcement two cycles later. The first row of a frame waits PROJ_ROW_SETUP + 5 cycles, three of which find its strip, and later
 rows are announced while the previous one is fed. The announcement is
 registered once more on its way to the evaluator, and it still arrives at
 least 17 cycles ahead of the row's first pixel. The evaluator input is throttled by a credit of PROJ_LAT + 4,
@@ -993,15 +993,30 @@ pixel entered the evaluator or later. The z-test accepts one pixel per clock
 and loses one cycle per source row for the write-back, plus one cycle for each
 post-filter hold.
 
-Each source row carries the strip tag of its strip (section 7.2) on the input
-``i_strip_tag``. The warper samples it in the cycle in which it announces the
-row, one cycle before the evaluator samples the row's map, and the tag then
-travels with every pixel of the row through the evaluator and the z-test
-queue. The strip ring is to drive the port with the tag of the strip that
-holds the next row to be announced, beside that strip's maps, and hold both
-until the announcement. The z-test orders entries by the key {code, inverted
-tag} in the band read, the write-back merge and the forwarded write-back
-alike, and writes the winning code with its tag.
+The warper takes the four strip slots of its reference on ``i_strip``
+(section 7.3) and uses the maps of eye INDEX mod 2. For the next source row y
+of its frame it forms the strip k = min(y >> log2 STRIP_ROWS, NS − 1), the
+running strip number strip_base + k of the frame's bank and the slot, that
+number mod 4, in three register steps. The row is announced only once that
+slot shows the forward maps with that running number, which is checked one
+cycle ahead, so every row and not only the first of a strip waits for its
+maps. The slot select is copied once per half map entry like the bank select
+of release 1.1, and it moves to the next row's slot only after the evaluator
+has sampled the announced row's map. The first row of a frame is therefore
+announced three cycles later than in release 1.1, and later rows are still
+announced while the row before is fed. With strips disabled the frame's one
+strip sits in slot strip_base mod 4, so the same logic runs.
+
+The tag of a row is k mod 2. It is taken at the announcement and then travels
+with every pixel of the row through the evaluator and the z-test queue. The
+z-test orders entries by the key {code, inverted tag} in the band read, the
+write-back merge and the forwarded write-back alike, and writes the winning
+code with its tag. The count of source rows warped (``o_done_rows``) is the
+generator's release input. A row is counted only once its write-back has
+reached the band, which is after its last pixel has left the evaluator, and
+an assertion checks that order. Further assertions require that the slot of
+a row is valid with the row's running number when the row is announced, and
+that it stays so until the row is counted.
 
 4.4 Depth band and post-filter
 ------------------------------
@@ -1448,8 +1463,8 @@ of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
 9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
+units only the depth path is built so far, with the tag and with the forward
+warpers' wait for their strip maps (section 7.2 and the known issues). The feature changes the transform generator, the read
 engine and the path of the depth codes, and leaves texture, blending, hole
 filling and writing as they are.
 
@@ -1515,14 +1530,14 @@ instead of codes. Because the inverted tag is the least significant bit of the
 key, a hole (code 0, tag 0) is still smaller than every valid key, and the
 median's code is the median of the codes.
 
-In the depth path ``fdb_fwd`` takes the tag of each source row
-on ``i_strip_tag`` (section 4.3), and ``fdb_dband``, ``fdb_median`` and
-``fdb_zring`` store entries of code and tag (section 4.4). The filtered depth
-ring gives the tag of each read on ``o_rd_tag``, which ``fdb_top`` wires out
-for the reverse warper, but ``fdb_rev`` does not take it yet. Until the
-generator's strip ring exists a frame is one strip, so ``fdb_top`` drives
-every warper's tag from ``strip_tag``, which is 0. With every tag 0, keys order
-as codes do and the eye planes are those of release 1.1.
+In the depth path ``fdb_fwd`` finds the strip of each source row, waits for
+its forward maps in the strip slots and takes its tag (section 4.3), and
+``fdb_dband``, ``fdb_median`` and ``fdb_zring`` store entries of code and tag
+(section 4.4). The filtered depth ring gives the tag of each read on
+``o_rd_tag``, which ``fdb_top`` wires out for the reverse warper, but
+``fdb_rev`` does not take it yet. With strips disabled a frame is one strip
+and every tag is 0, so keys order as codes do and the eye planes are those of
+release 1.1.
 
 7.3 Strip ring and release
 --------------------------

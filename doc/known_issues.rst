@@ -10,7 +10,8 @@ top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
 listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing
+units only the depth path is built, with the strip tag and with the forward
+warpers' wait for their strip maps (section 4). A listed failing
 test stays in the suite and is reported by it, and it does not fail the
 per-change suite.
 
@@ -107,7 +108,7 @@ verification.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
    * - Strip tags other than 0 checked below the top level only
-     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The port timing of ``i_strip_tag`` (architecture document, section 4.3) is chosen ahead of the strip ring, which must meet it.
+     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The forward warper's waits on the strip slots and the release through ``o_done_rows`` are checked against the testbench's own ring (``make test-fwd``), not yet against the transform generator.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
@@ -130,15 +131,17 @@ The specified features that the RTL does not yet contain are listed below.
      - State
    * - Per-strip poses for rolling-shutter cameras (interface document, section 6.6, architecture document, section 7, accuracy document, section 9)
      - Specified and reviewed. Of the units only the depth path is built. The
-       forward warpers take a strip tag per source row (``i_strip_tag``), and
-       the z-test, depth bands, post-filters and filtered depth rings hold each
-       code with its tag and order them by the key {code, inverted tag}
-       (``make test-fwd``, ``make test-zring``, ``make formal``). Until the
-       generator's strip ring exists a frame is one strip, so ``fdb_top``
-       drives every forward warper's tag from the signal ``strip_tag``, which
-       is 0 for every row. Keys then order as codes do, and the eye planes
-       equal those of release 1.1 (``test-top-general``,
-       ``test-top-identity`` and the other top-level tests of the depth path).
+       forward warpers take the strip slots of their reference
+       (``i_strip``), wait for the forward maps of each source row's strip and
+       take its tag, and the z-test, depth bands, post-filters and filtered
+       depth rings hold each code with its tag and order them by the key
+       {code, inverted tag} (``make test-fwd``, ``make test-zring``,
+       ``make formal``). ``fdb_top`` does not yet connect the generator's
+       slots to the forward warpers, and the top-level tests were not run on
+       the forward warper with slots. With strips disabled every tag is 0,
+       keys order as codes do, and the eye planes of release 1.1 were equal
+       to the model (``test-top-general``, ``test-top-identity`` and the
+       other top-level tests of the depth path).
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse

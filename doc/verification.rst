@@ -1204,17 +1204,37 @@ per strip and the failed entry (``test-xfm``), the read engine test the pose
 stream's order, burst lengths, gate and error marking (``test-rd``).
 
 The depth path's own cases are in the suite. The forward path test
-(``make test-fwd``, session "strip tags" at the three builds of
-``test-fwd-band``) drives a strip tag per source row and checks the filtered
-code and tag of every pixel against the testbench's own z-buffer and median
-on the key. Its jobs send equal codes of two strips to one target pixel in
-both arrival orders, with the entry already held coming from a band read, a
-write-back merge and a forwarded write-back, and fill median windows that hold
-equal codes with both tags and holes filled from entries of tag 1. The test
-fails if any of these six tie cases, a median tie across tags or a hole filled
-with tag 1 does not occur. The filtered depth ring test (``make test-zring``)
-and its proof carry a random tag with every code, and the z-test proof of
-``make formal`` is stated on the key (section 9).
+(``make test-fwd``, at the three builds of ``test-fwd-band``) stands in for
+the transform generator with a strip ring of its own. It forms the strips of
+every taken frame one at a time into slot run mod 4, only once the strip four
+before is released, and releases a slot, overwriting its map with noise, once
+the warper's done count passes the strip's last running row. The slots hold
+the complement of the map in the other eye's place, and the running numbers
+start at a different value in each session. Every pixel's filtered code and
+tag are checked against the testbench's own z-buffer and median on the key,
+with each source row warped by the map of its strip, and every announced row
+is checked to have its strip's maps in place. The sessions that exercise
+strips are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Session
+     - Frames
+     - Required to occur
+   * - strip tags
+     - Strips of 1 to 8 rows, one map for every strip, equal codes of two strips in one target pixel
+     - Ties of two strips in both arrival orders with the held entry from a band read, a write-back merge and a forwarded write-back, a median tie across tags, a hole filled with tag 1
+   * - strip slots
+     - Two or three strips of STRIP_MIN or twice STRIP_MIN rows with a map of their own each, maps made valid up to four strip times late, running numbers that pass 255, strips whose offsets fall by one row or by BAND / 2 rows from one strip to the next
+     - A row that waits for its strip's maps, ties of two strips in both arrival orders from a band read and from a merged or forwarded write-back
+   * - median key
+     - One-row strips over cracks in a field of one code
+     - Holes filled with each tag, a median tie across tags, and every crack in a uniform field taking the code of the field and the tag of its neighbours' rows
+
+The filtered depth ring test (``make test-zring``) and its proof carry a
+random tag with every code, and the z-test proof of ``make formal`` is stated
+on the key (section 9).
 
 The planned cover points are listed below.
 
