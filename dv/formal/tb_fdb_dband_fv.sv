@@ -55,6 +55,13 @@ module tb_fdb_dband_fv;
     force u_fv.u_fwd.a_row_r = a_row;
   end
 
+  // Forced flushes end rows that were never announced, so the checks on rows
+  // in flight are off.
+  initial begin
+    $assertoff(0, u_fv.u_fwd.a_strip_held);
+    $assertoff(0, u_fv.u_fwd.a_done_after_eval);
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
