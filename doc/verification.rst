@@ -1208,7 +1208,8 @@ The depth path's own cases are in the suite. The forward path test
 the transform generator with a strip ring of its own. It forms the strips of
 every taken frame one at a time into slot run mod 4, only once the strip four
 before is released, and releases a slot, overwriting its map with noise, once
-the warper's done count passes the strip's last running row. The slots hold
+the warper's done count passes the strip's last running row and a random
+delay that stands in for the reverse warpers has passed. The slots hold
 the complement of the map in the other eye's place, and the running numbers
 start at a different value in each session. Every pixel's filtered code and
 tag are checked against the testbench's own z-buffer and median on the key,
@@ -1226,8 +1227,8 @@ strips are listed below.
      - Strips of 1 to 8 rows, one map for every strip, equal codes of two strips in one target pixel
      - Ties of two strips in both arrival orders with the held entry from a band read, a write-back merge and a forwarded write-back, a median tie across tags, a hole filled with tag 1
    * - strip slots
-     - Two or three strips of STRIP_MIN or twice STRIP_MIN rows with a map of their own each, maps made valid up to four strip times late, running numbers that pass 255, strips whose offsets fall by one row or by BAND / 2 rows from one strip to the next
-     - A row that waits for its strip's maps, ties of two strips in both arrival orders from a band read and from a merged or forwarded write-back
+     - Two or three strips of STRIP_MIN or twice STRIP_MIN rows with a map of their own each, maps made valid up to four strip times late, slots released up to six strip times late, running numbers that pass 255, strips whose offsets fall by one row or by BAND / 2 rows from one strip to the next
+     - A row that waits for its strip's maps, a row that waits while its slot still holds the strip four before, ties of two strips in both arrival orders from a band read and from a merged or forwarded write-back
    * - median key
      - One-row strips over cracks in a field of one code
      - Holes filled with each tag, a median tie across tags, and every crack in a uniform field taking the code of the field and the tag of its neighbours' rows

@@ -65,6 +65,7 @@ struct Job {
   Map map;
   std::vector<Map> maps;  // per strip
   int strip_delay;        // cycles a strip's maps may come late, at most
+  int release_delay;      // cycles a release may wait for the reverse side, at most
   std::vector<int> depth;
   std::vector<int> expect;  // key of each filtered pixel
   long drops;
@@ -359,6 +360,7 @@ static Job make_job(std::mt19937_64& rng, int width, int height, int kind) {
     }
   }
   job.strip_delay = 0;
+  job.release_delay = 0;
   reference(job);
   return job;
 }
@@ -378,7 +380,8 @@ struct Session {
 // Stands in for the transform generator. Strips are formed one at a time in
 // running order, each into slot run mod 4 once the strip four before has been
 // released. A slot is released, and its map overwritten with noise, once the
-// warper's done count passes the strip's last running row.
+// warper's done count passes the strip's last running row and a random delay
+// that stands in for the reverse warpers has passed.
 template <typename T>
 static void put_field(T& word, int width, int index, uint32_t value) {
   const T mask = (T)(((1ull << width) - 1) << (width * index));
@@ -424,7 +427,10 @@ struct Ring {
   int state[4];
   int run[4];
   int last_row[4];
+  int release_delay[4];
+  bool releasing[4];
   uint64_t valid_at[4];
+  uint64_t release_at[4];
   Map map[4];
   std::deque<RingStrip> pending;
   int next_run;
@@ -436,7 +442,10 @@ struct Ring {
       state[j] = FREE;
       run[j] = 0;
       last_row[j] = 0;
+      release_delay[j] = 0;
+      releasing[j] = false;
       valid_at[j] = 0;
+      release_at[j] = 0;
     }
     pending.clear();
     next_run = run_start & 255;
@@ -580,8 +589,9 @@ int main(int argc, char** argv) {
   }
   {
     // Maps of their own per strip at STRIP_MIN and twice that, strip maps
-    // made valid late, and the tie frames, on a generator of their own. The
-    // running strip numbers pass 255.
+    // made valid late, slots released late so that a row finds the strip four
+    // before still valid, and the tie frames, on a generator of their own.
+    // The running strip numbers pass 255.
     std::mt19937_64 slot_rng(0x510full);
     Session s{"strip slots", {}, -1};
     const int kinds[] = {14, 15, 16, 14, 16, 15, 14};
@@ -596,6 +606,7 @@ int main(int argc, char** argv) {
         reference(job);
       }
       job.strip_delay = (k % 3 == 1) ? 0 : 4 * rows * job.width;
+      job.release_delay = (k % 3 == 1) ? 6 * rows * job.width : 0;
       job.dep_gap = (k % 3) * 0.2;
       job.out_stall = (k % 2) ? 0.3 : 0.05;
       s.jobs.push_back(job);
@@ -665,7 +676,7 @@ int main(int argc, char** argv) {
       put_map(dut->i_slot_map, j, ring.map[j]);
       put_field(dut->i_slot_run, 8, j, (uint32_t)j);
     }
-    long strip_waits = 0, waited_rows = 0;
+    long strip_waits = 0, waited_rows = 0, stale_waits = 0;
     bool was_waiting = false;
     long session_ties[4][2] = {};
 
@@ -702,8 +713,14 @@ int main(int argc, char** argv) {
       // strip ring: releases, then the next strip's maps, late by its delay
       const int done_rows = dut->o_done_rows;
       for (int j = 0; j < 4; j++) {
-        if (ring.state[j] == Ring::VALID &&
+        if (ring.state[j] == Ring::VALID && !ring.releasing[j] &&
             ((done_rows - ring.last_row[j] - 1) & ROW_MASK) < (ROW_MASK + 1) / 2) {
+          ring.releasing[j] = true;
+          ring.release_at[j] =
+              cycle + (ring.release_delay[j] ? ring_rng() % ring.release_delay[j] : 0);
+        }
+        if (ring.releasing[j] && cycle >= ring.release_at[j]) {
+          ring.releasing[j] = false;
           ring.state[j] = Ring::FREE;
           dut->i_slot_valid &= ~(1u << j);
           put_map(dut->i_slot_map, j, noise_map(ring_rng));
@@ -724,6 +741,7 @@ int main(int argc, char** argv) {
           ring.state[j] = Ring::FORMING;
           ring.run[j] = next.run;
           ring.last_row[j] = next.last_row;
+          ring.release_delay[j] = ses.jobs[next.job].release_delay;
           ring.valid_at[j] = cycle + next.delay;
           ring.map[j] = ses.jobs[next.job].maps[next.index];
           ring.formed++;
@@ -763,6 +781,10 @@ int main(int argc, char** argv) {
         session_ties[dut->o_tie_path][dut->o_tie_tag]++;
       }
       strip_waits += dut->o_strip_wait;
+      if (dut->o_strip_wait && ann_job < n) {
+        const int run = (strip_base[ann_job] + strip_of(ses.jobs[ann_job], ann_row)) & 255;
+        stale_waits += ring.state[run & 3] == Ring::VALID && ring.run[run & 3] != run;
+      }
       waited_rows += dut->o_strip_wait && !was_waiting;
       was_waiting = dut->o_strip_wait;
       const bool dep_take = dut->i_dep_valid && dut->o_dep_ready;
@@ -926,15 +948,17 @@ int main(int argc, char** argv) {
     }
 
     // strips: every taken strip formed, waits for late maps, ties of two strips
-    std::printf("session %s: %ld strips formed, %ld rows waited %ld cycles for their maps\n",
-                ses.name, ring.formed, waited_rows, strip_waits);
+    std::printf("session %s: %ld strips formed, %ld rows waited %ld cycles for their maps, %ld "
+                "of those cycles on a slot still valid for an older strip\n",
+                ses.name, ring.formed, waited_rows, strip_waits, stale_waits);
     std::printf("session %s: ties of two strips, tag 0 / tag 1 arriving: band read %ld / %ld, "
                 "merge %ld / %ld, forwarded %ld / %ld\n",
                 ses.name, session_ties[1][0], session_ties[1][1], session_ties[2][0],
                 session_ties[2][1], session_ties[3][0], session_ties[3][1]);
     if (!cut && ring.formed != strips_taken) fail("strip ring: a taken strip was never formed");
     if (std::string(ses.name) == "strip slots") {
-      if (!waited_rows) fail("strip slots: no row waited for its strip's maps");
+      if (!waited_rows || !stale_waits)
+        fail("strip slots: no row waited for its strip's maps, or none on an older strip");
       if (!(session_ties[1][0] && session_ties[1][1]) ||
           !(session_ties[2][0] + session_ties[3][0]) || !(session_ties[2][1] + session_ties[3][1]))
         fail("strip slots: a tie of two strips was not met in both arrival orders");
