@@ -115,6 +115,8 @@ verification.
      - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
+   * - Strip of a row from the package function under lint
+     - ``strip_of_row`` in the package takes a whole job but reads only ``strip_log2`` and ``strips``, so Verilator -Wall reports the rest of its argument as unused (UNUSEDSIGNAL, in the package) wherever it is called, as in the forward warper. The unit tests waive warnings of the shared files. The top-level lint was not run, because the top level does not yet connect the strip slots.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
 
