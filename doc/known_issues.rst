@@ -58,7 +58,7 @@ verification.
    * - Item
      - Reason
    * - Unit timing margin
-     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band and the forward warper meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
+     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band meets 2222 ps in its own layout with the tag (``make pnr-layout-fdb_dband``, WC setup +367.9 ps), and the forward warper with the tag and the strip slots (``make pnr-layout-fdb_fwd``, WC setup +733.2 ps, equal to its RTL by the equivalence checker). The whole ``make pnr`` run was not repeated on this RTL.
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 70.8 minutes on two cores (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build.
    * - Gaps in the proofs and mutants of the mesh
