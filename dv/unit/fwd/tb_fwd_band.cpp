@@ -467,7 +467,6 @@ struct Ring {
   }
 };
 
-
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::mt19937_64 rng(0xfd0b0a9dull);
@@ -597,7 +596,8 @@ int main(int argc, char** argv) {
     const int kinds[] = {14, 15, 16, 14, 16, 15, 14};
     for (int k = 0; k < 7; k++) {
       const int rows = (k == 3) ? 2 * STRIP_MIN : STRIP_MIN;
-      const int height = (k == 3) ? 2 * rows + rows / 2 : 3 * rows + 2 * (int)(slot_rng() % (rows / 2));
+      const int height =
+          (k == 3) ? 2 * rows + rows / 2 : 3 * rows + 2 * (int)(slot_rng() % (rows / 2));
       Job job = make_job(slot_rng, 64 * (1 + k % 2), height, kinds[k]);
       if (k == 3) {
         set_strips(job, STRIP_MIN_LOG2 + 1);
@@ -814,8 +814,8 @@ int main(int argc, char** argv) {
         const int run = (strip_base[ann_job] + strip_of(ses.jobs[ann_job], ann_row)) & 255;
         if (ring.state[run & 3] != Ring::VALID || ring.run[run & 3] != run) {
           char text[160];
-          std::snprintf(text, sizeof text, "%s frame %zu row %d: started without strip %d", ses.name,
-                        ann_job, ann_row, run);
+          std::snprintf(text, sizeof text, "%s frame %zu row %d: started without strip %d",
+                        ses.name, ann_job, ann_row, run);
           fail(text);
         } else {
           passed++;
@@ -936,7 +936,8 @@ int main(int argc, char** argv) {
       long cracks = 0;
       for (const Job& job : ses.jobs) {
         const long checked = median_rule(job);
-        if (checked < 0) fail("median key: a crack in a uniform field breaks the majority tag rule");
+        if (checked < 0)
+          fail("median key: a crack in a uniform field breaks the majority tag rule");
         cracks += std::max(0L, checked);
       }
       std::printf("session %s: %ld cracks in a uniform field take the tag of their neighbours\n",
