@@ -62,7 +62,7 @@ verification.
    * - Item
      - Reason
    * - Unit timing margin
-     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band and the forward warper meet 2222 ps in their own layouts with the tag (``make pnr-layout-fdb_dband`` and ``make pnr-layout-fdb_fwd``, WC setup +367.9 and +499.9 ps). The whole ``make pnr`` run was not repeated on this RTL.
+     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band meets 2222 ps in its own layout with the tag (``make pnr-layout-fdb_dband``, WC setup +367.9 ps), and the forward warper with the tag and the strip slots (``make pnr-layout-fdb_fwd``, WC setup +733.2 ps, equal to its RTL by the equivalence checker). The whole ``make pnr`` run was not repeated on this RTL.
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 70.8 minutes on two cores (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build.
    * - Gaps in the proofs and mutants of the mesh
@@ -112,7 +112,7 @@ verification.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
    * - Strip tags other than 0 checked below the top level only
-     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The port timing of ``i_strip_tag`` (architecture document, section 4.3) is chosen ahead of the strip ring, which must meet it.
+     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The forward warper's waits on the strip slots and the release through ``o_done_rows`` are checked against the testbench's own ring (``make test-fwd``), not yet against the transform generator.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
@@ -129,6 +129,8 @@ verification.
      - ``--strip-refusals`` pushes its six broken jobs before the first job of the run, with the queue empty, so a refusal that meets a full queue or a take in the same cycle is not exercised at the top level.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
+   * - Strip of a row from the package function under lint
+     - ``strip_of_row`` in the package takes a whole job but reads only ``strip_log2`` and ``strips``, so Verilator -Wall reports the rest of its argument as unused (UNUSEDSIGNAL, in the package) wherever it is called, as in the forward warper. The unit tests waive warnings of the shared files. The top-level lint was not run, because the top level does not yet connect the strip slots.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
 
@@ -145,15 +147,17 @@ The specified features that the RTL does not yet contain are listed below.
      - State
    * - Per-strip poses for rolling-shutter cameras (interface document, section 6.6, architecture document, section 7, accuracy document, section 9)
      - Specified and reviewed. Of the units only the depth path is built. The
-       forward warpers take a strip tag per source row (``i_strip_tag``), and
-       the z-test, depth bands, post-filters and filtered depth rings hold each
-       code with its tag and order them by the key {code, inverted tag}
-       (``make test-fwd``, ``make test-zring``, ``make formal``). Until the
-       generator's strip ring exists a frame is one strip, so ``fdb_top``
-       drives every forward warper's tag from the signal ``strip_tag``, which
-       is 0 for every row. Keys then order as codes do, and the eye planes
-       equal those of release 1.1 (``test-top-general``,
-       ``test-top-identity`` and the other top-level tests of the depth path).
+       forward warpers take the strip slots of their reference
+       (``i_strip``), wait for the forward maps of each source row's strip and
+       take its tag, and the z-test, depth bands, post-filters and filtered
+       depth rings hold each code with its tag and order them by the key
+       {code, inverted tag} (``make test-fwd``, ``make test-zring``,
+       ``make formal``). ``fdb_top`` does not yet connect the generator's
+       slots to the forward warpers, and the top-level tests were not run on
+       the forward warper with slots. With strips disabled every tag is 0,
+       keys order as codes do, and the eye planes of release 1.1 were equal
+       to the model (``test-top-general``, ``test-top-identity`` and the
+       other top-level tests of the depth path).
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse

@@ -36,6 +36,7 @@ module tb_fdb_dband_fv;
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_bank    (bank),
+      .i_strip   ('0),
       .i_pf_req  (pf_req),
       .i_pf_slot (pf_slot),
       .i_pf_word (pf_word),
@@ -52,6 +53,13 @@ module tb_fdb_dband_fv;
     force u_fv.u_fwd.a_code_r = a_code;
     force u_fv.u_fwd.a_strip_r = a_strip;
     force u_fv.u_fwd.a_row_r = a_row;
+  end
+
+  // Forced flushes end rows that were never announced, so the checks on rows
+  // in flight are off.
+  initial begin
+    $assertoff(0, u_fv.u_fwd.a_strip_held);
+    $assertoff(0, u_fv.u_fwd.a_done_after_eval);
   end
 
   initial begin
