@@ -5,3 +5,4 @@ rtl/xfm/fdb_xfm_fadd.sv
 rtl/xfm/fdb_xfm_aux.sv
 rtl/xfm/fdb_xfm_cvt.sv
 rtl/xfm/fdb_xfm.sv
+rtl/xfm/fdb_xfm_ring.sv
