@@ -40,7 +40,7 @@ module tb_xring;
   endtask
 
   // The message is formatted only when the check fails
-`define CHECK(condition, message) \
+  `define CHECK(condition, message) \
   begin \
     checks++; \
     if (!(condition)) fail(message); \
@@ -265,20 +265,17 @@ module tb_xring;
   // ==========================================================================
   // Core model
   // ==========================================================================
-  typedef enum {
-    ITEM_WRITE,
-    ITEM_PUB_FWD,
-    ITEM_PUB_REV,
-    ITEM_DONE
-  } item_e;
-
+  // One cycle of the core: a slot write, publish steps and the end of the
+  // strip, alone or together
   typedef struct {
-    item_e        kind;
+    bit           write;
     bit           ref_index;
     bit           eye;
     strip_field_e field;
     int           entry;
-    bit           with_done;
+    bit           pub_fwd;
+    bit           pub_rev;
+    bit           done;
   } item_t;
 
   item_t items[$];
@@ -292,8 +289,7 @@ module tb_xring;
     end else begin
       fields = '{int'(FIELD_FWD_H0), int'(FIELD_FWD_H1)};
     end
-    item.kind = ITEM_WRITE;
-    item.with_done = 1'b0;
+    item = '{write: 1'b1, field: FIELD_FWD_H0, default: 0};
     for (int r = 0; r < 2; r++) begin
       for (int e = 0; e < 2; e++) begin
         foreach (fields[f]) begin
@@ -322,19 +318,32 @@ module tb_xring;
     end
   endfunction
 
+  // A publish step comes with the last write of its maps or after it, and
+  // the end of the strip with the last publish or after it.
   function automatic void plan_strip();
     item_t item;
     items.delete();
+    item = '{field: FIELD_FWD_H0, default: 0};
     add_writes(1'b0);
-    item.kind = ITEM_PUB_FWD;
-    item.with_done = 1'b0;
-    items.push_back(item);
+    if (chance(30)) begin
+      items[$].pub_fwd = 1'b1;
+    end else begin
+      item.pub_fwd = 1'b1;
+      items.push_back(item);
+    end
+    item.pub_fwd = 1'b0;
     add_writes(1'b1);
-    item.kind = ITEM_PUB_REV;
-    item.with_done = chance(50);
-    items.push_back(item);
-    if (!item.with_done) begin
-      item.kind = ITEM_DONE;
+    if (chance(30)) begin
+      items[$].pub_rev = 1'b1;
+    end else begin
+      item.pub_rev = 1'b1;
+      items.push_back(item);
+    end
+    item.pub_rev = 1'b0;
+    if (chance(50)) begin
+      items[$].done = 1'b1;
+    end else begin
+      item.done = 1'b1;
       items.push_back(item);
     end
   endfunction
@@ -354,41 +363,42 @@ module tb_xring;
     f = frames[s.frame];
     for (int r = 0; r < 2; r++) begin
       `CHECK(form_run - longint'(STRIP_SLOTS) < rel_next[r], $sformatf(
-            "%s: strip %0d offered while strip %0d of reference %0d is held",
-            name,
-            form_run,
-            form_run - longint'(STRIP_SLOTS),
-            r
-            ));
+             "%s: strip %0d offered while strip %0d of reference %0d is held",
+             name,
+             form_run,
+             form_run - longint'(STRIP_SLOTS),
+             r
+             ));
     end
-    `CHECK(next_bank == 1'(s.frame), $sformatf("%s: strip %0d bank %0d", name, form_run, next_bank));
+    `CHECK(next_bank == 1'(s.frame), $sformatf(
+           "%s: strip %0d bank %0d", name, form_run, next_bank));
     `CHECK(next_first == (s.index == 0), $sformatf("%s: strip %0d first flag", name, form_run));
     `CHECK(next_last == (s.index == f.strips - 1), $sformatf(
-          "%s: strip %0d last flag", name, form_run));
+           "%s: strip %0d last flag", name, form_run));
     for (int r = 0; r < 2; r++) begin
       if (!f.strip_en) begin
         `CHECK(next_use_job[r], $sformatf(
-              "%s: strip %0d of a frame without strips not on the job pose", name, form_run));
+               "%s: strip %0d of a frame without strips not on the job pose", name, form_run));
       end else if (exp_pose[r].size() == 0) begin
         `CHECK(1'b0, $sformatf(
-              "%s: strip %0d offered before its entry of reference %0d", name, form_run, r));
+               "%s: strip %0d offered before its entry of reference %0d", name, form_run, r));
       end else begin
         `CHECK(next_use_job[r] == exp_pose[r][0].failed, $sformatf(
-              "%s: strip %0d reference %0d use_job %0d, entry failed %0d",
-              name,
-              form_run,
-              r,
-              next_use_job[r],
-              exp_pose[r][0].failed
-              ));
+               "%s: strip %0d reference %0d use_job %0d, entry failed %0d",
+               name,
+               form_run,
+               r,
+               next_use_job[r],
+               exp_pose[r][0].failed
+               ));
         if (!exp_pose[r][0].failed) begin
           for (int w = 0; w < MAP_WORDS; w++) begin
             `CHECK(next_pose[r].rot[w] == exp_pose[r][0].word[w], $sformatf(
-                  "%s: strip %0d reference %0d rotation word %0d", name, form_run, r, w));
+                   "%s: strip %0d reference %0d rotation word %0d", name, form_run, r, w));
           end
           for (int w = 0; w < 3; w++) begin
             `CHECK(next_pose[r].trans[w] == exp_pose[r][0].word[MAP_WORDS+w], $sformatf(
-                  "%s: strip %0d reference %0d translation word %0d", name, form_run, r, w));
+                   "%s: strip %0d reference %0d translation word %0d", name, form_run, r, w));
           end
         end
       end
@@ -492,34 +502,31 @@ module tb_xring;
 
     // One write or step of the strip being formed
     item = items.pop_front();
-    case (item.kind)
-      ITEM_WRITE: begin
-        wr_en    = 1'b1;
-        wr_ref   = item.ref_index;
-        wr_eye   = item.eye;
-        wr_field = item.field;
-        wr_entry = 4'(item.entry);
-        wr_data  = map_entry_t'({$urandom, $urandom});
-        case (item.field)
-          FIELD_FWD_H0: exp_fwd[item.ref_index][slot][item.eye].h0[item.entry] = wr_data;
-          FIELD_FWD_H1: exp_fwd[item.ref_index][slot][item.eye].h1[item.entry] = wr_data;
-          FIELD_REV_H0: exp_rev[item.ref_index][slot][item.eye].h0[item.entry] = wr_data;
-          FIELD_REV_H1: exp_rev[item.ref_index][slot][item.eye].h1[item.entry] = wr_data;
-          FIELD_QC0:    exp_qc[item.ref_index][slot][item.eye].c0 = wr_data;
-          default:      exp_qc[item.ref_index][slot][item.eye].c1 = wr_data;
-        endcase
-      end
-      ITEM_PUB_FWD: begin
-        pub_fwd = 1'b1;
-        pub_fwd_at[slot] = cycle;
-      end
-      ITEM_PUB_REV: begin
-        pub_rev = 1'b1;
-        pub_rev_at[slot] = cycle;
-      end
-      default: ;
-    endcase
-    if (item.kind == ITEM_DONE || item.with_done) begin
+    if (item.write) begin
+      wr_en    = 1'b1;
+      wr_ref   = item.ref_index;
+      wr_eye   = item.eye;
+      wr_field = item.field;
+      wr_entry = 4'(item.entry);
+      wr_data  = map_entry_t'({$urandom, $urandom});
+      case (item.field)
+        FIELD_FWD_H0: exp_fwd[item.ref_index][slot][item.eye].h0[item.entry] = wr_data;
+        FIELD_FWD_H1: exp_fwd[item.ref_index][slot][item.eye].h1[item.entry] = wr_data;
+        FIELD_REV_H0: exp_rev[item.ref_index][slot][item.eye].h0[item.entry] = wr_data;
+        FIELD_REV_H1: exp_rev[item.ref_index][slot][item.eye].h1[item.entry] = wr_data;
+        FIELD_QC0:    exp_qc[item.ref_index][slot][item.eye].c0 = wr_data;
+        default:      exp_qc[item.ref_index][slot][item.eye].c1 = wr_data;
+      endcase
+    end
+    if (item.pub_fwd) begin
+      pub_fwd = 1'b1;
+      pub_fwd_at[slot] = cycle;
+    end
+    if (item.pub_rev) begin
+      pub_rev = 1'b1;
+      pub_rev_at[slot] = cycle;
+    end
+    if (item.done) begin
       form_done = 1'b1;
       forming   = 1'b0;
       if (frames[strips[form_run].frame].strip_en) begin
@@ -701,26 +708,26 @@ module tb_xring;
     expected = slot_strip[s];
     if (valid) begin
       `CHECK(expected >= 0 && pub_at >= 0, $sformatf(
-            "%s: %s valid in slot %0d of reference %0d before its publish", name, half, s, r));
+             "%s: %s valid in slot %0d of reference %0d before its publish", name, half, s, r));
       `CHECK(run == STRIP_RUN_BITS'(expected), $sformatf(
-            "%s: slot %0d of reference %0d run %0d, expected %0d",
-            name,
-            s,
-            r,
-            run,
-            STRIP_RUN_BITS'(expected)
-            ));
+             "%s: slot %0d of reference %0d run %0d, expected %0d",
+             name,
+             s,
+             r,
+             run,
+             STRIP_RUN_BITS'(expected)
+             ));
       `CHECK(maps_equal, $sformatf(
-            "%s: %s maps of strip %0d of reference %0d", name, half, expected, r));
+             "%s: %s maps of strip %0d of reference %0d", name, half, expected, r));
     end else if (expected >= 0 && pub_at >= 0 && !gone[r][s]) begin
       `CHECK(cycle - pub_at <= PUB_LAT, $sformatf(
-            "%s: %s maps of strip %0d of reference %0d not valid %0d cycles after publish",
-            name,
-            half,
-            expected,
-            r,
-            cycle - pub_at
-            ));
+             "%s: %s maps of strip %0d of reference %0d not valid %0d cycles after publish",
+             name,
+             half,
+             expected,
+             r,
+             cycle - pub_at
+             ));
     end
   endtask
 
@@ -734,12 +741,12 @@ module tb_xring;
       end
       if (allowed_at[r] >= 0) begin
         `CHECK(cycle - allowed_at[r] <= RELEASE_LAT, $sformatf(
-              "%s: strip %0d of reference %0d not released %0d cycles after its rows passed",
-              name,
-              rel_next[r],
-              r,
-              cycle - allowed_at[r]
-              ));
+               "%s: strip %0d of reference %0d not released %0d cycles after its rows passed",
+               name,
+               rel_next[r],
+               r,
+               cycle - allowed_at[r]
+               ));
       end
 
       for (int s = 0; s < STRIP_SLOTS; s++) begin
@@ -747,16 +754,16 @@ module tb_xring;
         run  = slot_strip[s];
         if ((was_fwd[r][s] || was_rev[r][s]) && !slot.fwd_valid && !slot.rev_valid) begin
           `CHECK(was_fwd[r][s] && was_rev[r][s], $sformatf(
-                "%s: strip %0d of reference %0d released before both valid bits", name, run, r));
+                 "%s: strip %0d of reference %0d released before both valid bits", name, run, r));
           `CHECK(run == rel_next[r], $sformatf(
-                "%s: strip %0d of reference %0d released, expected strip %0d next",
-                name,
-                run,
-                r,
-                rel_next[r]
-                ));
+                 "%s: strip %0d of reference %0d released, expected strip %0d next",
+                 name,
+                 run,
+                 r,
+                 rel_next[r]
+                 ));
           `CHECK(allowed_at[r] >= 0 && allowed_at[r] < cycle, $sformatf(
-                "%s: strip %0d of reference %0d released before its rows passed", name, run, r));
+                 "%s: strip %0d of reference %0d released before its rows passed", name, run, r));
           if (run >= 256 && run < 256 + longint'(STRIP_SLOTS)) begin
             release_wraps++;
           end
@@ -766,9 +773,9 @@ module tb_xring;
           gone[r][s] = 1'b1;
         end else begin
           `CHECK(slot.fwd_valid == was_fwd[r][s] || !was_fwd[r][s], $sformatf(
-                "%s: forward valid of strip %0d of reference %0d fell alone", name, run, r));
+                 "%s: forward valid of strip %0d of reference %0d fell alone", name, run, r));
           `CHECK(slot.rev_valid == was_rev[r][s] || !was_rev[r][s], $sformatf(
-                "%s: reverse valid of strip %0d of reference %0d fell alone", name, run, r));
+                 "%s: reverse valid of strip %0d of reference %0d fell alone", name, run, r));
         end
         check_half("forward", r, s, slot.fwd_valid, slot.run, slot.fwd == exp_fwd[r][s],
                    pub_fwd_at[s]);
@@ -803,7 +810,7 @@ module tb_xring;
     if (offer_due() && !next_valid) begin
       wait_offer++;
       `CHECK(wait_offer <= OFFER_LAT, $sformatf(
-            "%s: strip %0d not offered after %0d cycles", name, form_run, wait_offer));
+             "%s: strip %0d not offered after %0d cycles", name, form_run, wait_offer));
     end else begin
       wait_offer = 0;
     end
@@ -815,7 +822,7 @@ module tb_xring;
     for (int r = 0; r < 2; r++) begin
       if (pose_free[r]) begin
         `CHECK(free_due[r].size() != 0, $sformatf("%s: entry of reference %0d freed twice", name, r
-              ));
+               ));
         if (free_due[r].size() != 0) begin
           void'(free_due[r].pop_front());
         end
@@ -823,11 +830,11 @@ module tb_xring;
       end
       if (free_due[r].size() != 0) begin
         `CHECK(cycle - free_due[r][0] <= FREE_LAT, $sformatf(
-              "%s: entry of reference %0d not freed %0d cycles after its strip",
-              name,
-              r,
-              cycle - free_due[r][0]
-              ));
+               "%s: entry of reference %0d not freed %0d cycles after its strip",
+               name,
+               r,
+               cycle - free_due[r][0]
+               ));
       end
     end
 
@@ -983,19 +990,18 @@ module tb_xring;
     end
     repeat (int'(BUSY_LAT) + 2) @(negedge clk);
     `CHECK(rel_next[0] == longint'(strips.size()) && rel_next[1] == longint'(strips.size()),
-          $sformatf(
-          "%s: %0d and %0d of %0d strips released after %0d cycles",
-          name,
-          rel_next[0],
-          rel_next[1],
-          strips.size(),
-          cycle - start
-          ));
+           $sformatf(
+           "%s: %0d and %0d of %0d strips released after %0d cycles",
+           name,
+           rel_next[0],
+           rel_next[1],
+           strips.size(),
+           cycle - start));
     `CHECK(!busy, $sformatf("%s: busy at the end", name));
     for (int r = 0; r < 2; r++) begin
       for (int s = 0; s < STRIP_SLOTS; s++) begin
         `CHECK(!strip[r][s].fwd_valid && !strip[r][s].rev_valid, $sformatf(
-              "%s: slot %0d of reference %0d valid at the end", name, s, r));
+               "%s: slot %0d of reference %0d valid at the end", name, s, r));
       end
     end
     $display(
@@ -1020,9 +1026,10 @@ module tb_xring;
     settings("mixed", 24, 70, 40, 1'b0, 10, 80, 70, 60, 8, 50, 8);
     start_session();
     finish_session(400000);
-    `CHECK(one_strip_short > 0 && long_last > 0, $sformatf(
-          "mixed: %0d frames shorter than a strip, %0d long last strips", one_strip_short, long_last
-          ));
+    `CHECK(
+        one_strip_short > 0 && long_last > 0, $sformatf(
+        "mixed: %0d frames shorter than a strip, %0d long last strips", one_strip_short, long_last
+        ));
     `CHECK(failed_sent > 0, "mixed: no failed entry");
 
     // Short frames at STRIP_MIN, past the wrap of strip and row numbers
@@ -1030,10 +1037,10 @@ module tb_xring;
     start_session();
     finish_session(800000);
     `CHECK(strips.size() > (1 << STRIP_RUN_BITS) + STRIP_SLOTS, $sformatf(
-          "wrap: %0d strips", strips.size()));
+           "wrap: %0d strips", strips.size()));
     `CHECK(total_rows > (1 << ROW_BITS), $sformatf("wrap: %0d rows", total_rows));
     `CHECK(release_wraps == 2 * STRIP_SLOTS, $sformatf(
-          "wrap: %0d releases past the wrap", release_wraps));
+           "wrap: %0d releases past the wrap", release_wraps));
 
     // Slow rows, so that the ring and both pose buffers fill
     settings("slow rows", 12, 100, 100, 1'b0, 10, 100, 100, 20, 2, 20, 16);
@@ -1041,7 +1048,7 @@ module tb_xring;
     finish_session(800000);
     `CHECK(held_max == STRIP_SLOTS, $sformatf("slow rows: %0d strips held at most", held_max));
     `CHECK(entries_max == POSE_BUF_ENTRIES, $sformatf(
-          "slow rows: %0d entries held at most", entries_max));
+           "slow rows: %0d entries held at most", entries_max));
 
     // Strips disabled
     settings("no strips", 16, 0, 0, 1'b0, 0, 80, 70, 60, 8, 50, 8);
@@ -1064,5 +1071,7 @@ module tb_xring;
     end
     $finish;
   end
+
+  `undef CHECK
 
 endmodule
