@@ -1447,9 +1447,10 @@ Per-strip poses let each reference camera carry a camera-to-rig pose per strip
 of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
-9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
+9). This section gives the design. It is specified and reviewed. Of its
+units the depth path carries the tag (section 7.2), and the generator's strip
+ring is built as a module of its own with a unit test, but is not yet
+instantiated (section 7.10 and the known issues). The feature changes the transform generator, the read
 engine and the path of the depth codes, and leaves texture, blending, hole
 filling and writing as they are.
 
@@ -1867,3 +1868,160 @@ one frame's readout. Corrected with its strip poses, such a frame must come
 out closer to the true view than the same frame warped with the job's pose
 alone, and the tests report both. None of this has been run, because the
 feature is not built.
+
+7.10 Strip ring
+---------------
+
+The strip ring (``fdb_xfm_ring``) is the part of the transform generator that
+holds the pose buffers, the records of the taken frames, the four slots per
+reference and their releases. It offers the next strip to the generator's
+core, which forms the strip, writes its maps into the slot field by field and
+publishes them. The core instantiates the ring and passes the pose stream,
+the slots and both release inputs straight through to its own ports.
+
+7.10.1 Ports
+~~~~~~~~~~~~
+
+The ports of the ring are listed below. The ports that ``fdb_xfm`` passes through
+keep their names and meaning there (section 7.3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_take``, ``i_take_job``
+     - in
+     - The core takes a job. Only ``seq[0]``, ``height``, ``strip_en``, ``strip_log2`` and ``strips`` are read
+   * - ``o_take_base``
+     - out
+     - Running number of strip 0 of a job taken in this cycle, for ``strip_base`` of its bank
+   * - ``o_next_valid``
+     - out
+     - A strip is offered: its frame is taken, its slot is free in both references and, with strips enabled, the head entries of both pose buffers are present
+   * - ``o_next_bank``, ``o_next_first``, ``o_next_last``
+     - out
+     - Bank (``seq[0]``) of the strip's frame, and whether it is the frame's first or last strip
+   * - ``o_next_pose``, ``o_next_use_job``
+     - out
+     - Head entry of each pose buffer, and per reference whether the core uses the job's pose instead (strips disabled or entry failed)
+   * - ``i_form_start``, ``i_form_done``
+     - in
+     - The core starts the offered strip, and later has written and published every result of it
+   * - ``i_wr_en``, ``i_wr_ref``, ``i_wr_eye``, ``i_wr_field``, ``i_wr_entry``, ``i_wr_data``
+     - in
+     - One map entry, c0 or c1 of the strip being formed (``strip_field_e``, entry 0 to 8 for maps)
+   * - ``i_pub_fwd``, ``i_pub_rev``
+     - in
+     - The forward maps, or the reverse maps with c0 and c1, of both references are final
+   * - ``i_pose_*``, ``o_pose_free``
+     - in, out
+     - Pose stream from the read engine, and one pulse per entry freed and reference
+   * - ``o_strip``, ``i_fwd_rows``, ``i_rev_need``
+     - out, in
+     - Slots per reference, forward rows (index 2 · ref + eye) and texture needs (index 2 · eye + ref)
+   * - ``o_busy``
+     - out
+     - Pose entries are held, or a taken frame has strips not yet formed
+
+7.10.2 Operation
+~~~~~~~~~~~~~~~~
+
+At a take the ring stores a record of the frame with its running row base
+(the sum of the heights of the frames taken since reset, in ROW_BITS) and the
+running number of its strip 0, which is also given on ``o_take_base``. The
+record is dropped when the frame's last strip is done. Two records are
+enough because the core takes a job only when that job's bank is free.
+
+Each reference has a pose buffer of POSE_BUF_ENTRIES entries in running strip
+order, filled beat by beat. Beat 0 carries words 0 to 7 and beat 1 words 8 to
+15, of which 12 to 15 are dropped. An entry counts once its second beat is in,
+and it is marked failed if either beat came with an error response. The core
+frees the head entry of both buffers when a strip of a frame with strips
+enabled is done, and ``o_pose_free`` then pulses once per reference.
+
+Strips are offered one at a time in running order. The offer is registered and
+is held, with every field, from ``i_form_start`` to ``i_form_done``. It is
+withdrawn for one cycle after ``i_form_done``. The strip's first and last
+flags and its end row (one past its last running row) come from the record:
+strip k ends at row base + (k + 1) · STRIP_ROWS, and the last strip at row
+base + H. At ``i_form_start`` the run number of both slots of the strip is
+written and the end row is stored with the slot.
+
+Slot writes and publish steps pass two registers. The first holds the write
+as it comes from the core, and the second holds one-hot selects per reference,
+eye, field and entry, a one-hot slot per reference and a copy of the data per
+reference. The enable of each slot flop is thus the AND of two flops, and the
+48 data bits fan out to at most 304 flops each. A valid bit is set in the
+same cycle as the last write before its publish step lands. A strip counts as
+formed for its release only once ``i_form_done`` has passed the same two
+registers, so a release never meets a write in flight.
+
+The release inputs are registered on entry. For the oldest formed strip s of
+reference r that is not yet released, the ring forms the four ROW_BITS
+differences i_fwd_rows[2r + e] − end(s) and i_rev_need[2e + r] − end(s) for
+both eyes e from those registers, and releases the strip when none is
+negative. A release clears both valid bits of the slot one cycle later, and the
+next decision of that reference waits for it. Releases of one reference
+therefore follow running order, never repeat and come at most every other
+cycle. The two references release independently, and a slot is offered again
+only once both have released it.
+
+7.10.3 Timing
+~~~~~~~~~~~~~
+
+The cycles from an event at the ring's inputs to its effect at the outputs are
+listed below. The event's cycle is cycle 0, and an output is named by the
+first cycle in which it shows the effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+     - Cycle
+   * - ``i_take``
+     - ``o_take_base`` moves past the frame, and the frame's first strip can be offered
+     - 1, 2
+   * - Beat 1 of an entry
+     - The entry can be offered
+     - 3
+   * - ``i_form_done``
+     - ``o_next_valid`` low, ``o_pose_free`` pulse, next offer at the earliest
+     - 1, 1, 2
+   * - ``i_wr_en``, ``i_pub_fwd``, ``i_pub_rev``
+     - Slot field written, valid bit set
+     - 3
+   * - ``i_form_done``
+     - Earliest release of the strip
+     - 5
+   * - Release inputs past a formed strip
+     - Both valid bits clear, slot offered again at the earliest
+     - 3, 4
+
+The slot contents leave the ring straight from their flops. With 3,658 bits
+per slot (four maps of 864 bits, two pairs of c0 and c1 of 96 bits, the
+run number and two valid bits), the slots hold 29,264 flops and the pose
+buffers 6,160. Synthesized alone at the slow corner (``make synth-unit
+UNIT=fdb_xfm_ring``), the ring meets 2222 ps with the results below. Both
+worst paths start at ``i_take`` under the port budget of the constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (µm²)
+     - Worst setup slack (ps)
+   * - default
+     - 115,657
+     - 17,322.6
+     - +253.0
+   * - layout
+     - 115,710
+     - 17,326.9
+     - +475.9
+
+The ring has not been laid out, and its slot outputs have not been timed
+against the warpers that read them.

@@ -9,8 +9,9 @@ Every unit is built and passes its own testbench (``make test``). The
 top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
-listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing
+listed below with its reason. Per-strip poses are specified. Of their
+units the depth path carries the strip tag, and the generator's strip ring is
+built and tested alone but not yet instantiated (section 4). A listed failing
 test stays in the suite and is reported by it, and it does not fail the
 per-change suite.
 
@@ -117,6 +118,13 @@ verification.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
 
+   * - Strip slots hold fewer fields than the architecture lists
+     - The architecture document (section 7.3) has a slot hold the strip's displacement bounds, first and last running rows and tag besides its maps. The slot type of the package and the strip ring hold the maps, c0 and c1, the run number and both valid bits, and the ring keeps only each slot's end row for its releases. The bounds stay with the generator's core, which raises the pose events, and every warper forms the tag from the strip index of its own row.
+   * - Strip ring trusts the strip fields of the job
+     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit's push checks guard them, and those are not built.
+   * - Strip ring latencies checked as bounds
+     - The unit test (``make test-xring``) checks that offers, valid bits, releases and entry frees come within 5, 4, 6 and 3 cycles, not the exact cycles of the architecture document (section 7.10.3), which were read off the RTL.
+
 4 Features not yet built
 ========================
 
@@ -142,4 +150,8 @@ The specified features that the RTL does not yet contain are listed below.
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       evaluator's part of the feature. The generator's strip ring
+       (``fdb_xfm_ring``: pose buffers, frame records, strip offers, four
+       slots per reference and their releases) passes its own unit test
+       (``make test-xring``), but the generator's core does not instantiate it
+       yet, so no slot, pose entry or release exists in the block. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.

@@ -37,7 +37,7 @@ per-change suite.
    * - ``test``
      - Every unit test and the top-level tests
    * - ``test-<unit>``
-     - One unit's testbench (ctrl, xfm, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
+     - One unit's testbench (ctrl, xfm, xring, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
      - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4 and the tests of section 10)
    * - ``test-top-random``
@@ -1199,9 +1199,110 @@ target.
 
 The unit tests will gain the cases below: the control unit test the new
 registers and every strip refusal (``test-ctrl``), the generator test the strip
-maps against a double-precision reference, the slot releases, the pose event
-per strip and the failed entry (``test-xfm``), the read engine test the pose
+maps against a double-precision reference, the pose event per strip and the
+use of a failed entry's job pose (``test-xfm``), the read engine test the pose
 stream's order, burst lengths, gate and error marking (``test-rd``).
+
+12.1 Strip ring
+---------------
+
+The generator's strip ring (``fdb_xfm_ring``, architecture document, section
+7.10) has a testbench of its own (``make test-xring``), run at the default and
+small builds in Verilator and at the default build in the simulator. Its
+reference, written from the interface document (section 6.6.1) and the
+architecture document (sections 7.3 to 7.6), keeps every frame and strip since
+reset with unwrapped running rows and strip numbers. It drives the ring as the
+core, the read engine and the four forward and four reverse warpers would:
+
+* Jobs with strips enabled and disabled, STRIP_ROWS from STRIP_MIN to 2048,
+  and heights that are multiples of STRIP_ROWS, not multiples (a long last
+  strip), below STRIP_ROWS (one strip of H rows) and equal to STRIP_MIN. A job
+  is taken only when the frame two before it has released all its strips, as
+  the two banks allow.
+* Pose bursts of up to four entries that alternate between the references,
+  each granted only with room for all its entries and credited back by
+  ``o_pose_free``. Bursts carry random words, including words 12 to 15, and
+  error responses on every beat or on one beat.
+* A core that starts each offered strip after a random delay, writes every
+  map entry and c0 and c1 of both references and eyes in random order (some
+  twice, the last value standing), publishes the forward maps, then the
+  reverse ones, and ends the strip. A publish step comes in the cycle of the
+  last write of its maps or later, and the end of the strip in the cycle of
+  the last publish step or later.
+* Forward rows that enter a strip only once its slot shows the strip's
+  forward maps, and texture needs that trail the forward rows of their own eye
+  and jump to the frame end once that eye has passed a random crop row.
+
+The testbench checks each offer (strip order, bank, first and last flags, the
+pose words of both head entries and the use of the job's pose), that an offer
+is held while its strip is formed and shown within five cycles of being due,
+and never early. It checks the run number and all maps and qc of every valid
+slot, that the valid bits rise within four cycles of the publish steps, and
+that each release comes in running order, once, never before all four row
+inputs have passed the strip's last row, and within six cycles of that. It
+also checks ``o_take_base``, one ``o_pose_free`` pulse per reference and strip
+with strips enabled, and ``o_busy``. The ring's own assertions run in every
+session. The sessions and their figures at seed 1 are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Session
+     - Content
+     - Strips, default build
+     - Strips, small build
+   * - mixed
+     - 24 jobs, 70% with strips, errors on 10% of bursts
+     - 85
+     - 112
+   * - wrap
+     - 150 short jobs at STRIP_MIN, past the wrap of the strip numbers (256) and running rows (16,384)
+     - 361 (55,692 rows)
+     - 332 (25,404 rows)
+   * - slow rows
+     - Slow rows and a fast core, so that four strips are held and both pose buffers fill to eight entries
+     - 53
+     - 67
+   * - no strips
+     - 16 jobs with strips disabled
+     - 16
+     - 16
+   * - reset, after reset
+     - A reset between 3,000 and 9,000 cycles into traffic, then 12 jobs from a take in the first cycle after it
+     - 26
+     - 47
+
+The mixed session fails unless it had a frame shorter than its STRIP_ROWS, a
+long last strip and a failed entry, the wrap session unless both wraps were
+passed and every reference released the four strips after the strip number
+wrap, and the slow rows session unless a reference held four strips and eight
+entries at some time. The test was run once
+against copies of the ring with one planted fault each, listed below, and
+failed on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - First failure
+   * - Forward rows of eye 1 left out of the release
+     - Strip released before its rows passed
+   * - Texture needs indexed 2 · ref + eye
+     - Strip not released six cycles after its rows passed
+   * - A release that needs the forward rows past the strip's last row
+     - Strip not released six cycles after its rows passed
+   * - Slot taken as free with four strips held
+     - Strip offered while strip s − 4 is held
+   * - Entry words 8 to 11 taken from the wrong beat lanes
+     - Rotation word 8 and translation words of the offer
+   * - Failed bit from the second beat only
+     - use_job of a strip whose entry failed
+   * - Last strip ended at the next multiple of STRIP_ROWS
+     - Strip not released six cycles after its rows passed
+   * - Release allowed before the last writes of a strip land
+     - Assertion that a released slot holds a formed strip
+   * - Forward valid bit set one cycle before the writes land
+     - Forward maps of a valid slot
 
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, session "strip tags" at the three builds of

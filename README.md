@@ -46,8 +46,9 @@ views with full projective warping, at one pixel per clock per warper on one
   and tested across their wrap.
 
 Per-strip poses for rolling-shutter cameras are specified (interface document,
-section 6.6) and not yet built. Of that feature only the depth path carries
-the strip tag, which is 0 for every row, and the block runs every job with
+section 6.6) and not yet built. Of that feature the depth path carries
+the strip tag, which is 0 for every row, and the generator's strip ring is
+built and tested alone but not instantiated. The block runs every job with
 the job's single pose per reference (`doc/known_issues.rst`, section 4).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
