@@ -11,10 +11,10 @@ module tb_xring;
   localparam int BURST_ENTRIES = 4;
 
   // Cycles from the event to the output that answers it
-  localparam longint PUB_LAT = 4;
-  localparam longint RELEASE_LAT = 6;
-  localparam longint OFFER_LAT = 5;
-  localparam longint FREE_LAT = 3;
+  localparam longint PUB_LAT = 3;
+  localparam longint RELEASE_LAT = 4;
+  localparam longint OFFER_LAT = 2;
+  localparam longint FREE_LAT = 1;
   localparam longint BUSY_LAT = 4;
 
   // ==========================================================================
@@ -707,8 +707,9 @@ module tb_xring;
     longint expected;
     expected = slot_strip[s];
     if (valid) begin
-      `CHECK(expected >= 0 && pub_at >= 0, $sformatf(
-             "%s: %s valid in slot %0d of reference %0d before its publish", name, half, s, r));
+      `CHECK(expected >= 0 && pub_at >= 0 && cycle - pub_at >= PUB_LAT, $sformatf(
+             "%s: %s valid in slot %0d of reference %0d before its publish landed", name, half, s, r
+             ));
       `CHECK(run == STRIP_RUN_BITS'(expected), $sformatf(
              "%s: slot %0d of reference %0d run %0d, expected %0d",
              name,
