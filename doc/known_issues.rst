@@ -117,13 +117,12 @@ verification.
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
-
    * - Strip slots hold fewer fields than the architecture lists
      - The architecture document (section 7.3) has a slot hold the strip's displacement bounds, first and last running rows and tag besides its maps. The slot type of the package and the strip ring hold the maps, c0 and c1, the run number and both valid bits, and the ring keeps only each slot's end row for its releases. The bounds stay with the generator's core, which raises the pose events, and every warper forms the tag from the strip index of its own row.
    * - Strip ring trusts the strip fields of the job
      - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit's push checks guard them, and those are not built.
-   * - Strip ring latencies checked as bounds
-     - The unit test (``make test-xring``) checks that offers, valid bits, releases and entry frees come within 5, 4, 6 and 3 cycles, not the exact cycles of the architecture document (section 7.10.3), which were read off the RTL.
+   * - Strip ring ordering checked in simulation only
+     - Slot ownership, release order and the pose buffer bounds of the strip ring are concurrent assertions that run in its unit test (``make test-xring``). No proof covers them.
 
 4 Features not yet built
 ========================

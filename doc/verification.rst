@@ -1235,13 +1235,14 @@ core, the read engine and the four forward and four reverse warpers would:
 
 The testbench checks each offer (strip order, bank, first and last flags, the
 pose words of both head entries and the use of the job's pose), that an offer
-is held while its strip is formed and shown within five cycles of being due,
-and never early. It checks the run number and all maps and qc of every valid
-slot, that the valid bits rise within four cycles of the publish steps, and
-that each release comes in running order, once, never before all four row
-inputs have passed the strip's last row, and within six cycles of that. It
-also checks ``o_take_base``, one ``o_pose_free`` pulse per reference and strip
-with strips enabled, and ``o_busy``. The ring's own assertions run in every
+is held while its strip is formed, and that it is never shown early nor later
+than the architecture document allows (section 7.10.3). It checks the run
+number and all maps and qc of every valid slot, that the valid bits rise
+exactly in the third cycle after the publish steps, and that each release
+comes in running order, once, never before all four row inputs have passed
+the strip's last row, and no later than the cycles of section 7.10.3. It also
+checks ``o_take_base``, one ``o_pose_free`` pulse per reference and strip with
+strips enabled in the cycle after the strip ends, and ``o_busy``. The ring's own assertions run in every
 session. The sessions and their figures at seed 1 are listed below.
 
 .. list-table::
