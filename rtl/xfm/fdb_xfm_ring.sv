@@ -121,8 +121,7 @@ module fdb_xfm_ring
   // ==========================================================================
   // Frame records
   // ==========================================================================
-  // A record lives from the take until its last strip is formed. The take
-  // counters give the running strip and row numbers of the next frame.
+  // A record lives from the take until its last strip is formed.
   frame_t       frame_r    [2];
   logic         head_sel_r;
   logic   [1:0] frames_r;
@@ -175,9 +174,8 @@ module fdb_xfm_ring
   // ==========================================================================
   // Pose buffers
   // ==========================================================================
-  // Beats are registered once before they fan out to the sixteen entries.
   // An entry counts only once its second beat is in, so the head entry never
-  // changes while the generator reads it.
+  // changes while the core reads it.
   logic                                           pose_valid_a;
   logic                                           pose_ref_a;
   logic                                           pose_beat_a;
@@ -389,11 +387,9 @@ module fdb_xfm_ring
   // ==========================================================================
   // Slot writes
   // ==========================================================================
-  // Writes and publish steps are registered, then decoded into one-hot
-  // selects and registered again, so each slot flop sees the AND of two flops
-  // as its enable. The write data is kept once per reference to halve its
-  // fanout. A strip counts as formed for its releases only once its last
-  // write has landed.
+  // Writes pass two registers, the second holding one-hot selects, so each
+  // slot flop has the AND of two flops as its enable. A strip counts as
+  // formed for its releases only once its last write has landed.
   slot_t                                           form_slot;
   slot_t                                           form_slot_r;
   row_t                                            end_row_r    [STRIP_SLOTS];
@@ -561,10 +557,8 @@ module fdb_xfm_ring
   // ==========================================================================
   // Releases
   // ==========================================================================
-  // The row inputs come from the far warpers and are registered first. A
-  // release is decided in one cycle and applied in the next, and the next
-  // decision waits for it, so each reference releases at most every other
-  // cycle and never a strip twice.
+  // A release is decided in one cycle and applied in the next, and the next
+  // decision waits for it, so a strip is never released twice.
   row_t [3:0] fwd_rows_r;
   row_t [3:0] rev_need_r;
   logic [1:0] rel_go;
