@@ -1287,19 +1287,19 @@ failed on each.
    * - Planted fault
      - First failure
    * - Forward rows of eye 1 left out of the release
-     - Strip released before its rows passed
+     - A strip released before its rows passed
    * - Texture needs indexed 2 · ref + eye
-     - Strip not released six cycles after its rows passed
+     - A strip not released in time after its rows passed
    * - A release that needs the forward rows past the strip's last row
-     - Strip not released six cycles after its rows passed
+     - A strip not released in time after its rows passed
    * - Slot taken as free with four strips held
-     - Strip offered while strip s − 4 is held
+     - A strip offered before the reference allows
    * - Entry words 8 to 11 taken from the wrong beat lanes
      - Rotation word 8 and translation words of the offer
    * - Failed bit from the second beat only
      - use_job of a strip whose entry failed
    * - Last strip ended at the next multiple of STRIP_ROWS
-     - Strip not released six cycles after its rows passed
+     - A strip not released in time after its rows passed
    * - Release allowed before the last writes of a strip land
      - Assertion that a released slot holds a formed strip
    * - Forward valid bit set one cycle before the writes land
