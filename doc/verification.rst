@@ -1203,108 +1203,6 @@ maps against a double-precision reference, the pose event per strip and the
 use of a failed entry's job pose (``test-xfm``), the read engine test the pose
 stream's order, burst lengths, gate and error marking (``test-rd``).
 
-12.1 Strip ring
----------------
-
-The generator's strip ring (``fdb_xfm_ring``, architecture document, section
-7.10) has a testbench of its own (``make test-xring``), run at the default and
-small builds in Verilator and at the default build in the simulator. Its
-reference, written from the interface document (section 6.6.1) and the
-architecture document (sections 7.3 to 7.6), keeps every frame and strip since
-reset with unwrapped running rows and strip numbers. It drives the ring as the
-core, the read engine and the four forward and four reverse warpers would:
-
-* Jobs with strips enabled and disabled, STRIP_ROWS from STRIP_MIN to 2048,
-  and heights that are multiples of STRIP_ROWS, not multiples (a long last
-  strip), below STRIP_ROWS (one strip of H rows) and equal to STRIP_MIN. A job
-  is taken only when the frame two before it has released all its strips, as
-  the two banks allow.
-* Pose bursts of up to four entries that alternate between the references,
-  each granted only with room for all its entries and credited back by
-  ``o_pose_free``. Bursts carry random words, including words 12 to 15, and
-  error responses on every beat or on one beat.
-* A core that starts each offered strip after a random delay, writes every
-  map entry and c0 and c1 of both references and eyes in random order (some
-  twice, the last value standing), publishes the forward maps, then the
-  reverse ones, and ends the strip. A publish step comes in the cycle of the
-  last write of its maps or later, and the end of the strip in the cycle of
-  the last publish step or later.
-* Forward rows that enter a strip only once its slot shows the strip's
-  forward maps, and texture needs that trail the forward rows of their own eye
-  and jump to the frame end once that eye has passed a random crop row.
-
-The testbench checks each offer (strip order, bank, first and last flags, the
-pose words of both head entries and the use of the job's pose), that an offer
-is held while its strip is formed, and that it is never shown early nor later
-than the architecture document allows (section 7.10.3). It checks the run
-number and all maps and qc of every valid slot, that the valid bits rise
-exactly in the third cycle after the publish steps, and that each release
-comes in running order, once, never before all four row inputs have passed
-the strip's last row, and no later than the cycles of section 7.10.3. It also
-checks ``o_take_base``, one ``o_pose_free`` pulse per reference and strip with
-strips enabled in the cycle after the strip ends, and ``o_busy``. The ring's own assertions run in every
-session. The sessions and their figures at seed 1 are listed below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Session
-     - Content
-     - Strips, default build
-     - Strips, small build
-   * - mixed
-     - 24 jobs, 70% with strips, errors on 10% of bursts
-     - 85
-     - 112
-   * - wrap
-     - 150 short jobs at STRIP_MIN, past the wrap of the strip numbers (256) and running rows (16,384)
-     - 361 (55,692 rows)
-     - 332 (25,404 rows)
-   * - slow rows
-     - Slow rows and a fast core, so that four strips are held and both pose buffers fill to eight entries
-     - 53
-     - 67
-   * - no strips
-     - 16 jobs with strips disabled
-     - 16
-     - 16
-   * - reset, after reset
-     - A reset between 3,000 and 9,000 cycles into traffic, then 12 jobs from a take in the first cycle after it
-     - 26
-     - 47
-
-The mixed session fails unless it had a frame shorter than its STRIP_ROWS, a
-long last strip and a failed entry, the wrap session unless both wraps were
-passed and every reference released the four strips after the strip number
-wrap, and the slow rows session unless a reference held four strips and eight
-entries at some time. The test was run once
-against copies of the ring with one planted fault each, listed below, and
-failed on each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Planted fault
-     - First failure
-   * - Forward rows of eye 1 left out of the release
-     - A strip released before its rows passed
-   * - Texture needs indexed 2 · ref + eye
-     - A strip not released in time after its rows passed
-   * - A release that needs the forward rows past the strip's last row
-     - A strip not released in time after its rows passed
-   * - Slot taken as free with four strips held
-     - A strip offered before the reference allows
-   * - Entry words 8 to 11 taken from the wrong beat lanes
-     - Rotation word 8 and translation words of the offer
-   * - Failed bit from the second beat only
-     - use_job of a strip whose entry failed
-   * - Last strip ended at the next multiple of STRIP_ROWS
-     - A strip not released in time after its rows passed
-   * - Release allowed before the last writes of a strip land
-     - Assertion that a released slot holds a formed strip
-   * - Forward valid bit set one cycle before the writes land
-     - Forward maps of a valid slot
-
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, session "strip tags" at the three builds of
 ``test-fwd-band``) drives a strip tag per source row and checks the filtered
@@ -1339,3 +1237,112 @@ The planned cover points are listed below.
      - Transform generator, forward warper
    * - A push refused by each strip check
      - Control
+
+12.1 Strip ring
+---------------
+
+The generator's strip ring (``fdb_xfm_ring``, architecture document, section
+7.10) has a testbench of its own (``make test-xring``), run in Verilator at the
+default, small and layout builds (STRIP_MIN 128, 64 and 32) and in the
+simulator at the default build. Its
+reference, written from the interface document (section 6.6.1) and the
+architecture document (sections 7.3 to 7.6), keeps every frame and strip since
+reset with unwrapped running rows and strip numbers. It drives the ring as the
+core, the read engine and the four forward and four reverse warpers would:
+
+* Jobs with strips enabled and disabled, STRIP_ROWS from STRIP_MIN to 2048,
+  and heights that are multiples of STRIP_ROWS, not multiples (a long last
+  strip), below STRIP_ROWS (one strip of H rows) and equal to STRIP_MIN. A job
+  is taken only when the frame two before it has released all its strips, as
+  the two banks allow.
+* Pose bursts of up to four entries that alternate between the references,
+  each granted only with room for all its entries and credited back by
+  ``o_pose_free``. Bursts carry random words, including words 12 to 15, and
+  error responses on every beat or on one beat.
+* A core that starts each offered strip after a random delay, writes every
+  map entry and c0 and c1 of both references and eyes in random order (some
+  twice, the last value standing), publishes the forward maps, then the
+  reverse ones, and ends the strip. A publish step comes in the cycle of the
+  last write of its maps or later, and the end of the strip in the cycle of
+  the last publish step or later.
+* Forward rows that enter a strip only once its slot shows the strip's
+  forward maps, and texture needs that trail the forward rows of their own eye
+  and jump to the frame end once that eye has passed a random crop row.
+
+The testbench checks each offer (strip order, bank, first and last flags, the
+pose words of both head entries and the use of the job's pose), that an offer
+is held while its strip is formed, and that it is never shown early nor later
+than the architecture document allows (section 7.10.3). It checks the run
+number and all maps and qc of every valid slot, that the valid bits rise
+exactly in the third cycle after the publish steps, and that each release
+comes in running order, once, never before all four row inputs have passed
+the strip's last row, and no later than the cycles of section 7.10.3. It also
+checks ``o_take_base``, one ``o_pose_free`` pulse per reference and strip with
+strips enabled in the cycle after the strip ends, and ``o_busy``. The ring's own assertions run in every
+session. The sessions and the strips they formed at seed 1 are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Session
+     - Content
+     - default
+     - small
+     - layout
+   * - mixed
+     - 24 jobs, 70% with strips, errors on 10% of bursts
+     - 85
+     - 112
+     - 100
+   * - wrap
+     - 150 short jobs at STRIP_MIN (250 at the layout build), past the wrap of the strip numbers (256) and the running rows (16,384)
+     - 361
+     - 332
+     - 574
+   * - slow rows
+     - Rows slower than the core, so that four strips are held and both pose buffers fill to eight entries
+     - 53
+     - 75
+     - 258
+   * - no strips
+     - 16 jobs with strips disabled
+     - 16
+     - 16
+     - 16
+   * - reset, after reset
+     - A reset between 3,000 and 9,000 cycles into traffic, then 12 jobs from a take in the first cycle after it (strips after the reset)
+     - 26
+     - 105
+     - 175
+
+The mixed session fails unless it had a frame shorter than its STRIP_ROWS, a
+long last strip and a failed entry, the wrap session unless both wraps were
+passed and every reference released the four strips after the strip number
+wrap, and the slow rows session unless a reference held four strips and eight
+entries at some time. The test was run once at the default build against
+copies of the ring with one planted fault each, listed below, and failed on
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - First failure
+   * - Forward rows of eye 1 left out of the release
+     - A strip released before its rows passed
+   * - Texture needs indexed 2 · ref + eye
+     - A strip not released in time after its rows passed
+   * - A release that needs the forward rows past the strip's last row
+     - A strip not released in time after its rows passed
+   * - Slot taken as free with four strips held
+     - A strip offered before the reference allows
+   * - Entry words 8 to 11 taken from the wrong beat lanes
+     - Rotation word 8 and translation words of the offer
+   * - Failed bit from the second beat only
+     - use_job of a strip whose entry failed
+   * - Last strip ended at the next multiple of STRIP_ROWS
+     - A strip not released in time after its rows passed
+   * - Release allowed before the last writes of a strip land
+     - Assertion that a released slot holds a formed strip
+   * - Forward valid bit set one cycle before the writes land
+     - Forward maps of a valid slot

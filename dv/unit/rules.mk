@@ -11,7 +11,7 @@
 UNIT_VERILATOR_CC = -MAKEFLAGS "$(VERILATOR_OPT) VM_PARALLEL_BUILDS=0"
 
 # $(call unit_sv_test,UNIT,TOP,BUILDS) runs dv/unit/UNIT (files.f, tb.vlt)
-# in Verilator at each build name:MAX_WIDTH:BAND:DEPTH_BITS as
+# in Verilator at each build name:MAX_WIDTH:BAND:DEPTH_BITS[:MESH_ROWS] as
 # test-UNIT-NAME, and at the default build in the team simulator as
 # test-UNIT-sim. The testbench prints "UNIT: N passed, M failed".
 define unit_sv_test
@@ -30,7 +30,7 @@ test-$(1)-sim:
 	@grep "^$(1): [0-9]* passed" $(BUILD)/$(1)/team_sim.log | sed "s/^$(1):/$(1) (simulator rerun):/"
 endef
 
-# $(call unit_sv_build,UNIT,TOP,NAME MAX_WIDTH BAND DEPTH_BITS)
+# $(call unit_sv_build,UNIT,TOP,NAME MAX_WIDTH BAND DEPTH_BITS [MESH_ROWS])
 define unit_sv_build
 .PHONY: test-$(1)-$(word 1,$(3))
 test-$(1): test-$(1)-$(word 1,$(3))
@@ -39,6 +39,7 @@ test-$(1)-$(word 1,$(3)):
 	@set -e -o pipefail; cd $(ROOT); \
 	$(VERILATOR) --binary --timing --assert -Wall $(UNIT_VERILATOR_CC) $$(COV_VFLAGS) \
 	  -DFDB_MAX_WIDTH=$(word 2,$(3)) -DFDB_BAND=$(word 3,$(3)) -DFDB_DEPTH_BITS=$(word 4,$(3)) \
+	  $(if $(word 5,$(3)),-DFDB_MESH_ROWS=$(word 5,$(3))) \
 	  dv/unit/$(1)/tb.vlt -f dv/unit/$(1)/files.f --top-module $(2) \
 	  -Mdir $(BUILD)/$(1)/$(word 1,$(3)) -o $(2) > $(BUILD)/$(1)/$(word 1,$(3)).build.log 2>&1 \
 	  || { cat $(BUILD)/$(1)/$(word 1,$(3)).build.log; exit 1; }; \

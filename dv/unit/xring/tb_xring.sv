@@ -1033,8 +1033,9 @@ module tb_xring;
         ));
     `CHECK(failed_sent > 0, "mixed: no failed entry");
 
-    // Short frames at STRIP_MIN, past the wrap of strip and row numbers
-    settings("wrap", 150, 95, 100, 1'b1, 5, 100, 90, 80, 16, 70, 4);
+    // Short frames at STRIP_MIN, past the wrap of strip and row numbers. At
+    // a STRIP_MIN of 32 the frames average about 90 rows, so more are taken.
+    settings("wrap", (STRIP_MIN < 64) ? 250 : 150, 95, 100, 1'b1, 5, 100, 90, 80, 16, 70, 4);
     start_session();
     finish_session(800000);
     `CHECK(strips.size() > (1 << STRIP_RUN_BITS) + STRIP_SLOTS, $sformatf(
@@ -1043,8 +1044,11 @@ module tb_xring;
     `CHECK(release_wraps == 2 * STRIP_SLOTS, $sformatf(
            "wrap: %0d releases past the wrap", release_wraps));
 
-    // Slow rows, so that the ring and both pose buffers fill
-    settings("slow rows", 12, 100, 100, 1'b0, 10, 100, 100, 20, 2, 20, 16);
+    // Slow rows, so that the ring and both pose buffers fill. The rows of a
+    // strip must take longer than the core needs to form one, so they slow
+    // down with STRIP_MIN.
+    settings("slow rows", 12, 100, 100, 1'b0, 10, 100, 100, 20 * STRIP_MIN / 128, 2,
+             20 * STRIP_MIN / 128, 16);
     start_session();
     finish_session(800000);
     `CHECK(held_max == STRIP_SLOTS, $sformatf("slow rows: %0d strips held at most", held_max));
