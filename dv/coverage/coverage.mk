@@ -27,7 +27,7 @@ endif
 COV_DATA      = ctrl xfm/fp xfm/d12 xfm/d8 rd/default rd/small fwd/recip \
                 $(foreach b,default small layout,fwd/proj_$(b)) \
                 $(foreach b,default small layout macros,fwd/band_$(b)) \
-                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 mesh/default mesh/layout zring/default zring/small xring/default xring/small \
+                $(foreach u,rev wr blend hfill,$(u)/default $(u)/small) rev/ref1 mesh/default mesh/layout zring/default zring/small xring/default xring/small xring/layout \
                 $(addprefix harness/,$(foreach c,$(TOP_COV_CONFIGS),$(TOP_TESTS_$(c))))
 
 # The report reads the data that make test left, and fails when a run is
