@@ -1882,8 +1882,8 @@ the slots and both release inputs straight through to its own ports.
 7.10.1 Ports
 ~~~~~~~~~~~~
 
-The ports of the ring are listed below. The ports that ``fdb_xfm`` passes through
-keep their names and meaning there (section 7.3).
+The ports of the ring are listed below. The ports that ``fdb_xfm`` passes
+through keep their names there.
 
 .. list-table::
    :header-rows: 1
@@ -1944,8 +1944,8 @@ enabled is done, and ``o_pose_free`` then pulses once per reference.
 Strips are offered one at a time in running order. The offer is registered and
 is held, with every field, from ``i_form_start`` to ``i_form_done``. It is
 withdrawn for one cycle after ``i_form_done``. The strip's first and last
-flags and its end row (one past its last running row) come from the record:
-strip k ends at row base + (k + 1) · STRIP_ROWS, and the last strip at row
+flags and its end row (one past its last running row) come from the record.
+Strip k ends at row base + (k + 1) · STRIP_ROWS, and the last strip at row
 base + H. At ``i_form_start`` the run number of both slots of the strip is
 written and the end row is stored with the slot.
 
