@@ -858,20 +858,22 @@ module tb_xring;
   // ==========================================================================
   // Cycle loop
   // ==========================================================================
-  // Outputs are sampled and inputs driven on the falling edge.
+  // Outputs are sampled and inputs driven on the falling edge. Pulses are
+  // cleared in every cycle, also while a session is being switched, so that
+  // none is held into a reset.
   bit running;
 
   always @(negedge clk) begin
+    take       = 1'b0;
+    form_start = 1'b0;
+    form_done  = 1'b0;
+    wr_en      = 1'b0;
+    pub_fwd    = 1'b0;
+    pub_rev    = 1'b0;
+    pose_valid = 1'b0;
+    pose_err   = 1'b0;
     if (rst_n && running) begin
       cycle++;
-      take       = 1'b0;
-      form_start = 1'b0;
-      form_done  = 1'b0;
-      wr_en      = 1'b0;
-      pub_fwd    = 1'b0;
-      pub_rev    = 1'b0;
-      pose_valid = 1'b0;
-      pose_err   = 1'b0;
       check_slots();
       check_outputs();
       core_step();
