@@ -133,6 +133,12 @@ verification.
      - ``strip_of_row`` in the package takes a whole job but reads only ``strip_log2`` and ``strips``, so Verilator -Wall reports the rest of its argument as unused (UNUSEDSIGNAL, in the package) wherever it is called, as in the forward warper. The unit tests waive warnings of the shared files. The top-level lint was not run, because the top level does not yet connect the strip slots.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
+   * - Strip slots hold fewer fields than the architecture lists
+     - The architecture document (section 7.3) has a slot hold the strip's displacement bounds, first and last running rows and tag besides its maps. The slot type of the package and the strip ring hold the maps, c0 and c1, the run number and both valid bits, and the ring keeps only each slot's end row for its releases. The bounds stay with the generator's core, which raises the pose events, and every warper forms the tag from the strip index of its own row.
+   * - Strip ring trusts the strip fields of the job
+     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit's push checks guard them, and those are not built.
+   * - Strip ring ordering checked in simulation only
+     - Slot ownership, release order and the pose buffer bounds of the strip ring are concurrent assertions that run in its unit test (``make test-xring``). No proof covers them.
 
 4 Features not yet built
 ========================
