@@ -16,17 +16,10 @@ reviewer who had no part in its plan, and its cases are rows M1 to M5. Rows
 M6 to M8 were found in its tests, and M9 by reading the RTL while the running
 row widths were derived.
 Per-strip poses were reviewed the same way before their design, and their
-<<<<<<< HEAD
 cases are rows P1 to P4. Of that feature only the depth path is built. The
 z-test proof on the key and the forward path's unit test of ties pass, and the
 top-level tests named for these rows are in the suite as known failures until
 the rest of the feature is built (verification plan, section 12).
-=======
-cases are rows P1 to P4. Of that feature only the depth path and the control
-unit are built, so the tests named for these rows are planned (verification
-plan, section 12), apart from the z-test proof on the key and the forward
-path's unit test of ties.
->>>>>>> s/ctrl
 The table below records each fault, its severity, the change made and the
 test or run that covers it.
 
