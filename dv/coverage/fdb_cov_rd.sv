@@ -9,7 +9,9 @@ module fdb_cov_rd (
     input logic i_early_last,
     input logic i_err_first,
     input logic i_err_depth,
-    input logic i_err_mesh
+    input logic i_err_mesh,
+    input logic i_err_pose,
+    input logic i_pose_waiting
 );
 
   c_rd_slots_full :
@@ -22,16 +24,24 @@ module fdb_cov_rd (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_depth);
 
   c_rd_err_texture :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && !i_err_depth && !i_err_mesh);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_err_first && !i_err_depth && !i_err_mesh && !i_err_pose);
 
   c_rd_err_mesh :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_mesh);
+
+  c_rd_err_pose :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first && i_err_pose);
+
+  c_rd_pose_credits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pose_waiting);
 
 endmodule
 
 // The engine is full when every ID is out or the order table is full. A burst
 // completes early when its last beat arrives while the oldest burst still
-// waits for data.
+// waits for data. The pose stream waits when its reference has too few
+// credits for its next burst.
 bind fdb_rd fdb_cov_rd u_cov_rd (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -40,5 +50,8 @@ bind fdb_rd fdb_cov_rd u_cov_rd (
                   !done_r[retire_ptr_r]),
     .i_err_first (out_valid_r && out_first_r && out_err_r),
     .i_err_depth (int'(out_kind) == KIND_DEPTH),
-    .i_err_mesh  (out_mesh)
+    .i_err_mesh  (out_mesh),
+    .i_err_pose  (out_pose),
+    .i_pose_waiting(u_pose.active_r && !u_pose.grant_r &&
+                    (int'(u_pose.credit_r[u_pose.ref_r]) < int'(u_pose.entries)))
 );

@@ -43,20 +43,29 @@ module fdb_rd
     output logic    [              1:0]                    o_mesh_valid,
     output logic    [              1:0][AXI_DATA_BITS-1:0] o_mesh_data,
     input  logic    [              1:0][KNOT_ROW_BITS-1:0] i_mesh_free,
+    // Pose entries, in order, into buffer space reserved per reference
+    output logic                                           o_pose_valid,
+    output logic                                           o_pose_ref,
+    output logic                                           o_pose_beat,
+    output logic    [AXI_DATA_BITS-1:0]                    o_pose_data,
+    output logic                                           o_pose_err,
+    input  logic    [              1:0]                    i_pose_free,
     // Status
     output logic                                           o_rd_err,
     output logic                                           o_rd_err_bank,
     output logic                                           o_busy,
     // Frames each stream has issued in full
-    output logic    [              7:0][     SEQ_BITS-1:0] o_stream_frames
+    output logic    [              8:0][     SEQ_BITS-1:0] o_stream_frames
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int STREAMS = 8;
-  localparam int STREAM_BITS = 3;
+  localparam int STREAMS = 9;
+  localparam int STREAM_BITS = 4;
   localparam int REF_STREAMS = 6;
+  localparam int PLANE_STREAMS = 8;
+  localparam int POSE_STREAM = 8;
   localparam int KIND_LUMA = 0;
   localparam int KIND_CHROMA = 1;
   localparam int KIND_DEPTH = 2;
@@ -76,7 +85,7 @@ module fdb_rd
 
   // ==========================================================================
   // Streams, index 3*ref + plane kind (same as the job plane index), then
-  // the knot rows of eye 0 and eye 1
+  // the knot rows of eye 0 and eye 1, then the pose tables
   // ==========================================================================
   logic [STREAMS-1:0]                    stream_request;
   logic [STREAMS-1:0]                    stream_active;
@@ -88,7 +97,7 @@ module fdb_rd
   logic [STREAMS-1:0]                    stream_row_end;
   logic [STREAMS-1:0]                    stream_bank;
 
-  for (genvar k = 0; k < STREAMS; k++) begin : g_stream
+  for (genvar k = 0; k < PLANE_STREAMS; k++) begin : g_stream
     localparam bit MESH = k >= REF_STREAMS;
     localparam int EYE = k - REF_STREAMS;
     localparam int REF = MESH ? 0 : k / 3;
@@ -130,6 +139,28 @@ module fdb_rd
         .o_frames     (o_stream_frames[k])
     );
   end
+
+  // A pose burst carries its reference in the ring slot field.
+  logic pose_ref;
+
+  fdb_rd_pose u_pose (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bank     (i_bank),
+      .i_free     (i_pose_free),
+      .i_grant    (stream_grant[POSE_STREAM]),
+      .o_request  (stream_request[POSE_STREAM]),
+      .o_active   (stream_active[POSE_STREAM]),
+      .o_addr     (stream_addr[POSE_STREAM]),
+      .o_last_beat(stream_last_beat[POSE_STREAM]),
+      .o_ref      (pose_ref),
+      .o_bank     (stream_bank[POSE_STREAM]),
+      .o_frames   (o_stream_frames[POSE_STREAM])
+  );
+
+  assign stream_block[POSE_STREAM]   = '0;
+  assign stream_ring[POSE_STREAM]    = TEX_SLOT_BITS'(pose_ref);
+  assign stream_row_end[POSE_STREAM] = 1'b0;
 
   // ==========================================================================
   // Arbitration
@@ -242,6 +273,7 @@ module fdb_rd
   logic [AXI_ADDR_BITS-1:0] araddr_r;
   logic [    BEAT_BITS-1:0] arlast_r;
   logic                     armesh_r;
+  logic                     arpose_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,7 +294,8 @@ module fdb_rd
       arid_r   <= id_index;
       araddr_r <= stream_addr[grant_index];
       arlast_r <= grant_last;
-      armesh_r <= int'(grant_index) >= REF_STREAMS;
+      armesh_r <= (int'(grant_index) >= REF_STREAMS) && (int'(grant_index) < PLANE_STREAMS);
+      arpose_r <= int'(grant_index) == POSE_STREAM;
     end
   end
 
@@ -480,6 +513,7 @@ module fdb_rd
   logic [  STREAM_BITS-1:0] out_ref;
   logic [  STREAM_BITS-1:0] out_kind;
   logic                     out_mesh;
+  logic                     out_pose;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -502,13 +536,17 @@ module fdb_rd
   // A burst with any error response is delivered as zeros from its first beat.
   assign out_samples = out_err_r ? '0 : rob_rdata;
 
-  // Knot beats take kind 3, which no reference plane has.
+  // Knot beats take kind 3 and pose beats kind 4, which no reference plane has.
   always_comb begin
     out_ref  = '0;
     out_kind = out_stream_r;
-    out_mesh = int'(out_stream_r) >= REF_STREAMS;
-    if (out_mesh) begin
-      out_ref  = {2'b00, out_stream_r[0]};
+    out_mesh = (int'(out_stream_r) >= REF_STREAMS) && (int'(out_stream_r) < PLANE_STREAMS);
+    out_pose = int'(out_stream_r) == POSE_STREAM;
+    if (out_pose) begin
+      out_ref  = STREAM_BITS'(out_ring_r[0]);
+      out_kind = STREAM_BITS'(4);
+    end else if (out_mesh) begin
+      out_ref  = STREAM_BITS'(out_stream_r[0]);
       out_kind = STREAM_BITS'(3);
     end else if (int'(out_stream_r) >= 3) begin
       out_ref  = STREAM_BITS'(1);
@@ -631,28 +669,44 @@ module fdb_rd
   assign o_tex_crows  = crows_r;
 
   // ==========================================================================
-  // Knot beats
+  // Knot and pose beats
   // ==========================================================================
-  // Both eyes share the data register, because one beat retires per clock.
+  // Both eyes and the pose tables share the data register, because one beat
+  // retires per clock. A failed pose burst therefore reads as zeros too, and
+  // its error flag goes with every beat.
   logic [              1:0] mesh_valid_r;
-  logic [AXI_DATA_BITS-1:0] mesh_data_r;
+  logic [AXI_DATA_BITS-1:0] wide_data_r;
+  logic                     pose_valid_r;
+  logic                     pose_ref_r;
+  logic                     pose_beat_r;
+  logic                     pose_err_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mesh_valid_r <= '0;
+      pose_valid_r <= 1'b0;
     end else begin
       for (int e = 0; e < 2; e++) begin
         mesh_valid_r[e] <= out_valid_r && out_mesh && (int'(out_ref) == e);
       end
+      pose_valid_r <= out_valid_r && out_pose;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mesh_data_r <= out_samples;
+    wide_data_r <= out_samples;
+    pose_ref_r  <= out_ref[0];
+    pose_beat_r <= out_word_r[0];
+    pose_err_r  <= out_err_r;
   end
 
   assign o_mesh_valid = mesh_valid_r;
-  assign o_mesh_data  = {2{mesh_data_r}};
+  assign o_mesh_data  = {2{wide_data_r}};
+  assign o_pose_valid = pose_valid_r;
+  assign o_pose_ref   = pose_ref_r;
+  assign o_pose_beat  = pose_beat_r;
+  assign o_pose_data  = wide_data_r;
+  assign o_pose_err   = pose_err_r;
 
   // ==========================================================================
   // Errors and status
@@ -673,7 +727,7 @@ module fdb_rd
       end
       busy_r <= (|stream_active) || (count_r != '0) || out_valid_r ||
                 (|tex_valid_r) || (|row_done_r) || (|crow_done_r) || !(&dep_empty) ||
-                (|mesh_valid_r);
+                (|mesh_valid_r) || pose_valid_r;
     end
   end
 
@@ -712,7 +766,8 @@ module fdb_rd
     o_rd_arvalid |-> ((o_rd_araddr[7:0] == '0) &&
                       ((o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS - 1)) ||
                        (o_rd_arlen == AXI_LEN_BITS'(BURST_BEATS / 2 - 1)) ||
-                       (armesh_r && o_rd_arlen < AXI_LEN_BITS'(BURST_BEATS)))))
+                       (armesh_r && o_rd_arlen < AXI_LEN_BITS'(BURST_BEATS)) ||
+                       (arpose_r && o_rd_arlen[0] && o_rd_arlen < AXI_LEN_BITS'(BURST_BEATS)))))
   else $error("burst not aligned to 256 bytes or of an unexpected length");
   a_ar_id_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_arvalid |-> !id_free_r[o_rd_arid])

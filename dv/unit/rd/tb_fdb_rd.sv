@@ -9,6 +9,7 @@ module tb_fdb_rd;
   localparam int WATCHDOG_IDLE = 40000;
   localparam int MIN_REVERSED_RUN = 8;
   localparam int LONG_STALL = 300;
+  localparam int NS_MAX = MAX_HEIGHT / STRIP_MIN;
 
   // ==========================================================================
   // Clock, reset and session settings
@@ -28,6 +29,7 @@ module tb_fdb_rd;
   int gap_pct;
   int err_pct;
   int err_knot_pct;
+  int err_pose_pct;
   order_e order;
   bit err_multi;
   int hold_per_mille;
@@ -91,6 +93,12 @@ module tb_fdb_rd;
   logic    [              1:0]                    mesh_valid;
   logic    [              1:0][AXI_DATA_BITS-1:0] mesh_data;
   logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
+  logic                                           pose_valid;
+  logic                                           pose_ref;
+  logic                                           pose_beat;
+  logic    [AXI_DATA_BITS-1:0]                    pose_data;
+  logic                                           pose_err;
+  logic    [              1:0]                    pose_free;
 
   // Free limits as unwrapped counts, for the checks
   longint                                         tex_llimit  [2];
@@ -99,7 +107,7 @@ module tb_fdb_rd;
   logic                                           rd_err;
   logic                                           rd_err_bank;
   logic                                           busy;
-  logic    [              7:0][     SEQ_BITS-1:0] stream_frames;
+  logic    [              8:0][     SEQ_BITS-1:0] stream_frames;
   int                                             outstanding;
   int                                             slave_fails;
 
@@ -135,6 +143,12 @@ module tb_fdb_rd;
       .o_mesh_valid (mesh_valid),
       .o_mesh_data  (mesh_data),
       .i_mesh_free  (mesh_free),
+      .o_pose_valid (pose_valid),
+      .o_pose_ref   (pose_ref),
+      .o_pose_beat  (pose_beat),
+      .o_pose_data  (pose_data),
+      .o_pose_err   (pose_err),
+      .i_pose_free  (pose_free),
       .o_rd_err     (rd_err),
       .o_rd_err_bank(rd_err_bank),
       .o_busy       (busy),
@@ -150,6 +164,7 @@ module tb_fdb_rd;
       .i_gap_pct       (gap_pct),
       .i_err_pct       (err_pct),
       .i_err_knot_pct  (err_knot_pct),
+      .i_err_pose_pct  (err_pose_pct),
       .i_order         (order),
       .i_err_multi     (err_multi),
       .i_hold_per_mille(hold_per_mille),
@@ -217,12 +232,16 @@ module tb_fdb_rd;
   int dep_done[MAX_JOBS];
   int tex_done[MAX_JOBS];
   int mesh_done[MAX_JOBS];
+  int pose_done[MAX_JOBS];
   bit released[MAX_JOBS];
   int next_job[2];
   int load_wait[2];
 
+  // As at the top level, a bank is also held until the pose stream has
+  // passed its frame, which it does at once for a job without strips.
   function automatic bit job_complete(int job);
-    return (dep_done[job] == 4) && (tex_done[job] == 4) && (mesh_done[job] == 2);
+    return (dep_done[job] == 4) && (tex_done[job] == 4) && (mesh_done[job] == 2) &&
+           (pose_done[job] == 2) && (int'(stream_frames[8]) > job);
   endfunction
 
   function automatic bank_t make_bank(int job);
@@ -235,6 +254,12 @@ module tb_fdb_rd;
     b.job.mesh_en = job_mesh[job];
     b.job.out_width = DIM_BITS'(job_out_width[job]);
     b.job.out_height = DIM_BITS'(job_out_height[job]);
+    b.job.strip_en = job_strips[job] != 0;
+    b.job.strips = STRIP_IDX_BITS'((job_strips[job] != 0) ? job_strips[job] : 1);
+    b.job.strip_log2 = STRIP_LOG2_BITS'((job_strips[job] != 0) ? STRIP_MIN_LOG2 : Y_BITS);
+    for (int r = 0; r < 2; r++) begin
+      b.job.pose_addr[r] = AXI_ADDR_BITS'(job_pose[job][r]);
+    end
     for (int r = 0; r < 2; r++) begin
       b.job.isp_frame[r] = SEQ_BITS'(job_isp[job][r]);
     end
@@ -368,7 +393,9 @@ module tb_fdb_rd;
         first_ar_cycle = cycle;
       end
       check(found, $sformatf("AR address %h outside every plane", araddr));
-      if (found) begin
+      if (found && plane >= POSE_PLANE) begin
+        pose_request(plane - POSE_PLANE, job, row, column);
+      end else if (found) begin
         check(column % 256 == 0, $sformatf("AR %h not on a 256-byte boundary", araddr));
         if (plane >= REF_PLANES) begin
           check(arlen == 8'd7 || column + (int'(arlen) + 1) * 32 == row_bytes(job, plane),
@@ -496,6 +523,154 @@ module tb_fdb_rd;
       end
     end
   endtask
+
+  // ==========================================================================
+  // Pose tables
+  // ==========================================================================
+  // Requests and beats are both walked through the plan of pose bursts. The
+  // buffer of each reference holds entries from their first beat until the
+  // testbench frees them, and reserved counts the entries of every accepted
+  // pose burst not yet freed, which the buffer size bounds.
+  int     pose_ar_next;
+  int     pose_out_next;
+  int     pose_out_beat;
+  int     pose_held        [2];
+  int     pose_complete    [2];
+  int     pose_reserved    [2];
+  int     pose_free_pct;
+  longint pose_beats_seen;
+  longint pose_at_limit;
+  longint pose_err_beats;
+  int     pose_passed;
+  int     pose_passed_max;
+
+  task automatic pose_request(input int table_ref, input int job, input int block,
+                              input int column);
+    pose_burst_t expected;
+    check(pose_ar_next < pose_plan.size(), $sformatf("pose AR %h beyond the last pose burst",
+                                                     araddr));
+    if (pose_ar_next < pose_plan.size()) begin
+      expected = pose_plan[pose_ar_next];
+      check(job == expected.job && table_ref == expected.pose_ref && block == expected.block &&
+            column == 0, $sformatf(
+            "pose AR %h is job %0d reference %0d burst %0d, expected job %0d reference %0d burst %0d",
+            araddr, job, table_ref, block, expected.job, expected.pose_ref, expected.block));
+      check(int'(arlen) == 2 * expected.entries - 1, $sformatf(
+            "pose AR %h length %0d for %0d entries", araddr, arlen, expected.entries));
+      if (arready) begin
+        pose_ar_next++;
+        pose_reserved[expected.pose_ref] += expected.entries;
+        check(pose_reserved[expected.pose_ref] <= POSE_BUF_ENTRIES, $sformatf(
+              "pose AR %h reserves entry %0d of a buffer of %0d",
+              araddr, pose_reserved[expected.pose_ref], POSE_BUF_ENTRIES));
+        if (pose_reserved[expected.pose_ref] == POSE_BUF_ENTRIES) begin
+          pose_at_limit++;
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [AXI_DATA_BITS-1:0] pose_expected(longint address);
+    logic [AXI_DATA_BITS-1:0] data;
+    for (int i = 0; i < 16; i++) begin
+      data[16*i+:16] = mem_word(address + longint'(2 * i));
+    end
+    return data;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pose_ar_next    = 0;
+      pose_out_next   = 0;
+      pose_out_beat   = 0;
+      pose_beats_seen = 0;
+      pose_at_limit   = 0;
+      pose_err_beats  = 0;
+      pose_passed     = 0;
+      pose_passed_max = 0;
+      for (int r = 0; r < 2; r++) begin
+        pose_held[r]     = 0;
+        pose_complete[r] = 0;
+        pose_reserved[r] = 0;
+      end
+      pose_free <= '0;
+    end else begin
+
+      // Entries freed in this cycle
+      for (int r = 0; r < 2; r++) begin
+        if (pose_free[r]) begin
+          pose_reserved[r]--;
+        end
+      end
+
+      // Beats in plan order
+      if (pose_valid) begin
+        pose_burst_t expected;
+        pose_beats_seen++;
+        check(pose_out_next < pose_plan.size(), "pose beat beyond the last pose burst");
+        if (pose_out_next < pose_plan.size()) begin
+          int     entry;
+          longint address;
+          bit     failed;
+          expected = pose_plan[pose_out_next];
+          entry    = BURST_ENTRIES * expected.block + pose_out_beat / 2;
+          address  = pose_addr(expected.job, expected.pose_ref, entry, pose_out_beat % 2);
+          failed   = err_burst.exists(address & ~longint'(255));
+          check(int'(pose_ref) == expected.pose_ref && int'(pose_beat) == pose_out_beat % 2,
+                $sformatf("pose beat of reference %0d beat %0d, expected job %0d reference %0d entry %0d beat %0d",
+                          pose_ref, pose_beat, expected.job, expected.pose_ref, entry,
+                          pose_out_beat % 2));
+          check(pose_err == failed, $sformatf(
+                "pose job %0d reference %0d entry %0d beat %0d error flag %0d, burst failed %0d",
+                expected.job, expected.pose_ref, entry, pose_out_beat % 2, pose_err, failed));
+          check(failed || pose_data == pose_expected(address), $sformatf(
+                "pose job %0d reference %0d entry %0d beat %0d data mismatch",
+                expected.job, expected.pose_ref, entry, pose_out_beat % 2));
+          pose_err_beats += longint'(pose_err);
+          deliver(address, "pose");
+          if (pose_out_beat % 2 == 0) begin
+            pose_held[expected.pose_ref]++;
+            check(pose_held[expected.pose_ref] <= POSE_BUF_ENTRIES, $sformatf(
+                  "pose reference %0d holds %0d entries", expected.pose_ref,
+                  pose_held[expected.pose_ref]));
+          end else begin
+            pose_complete[expected.pose_ref]++;
+          end
+          pose_out_beat++;
+          if (pose_out_beat == 2 * expected.entries) begin
+            pose_out_beat = 0;
+            pose_out_next++;
+            if (BURST_ENTRIES * (expected.block + 1) >= job_strips[expected.job]) begin
+              pose_done[expected.job]++;
+            end
+          end
+        end
+      end
+
+      // The generator frees whole entries at its own pace
+      for (int r = 0; r < 2; r++) begin
+        bit release_entry;
+        release_entry = pose_complete[r] > 0 && pick(0, 99) < pose_free_pct;
+        if (release_entry) begin
+          pose_complete[r]--;
+          pose_held[r]--;
+        end
+        pose_free[r] <= release_entry;
+      end
+
+      // Grants to other streams while the pose stream could be granted
+      if (u_dut.candidate[8]) begin
+        if (u_dut.grant_any && int'(u_dut.grant_index) != 8) begin
+          pose_passed++;
+          pose_passed_max = (pose_passed > pose_passed_max) ? pose_passed : pose_passed_max;
+        end else if (u_dut.grant_any) begin
+          pose_passed = 0;
+        end
+      end else begin
+        pose_passed = 0;
+      end
+    end
+  end
 
   // ==========================================================================
   // Texture band model
@@ -757,11 +932,12 @@ module tb_fdb_rd;
   int err_job_seen[MAX_JOBS];
   bit in_reset;
 
-  // Output beats: texture writes and depth beats of eye 0 of each reference
+  // Output beats: texture writes, depth beats of eye 0 of each reference and
+  // pose beats
   always @(posedge clk) begin
     int beats;
     beats = int'(tex_wvalid[0]) + int'(tex_wvalid[1]) + int'(dep_valid[0] && dep_ready[0]) +
-            int'(dep_valid[2] && dep_ready[2]);
+            int'(dep_valid[2] && dep_ready[2]) + int'(pose_valid);
     if (!rst_n) begin
       out_beats = 0;
       first_out = -1;
@@ -795,6 +971,7 @@ module tb_fdb_rd;
       end
       if (in_reset) begin
         check(!arvalid && !rready, "read channel valid or ready during reset");
+        check(!pose_valid, "pose beat during reset");
       end
       in_reset = 1'b1;
     end else begin
@@ -824,7 +1001,7 @@ module tb_fdb_rd;
           err_job_seen[job]++;
         end
       end
-      if (dep_valid != '0 || tex_wvalid != '0 || mesh_valid != '0) begin
+      if (dep_valid != '0 || tex_wvalid != '0 || mesh_valid != '0 || pose_valid) begin
         check(busy, "output beat while not busy");
       end
     end
@@ -853,6 +1030,10 @@ module tb_fdb_rd;
     dep_done[j]       = 0;
     tex_done[j]       = 0;
     mesh_done[j]      = 0;
+    pose_done[j]      = 2;
+    job_strips[j]     = 0;
+    job_pose[j][0]    = 0;
+    job_pose[j][1]    = 0;
     beats             = 2 * (2 * height + height / 2) * (width / 16);
     total_beats += longint'(beats);
     for (int r = 0; r < 2; r++) begin
@@ -866,6 +1047,33 @@ module tb_fdb_rd;
       job_base[j][p] = (longint'(region) << 30) + longint'(pick(0, 15) * 256) +
           ((j % 2 == 1) ? (longint'(1) << 39) : 64'd0);
       job_stride[j][p] = longint'(blocks * 256);
+    end
+  endfunction
+
+  // A job with pose tables of strips entries per reference, each table in a
+  // region of its own at a random 256-byte offset
+  function automatic void add_pose_job(input int width, input int height, input int strips);
+    int j;
+    j = job_count;
+    add_job(width, height);
+    job_strips[j] = strips;
+    pose_done[j]  = 0;
+    total_beats += longint'(2 * POSE_ENTRY_BEATS * strips);
+    for (int r = 0; r < 2; r++) begin
+      int region;
+      region = MAX_JOBS * PLANES + 2 * j + r + 1;
+      job_pose[j][r] = (longint'(region) << 30) + longint'(pick(0, 15) * 256);
+    end
+    for (int block = 0; block < (strips + BURST_ENTRIES - 1) / BURST_ENTRIES; block++) begin
+      for (int r = 0; r < 2; r++) begin
+        pose_burst_t burst;
+        burst.job      = j;
+        burst.pose_ref = r;
+        burst.block    = block;
+        burst.entries  = (strips - BURST_ENTRIES * block < BURST_ENTRIES) ?
+                         strips - BURST_ENTRIES * block : BURST_ENTRIES;
+        pose_plan.push_back(burst);
+      end
     end
   endfunction
 
@@ -948,6 +1156,13 @@ module tb_fdb_rd;
     end
     check(bursts_in_flight == 0, $sformatf("%s: %0d bursts never delivered", name, bursts_in_flight
           ));
+    check(pose_ar_next == pose_plan.size() && pose_out_next == pose_plan.size(), $sformatf(
+          "%s: %0d and %0d of %0d pose bursts requested and delivered",
+          name, pose_ar_next, pose_out_next, pose_plan.size()));
+    check(int'(stream_frames[8]) == job_count, $sformatf(
+          "%s: pose stream at frame %0d after %0d jobs", name, stream_frames[8], job_count));
+    check(pose_passed_max <= 8, $sformatf(
+          "%s: %0d grants to other streams while the pose stream waited", name, pose_passed_max));
     $display("rd: %s: %0d jobs, %0d bursts, %0d errors, %0d output beats in %0d cycles", name,
              job_count, bursts, err_injected[0] + err_injected[1], out_beats, cycle - start);
     $display("rd: %s: peak %0d bursts and %0d IDs in flight", name, peak_bursts, peak_ids);
@@ -956,6 +1171,11 @@ module tb_fdb_rd;
         name, overtakes, short_ahead, id_switches, reversed_run);
     $display("rd: %s: %0d texture bursts at the free limit, %0d cycles of full depth FIFOs", name,
              at_free_limit, dep_full);
+    if (pose_beats_seen != 0) begin
+      $display("rd: %s: %0d pose beats, %0d pose bursts filling a buffer, %0d failed pose bursts, %0d flagged beats, at most %0d grants passing a waiting pose burst",
+               name, pose_beats_seen, pose_at_limit, pose_errors(), pose_err_beats,
+               pose_passed_max);
+    end
     if (mesh_beats_seen != 0) begin
       $display("rd: %s: %0d knot beats, %0d knot bursts at the free limit, %0d failed knot bursts",
                name, mesh_beats_seen, at_mesh_limit, mesh_errors());
@@ -967,7 +1187,19 @@ module tb_fdb_rd;
     count = 0;
     foreach (err_burst[address]) begin
       int job, plane, row, column;
-      if (decode(address, job, plane, row, column) && plane >= REF_PLANES) begin
+      if (decode(address, job, plane, row, column) && plane >= REF_PLANES && plane < POSE_PLANE) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int pose_errors();
+    int count;
+    count = 0;
+    foreach (err_burst[address]) begin
+      int job, plane, row, column;
+      if (decode(address, job, plane, row, column) && plane >= POSE_PLANE) begin
         count++;
       end
     end
@@ -977,6 +1209,7 @@ module tb_fdb_rd;
   function automatic void slave_defaults();
     order          = ORDER_RANDOM;
     err_knot_pct   = -1;
+    err_pose_pct   = -1;
     err_multi      = 1'b0;
     hold_per_mille = 0;
     hold_max       = 0;
@@ -995,6 +1228,7 @@ module tb_fdb_rd;
     bank_delay_max = 300;
     mesh_slack     = 3;
     mesh_free_pct  = 5;
+    pose_free_pct  = 10;
     isp_all_ready  = 1'b0;
     preload_banks  = 1'b0;
     isp_base[0]    = 16'd0;
@@ -1015,6 +1249,7 @@ module tb_fdb_rd;
     bank_delay_max = 0;
     mesh_slack     = 3;
     mesh_free_pct  = 100;
+    pose_free_pct  = 100;
     isp_all_ready  = 1'b1;
     preload_banks  = 1'b1;
     isp_base[0]    = 16'd0;
@@ -1042,14 +1277,33 @@ module tb_fdb_rd;
 
   // The middle half of the output beats gives the steady rate, free of the
   // pipeline fill and drain.
-  task automatic report_rate(input string latency);
+  task automatic report_rate(input string latency, input string traffic = "");
     real whole;
     whole = real'(out_beats) / real'(last_out - first_out + 1);
     rate  = real'(total_beats / 2) / real'(three_quarter_cycle - quarter_cycle);
-    $display("rd: throughput %.3f beats per clock steady, %.3f over the session, %s cycle reads",
-             rate, whole, latency);
+    $display("rd: throughput %.3f beats per clock steady, %.3f over the session, %s cycle reads%s",
+             rate, whole, latency, traffic);
   endtask
   longint wait_start;
+
+  // Two full-width jobs with nothing throttled, with pose tables of strips
+  // entries when strips is not zero
+  task automatic open_session(input string name, input int latency_min, input int latency_max,
+                              input int strips);
+    enter_reset();
+    traffic_open(latency_min, latency_max);
+    for (int j = 0; j < 2; j++) begin
+      if (strips != 0) begin
+        add_pose_job(MAX_WIDTH, 16, strips);
+      end else begin
+        add_job(MAX_WIDTH, 16);
+      end
+    end
+    leave_reset();
+    finish_session(name, 3000000);
+    report_rate($sformatf("%0d-%0d", latency_min, latency_max),
+                (strips != 0) ? " with pose tables" : "");
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1225,27 +1479,103 @@ module tb_fdb_rd;
     check(longest_ar_stall >= LONG_STALL && longest_r_gap >= LONG_STALL,
           "stalls: no long ARREADY stall or RVALID gap");
 
-    // Throughput with short reads, nothing throttled
+    // Pose tables of 1 to NS_MAX entries between jobs without strips, entries
+    // freed slowly, errors
     enter_reset();
-    traffic_open(20, 40);
-    add_job(MAX_WIDTH, 16);
-    add_job(MAX_WIDTH, 16);
+    traffic_random();
+    err_pct       = 6;
+    err_pose_pct  = 30;
+    pose_free_pct = 2;
+    add_pose_job(64, 4, 1);
+    add_job(128, 4);
+    add_pose_job(64, 6, NS_MAX);
+    add_pose_job(192, 2, 5);
+    add_mesh_job(64, 8, 1'b1, 64, 8);
+    job_strips[job_count-1] = 0;
+    add_pose_job(64, 2, 4);
+    add_pose_job(128, 2, 3);
+    add_job(64, 2);
+    add_pose_job(64, 4, NS_MAX - 1);
+    add_pose_job(64, 2, 2);
     leave_reset();
-    finish_session("open short", 3000000);
-    report_rate("20-40");
-    check(rate >= 0.95, "throughput below one beat per clock with short reads");
+    finish_session("poses slow", 3000000);
+    check(pose_at_limit > 0, "poses slow: pose buffer never full");
+    check(pose_errors() > 0, "poses slow: no failed pose burst");
 
-    // Throughput at the specified read latency
+    // Entries freed at once, responses newest first, errors on several beats
     enter_reset();
-    traffic_open(200, 600);
-    add_job(MAX_WIDTH, 16);
-    add_job(MAX_WIDTH, 16);
+    traffic_order(ORDER_REVERSE);
+    err_pct       = 8;
+    err_pose_pct  = 40;
+    err_multi     = 1'b1;
+    pose_free_pct = 100;
+    add_pose_job(64, 4, 9);
+    add_pose_job(192, 4, NS_MAX);
+    add_job(64, 4);
+    add_pose_job(64, 6, 6);
+    add_pose_job(64, 4, 7);
     leave_reset();
-    finish_session("open long", 3000000);
-    report_rate("200-600");
-    // In-order retirement holds each slot up to the longest latency.
+    finish_session("poses reversed", 3000000);
+    check(pose_errors() > 0, "poses reversed: no failed pose burst");
+
+    // Short pose bursts returned ahead of full ones, every NS to NS_MAX
+    enter_reset();
+    traffic_order(ORDER_SHORT);
+    pose_free_pct = 50;
+    for (int strips = 1; strips <= 8; strips++) begin
+      add_pose_job(64, 2, strips);
+    end
+    add_pose_job(64, 2, NS_MAX - 1);
+    add_pose_job(64, 2, NS_MAX);
+    leave_reset();
+    finish_session("poses short first", 3000000);
+    check(short_ahead > 0, "poses short first: no short burst completed ahead of a full one");
+
+    // Beats of every open burst interleaved, entries freed at random
+    enter_reset();
+    traffic_order(ORDER_RANDOM);
+    gap_pct       = 0;
+    err_pose_pct  = 20;
+    pose_free_pct = 25;
+    add_pose_job(64, 12, NS_MAX);
+    add_pose_job(192, 8, 11);
+    add_pose_job(MAX_WIDTH, 2, 13);
+    leave_reset();
+    finish_session("poses interleaved", 3000000);
+    check(id_switches > 0 && overtakes > 0, "poses interleaved: no beats interleaved");
+
+    // Reset while pose bursts are outstanding and entries held
+    enter_reset();
+    traffic_random();
+    lat_min       = 100;
+    lat_max       = 300;
+    pose_free_pct = 1;
+    add_pose_job(MAX_WIDTH, 8, NS_MAX);
+    add_pose_job(128, 6, NS_MAX);
+    leave_reset();
+    wait_start = cycle;
+    while (!(pose_beats_seen > 0 && pose_ar_next > pose_out_next + 1) && cycle - wait_start < 100000) begin
+      @(posedge clk);
+    end
+    check(pose_beats_seen > 0 && pose_ar_next > pose_out_next + 1, "no pose traffic to reset into");
+    $display("rd: reset with %0d pose bursts outstanding after %0d pose beats",
+             pose_ar_next - pose_out_next, pose_beats_seen);
+
+    // Throughput with short reads, nothing throttled, then the same with both
+    // pose tables of every job at NS_MAX
+    open_session("open short", 20, 40, 0);
+    check(rate >= 0.95, "throughput below one beat per clock with short reads");
+    open_session("open short poses", 20, 40, NS_MAX);
+    check(rate >= 0.95, "throughput below one beat per clock with short reads and poses");
+
+    // Throughput at the specified read latency. In-order retirement holds
+    // each slot up to the longest latency.
+    open_session("open long", 200, 600, 0);
     check(rate >= real'(RD_OUTSTANDING * BURST_BEATS) / real'(lat_max + 40),
           "throughput with 200-600 cycle reads below 32 bursts per longest latency");
+    open_session("open long poses", 200, 600, NS_MAX);
+    check(rate >= real'(RD_OUTSTANDING * BURST_BEATS) / real'(lat_max + 40),
+          "throughput with 200-600 cycle reads and poses below 32 bursts per longest latency");
 
     fails += slave_fails;
     $display("rd: %0d passed, %0d failed", checks - fails, fails);

@@ -7,3 +7,5 @@ lint_off -rule BLKSEQ -file "*dv/unit/rd/tb_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rd/tb_*.sv"
 // A table bank is wider than the replication limit when it is cleared.
 lint_off -rule WIDTHCONCAT -file "*dv/unit/rd/tb_fdb_rd.sv"
+// The strip lookup of the shared package reads only the strip fields of its job.
+lint_off -rule UNUSEDSIGNAL -file "*/fdb_pkg.sv" -match "*'job'*"

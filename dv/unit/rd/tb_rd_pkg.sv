@@ -4,10 +4,13 @@
 
 package tb_rd_pkg;
 
-  localparam int MAX_JOBS = 8;
+  localparam int MAX_JOBS = 12;
   localparam int REF_PLANES = 6;
   localparam int PLANES = 8;  // reference planes, then the meshes of eye 0 and 1
+  localparam int POSE_PLANE = PLANES;  // pose table of reference r decodes as plane 8 + r
   localparam int ID_LIMIT = 32;  // reorder slots, ARID 0 to 31
+  localparam int ENTRY_BYTES = 64;
+  localparam int BURST_ENTRIES = 4;
 
   // Response order of the slave
   typedef enum int {
@@ -29,12 +32,25 @@ package tb_rd_pkg;
   bit job_mesh[MAX_JOBS];
   int job_out_width[MAX_JOBS];
   int job_out_height[MAX_JOBS];
+  int job_strips[MAX_JOBS];  // NS, 0 with strips disabled
+  longint job_pose[MAX_JOBS][2];
+
+  // Pose bursts in the order the specification gives them: burst k of
+  // reference 0, burst k of reference 1, then burst k + 1, job after job
+  typedef struct {
+    int job;
+    int pose_ref;
+    int block;
+    int entries;
+  } pose_burst_t;
+
+  pose_burst_t pose_plan[$];
 
   // Bursts answered with an error response, by burst address
   bit err_burst[longint];
   int err_injected[2];
   int err_job[MAX_JOBS];
-  int err_kind[3];  // texture, depth, mesh
+  int err_kind[4];  // texture, depth, mesh, pose
 
   // Beats accepted by the read engine, by burst address
   int arrived[longint];
@@ -66,6 +82,9 @@ package tb_rd_pkg;
   // A mesh has one knot row per 32 output rows and one more below, and
   // one 8-byte knot per 32 output columns and one more at the right.
   function automatic int plane_rows(int job, int plane);
+    if (plane >= POSE_PLANE) begin
+      return (job_strips[job] + BURST_ENTRIES - 1) / BURST_ENTRIES;
+    end
     if (plane >= REF_PLANES) begin
       return job_mesh[job] ? (job_out_height[job] + 31) / 32 + 1 : 0;
     end
@@ -82,6 +101,10 @@ package tb_rd_pkg;
 
   function automatic int row_bytes(int job, int plane);
     return (plane >= REF_PLANES) ? 32 * mesh_beats(job) : 2 * job_width[job];
+  endfunction
+
+  function automatic longint pose_addr(int job, int pose_ref, int entry, int beat);
+    return job_pose[job][pose_ref] + longint'(entry * ENTRY_BYTES + beat * 32);
   endfunction
 
   function automatic longint beat_addr(int job, int plane, int row, int word);
@@ -103,6 +126,17 @@ package tb_rd_pkg;
           return 1'b1;
         end
       end
+      for (int r = 0; r < 2; r++) begin
+        longint offset;
+        offset = addr - job_pose[j][r];
+        if (job_strips[j] > 0 && offset >= 0 && offset < longint'(job_strips[j] * ENTRY_BYTES)) begin
+          job    = j;
+          plane  = POSE_PLANE + r;
+          row    = int'(offset / 256);
+          column = int'(offset % 256);
+          return 1'b1;
+        end
+      end
     end
     job    = -1;
     plane  = -1;
@@ -119,9 +153,10 @@ package tb_rd_pkg;
     for (int j = 0; j < MAX_JOBS; j++) begin
       err_job[j] = 0;
     end
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 4; k++) begin
       err_kind[k] = 0;
     end
+    pose_plan.delete();
     arrived.delete();
     overtakes        = 0;
     short_ahead      = 0;

@@ -14,6 +14,7 @@ module tb_rd_slave
     input  int                         i_gap_pct,
     input  int                         i_err_pct,
     input  int                         i_err_knot_pct,
+    input  int                         i_err_pose_pct,
     input  order_e                     i_order,
     input  bit                         i_err_multi,
     input  int                         i_hold_per_mille,
@@ -205,8 +206,9 @@ module tb_rd_slave
           $display("FAIL slave: %0d IDs in flight", o_outstanding);
         end
         void'(decode(longint'(i_araddr), job, plane, row, column));
-        kind     = (plane >= REF_PLANES) ? 2 : (plane % 3 == 2) ? 1 : 0;
-        fail_pct = (kind == 2 && i_err_knot_pct >= 0) ? i_err_knot_pct : i_err_pct;
+        kind     = (plane >= POSE_PLANE) ? 3 : (plane >= REF_PLANES) ? 2 : (plane % 3 == 2) ? 1 : 0;
+        fail_pct = (kind == 2 && i_err_knot_pct >= 0) ? i_err_knot_pct :
+                   (kind == 3 && i_err_pose_pct >= 0) ? i_err_pose_pct : i_err_pct;
         if (pick(0, 99) < fail_pct) begin
           err_beat[i_arid][pick(0, int'(i_arlen))] = 1'b1;
           if (i_err_multi) begin
