@@ -180,6 +180,11 @@ module fdb_rd
   logic                                      grant_any;
   logic [  BEAT_BITS-1:0]                    grant_last;
   logic                                      grant_upper;
+  logic                                      grant_row_end;
+  logic [ BLOCK_BITS-1:0]                    grant_block;
+  logic [AXI_ADDR_BITS-1:0]                  grant_addr;
+  logic [TEX_SLOT_BITS-1:0]                  grant_ring;
+  logic                                      grant_bank;
   logic                                      issue_open;
   logic                                      arvalid_r;
   logic [ COUNT_BITS-1:0]                    count_r;
@@ -250,11 +255,25 @@ module fdb_rd
     stream_grant[grant_index] = grant_any;
   end
 
-  // The upper flag is taken from the one-hot pick, which is sooner than the
-  // encoded index.
-  assign grant_last  = stream_last_beat[grant_index];
-  assign grant_upper = |(grant_pick & stream_upper);
-  assign alloc_next  = alloc_ptr_r + 1'b1;
+  // The burst fields are taken from the one-hot pick, which is sooner than the
+  // encoded index and never selects past the last stream.
+  always_comb begin
+    grant_addr  = '0;
+    grant_last  = '0;
+    grant_block = '0;
+    grant_ring  = '0;
+    for (int k = 0; k < STREAMS; k++) begin
+      grant_addr  = grant_addr | (stream_addr[k] & {AXI_ADDR_BITS{grant_pick[k]}});
+      grant_last  = grant_last | (stream_last_beat[k] & {BEAT_BITS{grant_pick[k]}});
+      grant_block = grant_block | (stream_block[k] & {BLOCK_BITS{grant_pick[k]}});
+      grant_ring  = grant_ring | (stream_ring[k] & {TEX_SLOT_BITS{grant_pick[k]}});
+    end
+  end
+
+  assign grant_upper   = |(grant_pick & stream_upper);
+  assign grant_row_end = |(grant_pick & stream_row_end);
+  assign grant_bank    = |(grant_pick & stream_bank);
+  assign alloc_next    = alloc_ptr_r + 1'b1;
 
   // Lowest free ID
   always_comb begin
@@ -292,7 +311,7 @@ module fdb_rd
   always_ff @(posedge i_clk) begin
     if (grant_any) begin
       arid_r   <= id_index;
-      araddr_r <= stream_addr[grant_index];
+      araddr_r <= grant_addr;
       arlast_r <= grant_last;
       armesh_r <= (int'(grant_index) >= REF_STREAMS) && (int'(grant_index) < PLANE_STREAMS);
       arpose_r <= int'(grant_index) == POSE_STREAM;
@@ -327,19 +346,19 @@ module fdb_rd
       meta_stream_r [alloc_ptr_r] <= grant_index;
       meta_last_r   [alloc_ptr_r] <= grant_upper ? '1 : grant_last[HALF_BITS-1:0];
       meta_upper_r  [alloc_ptr_r] <= 1'b0;
-      meta_block_r  [alloc_ptr_r] <= stream_block[grant_index];
-      meta_ring_r   [alloc_ptr_r] <= stream_ring[grant_index];
-      meta_row_end_r[alloc_ptr_r] <= stream_row_end[grant_index] && !grant_upper;
-      meta_bank_r   [alloc_ptr_r] <= stream_bank[grant_index];
+      meta_block_r  [alloc_ptr_r] <= grant_block;
+      meta_ring_r   [alloc_ptr_r] <= grant_ring;
+      meta_row_end_r[alloc_ptr_r] <= grant_row_end && !grant_upper;
+      meta_bank_r   [alloc_ptr_r] <= grant_bank;
     end
     if (two_free) begin
       meta_stream_r [alloc_next] <= grant_index;
       meta_last_r   [alloc_next] <= grant_last[HALF_BITS-1:0];
       meta_upper_r  [alloc_next] <= 1'b1;
-      meta_block_r  [alloc_next] <= stream_block[grant_index];
-      meta_ring_r   [alloc_next] <= stream_ring[grant_index];
-      meta_row_end_r[alloc_next] <= stream_row_end[grant_index];
-      meta_bank_r   [alloc_next] <= stream_bank[grant_index];
+      meta_block_r  [alloc_next] <= grant_block;
+      meta_ring_r   [alloc_next] <= grant_ring;
+      meta_row_end_r[alloc_next] <= grant_row_end;
+      meta_bank_r   [alloc_next] <= grant_bank;
     end
   end
 
