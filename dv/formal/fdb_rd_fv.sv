@@ -30,10 +30,11 @@ module fdb_rd_fv
   localparam int BEAT_BITS = $clog2(BURST_BEATS);
   localparam int HALF_BITS = BEAT_BITS - 1;
   localparam int BLOCK_BITS = WORD_IDX_BITS - BEAT_BITS;
-  localparam int STREAM_BITS = 3;
+  localparam int STREAM_BITS = 4;
   localparam int SAMPLE_BITS = (DEPTH_BITS > PIX_BITS) ? DEPTH_BITS : PIX_BITS;
   localparam int KIND_DEPTH = 2;
   localparam int REF_STREAMS = 6;
+  localparam int POSE_STREAM = 8;
 
   // Each sample of a beat is stored alike, so the data checks follow the
   // last sample of the watched beat only.
@@ -80,6 +81,13 @@ module fdb_rd_fv
   logic    [              1:0][     ROW_BITS-1:0] tex_lfree;
   logic    [              1:0][    CROW_BITS-1:0] tex_cfree;
   logic    [              1:0][KNOT_ROW_BITS-1:0] mesh_free;
+  logic                                           pose_valid;
+  logic    [AXI_DATA_BITS-1:0]                    pose_data;
+  logic                                           pose_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           pose_ref;
+  logic                                           pose_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Free limits a whole ring ahead of each stream's next row, so that no
   // texture or knot row waits for space. The proof cuts the streams free and
@@ -131,6 +139,12 @@ module fdb_rd_fv
       .o_mesh_valid (mesh_valid),
       .o_mesh_data  (mesh_data),
       .i_mesh_free  (mesh_free),
+      .o_pose_valid (pose_valid),
+      .o_pose_ref   (pose_ref),
+      .o_pose_beat  (pose_beat),
+      .o_pose_data  (pose_data),
+      .o_pose_err   (pose_err),
+      .i_pose_free  ('0),
       .o_rd_err     (),
       .o_rd_err_bank(),
       .o_busy       (),
@@ -267,7 +281,7 @@ module fdb_rd_fv
         tag_next_r    <= '0;
         tag_last_r    <= grant_last;
         tag_stream_r  <= u_dut.grant_index;
-        tag_block_r   <= u_dut.stream_block[u_dut.grant_index];
+        tag_block_r   <= u_dut.grant_block;
         tag_beat_r    <= i_beat;
       end else begin
         if (tag_rlast) begin
@@ -305,6 +319,8 @@ module fdb_rd_fv
   logic    tex_watch_r;
   logic    mesh_watch_r;
   logic    mesh_eye_r;
+  logic    pose_watch_r;
+  logic    pose_err_r;
   logic    tex_ref_r;
   sample_t tex_expected_r;
   sample_t expected;
@@ -320,6 +336,7 @@ module fdb_rd_fv
       out_watch_r  <= 1'b0;
       tex_watch_r  <= 1'b0;
       mesh_watch_r <= 1'b0;
+      pose_watch_r <= 1'b0;
     end else begin
       if (tag_grant) begin
         seen_r    <= 1'b0;
@@ -335,7 +352,9 @@ module fdb_rd_fv
       out_watch_r <= tag_retire && tag_next_r == tag_beat_r;
       tex_watch_r <= out_watch_r && int'(tag_stream_r) < REF_STREAMS
                   && int'(tag_stream_r) % 3 != KIND_DEPTH;
-      mesh_watch_r <= out_watch_r && int'(tag_stream_r) >= REF_STREAMS;
+      mesh_watch_r <= out_watch_r && int'(tag_stream_r) >= REF_STREAMS
+                   && int'(tag_stream_r) < POSE_STREAM;
+      pose_watch_r <= out_watch_r && int'(tag_stream_r) == POSE_STREAM;
     end
     if (tag_beat_fire) begin
       seen_data_r <= i_rd_rdata[CHECK_LSB+:SAMPLE_BITS];
@@ -345,6 +364,7 @@ module fdb_rd_fv
     tex_ref_r      <= int'(tag_stream_r) >= 3;
     mesh_eye_r     <= tag_stream_r[0];
     tex_expected_r <= out_expected_r;
+    pose_err_r     <= u_dut.out_err_r;
   end
 
   // ==========================================================================
@@ -551,6 +571,9 @@ module fdb_rd_fv
       p_mesh_data :
       assert (!mesh_watch_r || (mesh_valid[mesh_eye_r]
           && mesh_data[mesh_eye_r][CHECK_LSB+:SAMPLE_BITS] == tex_expected_r));
+      p_pose_data :
+      assert (!pose_watch_r || (pose_valid && pose_err == pose_err_r
+          && pose_data[CHECK_LSB+:SAMPLE_BITS] == tex_expected_r));
     end
   end
 `else
@@ -623,7 +646,8 @@ module fdb_rd_fv
   else $error("read engine: texture beat written to the band with data other than its own");
   p_mesh_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) >= REF_STREAMS |=> ##1
+    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) >= REF_STREAMS
+        && int'(tag_stream_r) < POSE_STREAM |=> ##1
         mesh_valid[$past(
       tag_stream_r[0], 2
   )] && mesh_data[$past(
@@ -632,6 +656,14 @@ module fdb_rd_fv
       expected, 2
   ))
   else $error("read engine: knot beat delivered with data other than its own");
+  p_pose_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_retire && tag_next_r == tag_beat_r && int'(tag_stream_r) == POSE_STREAM |=> ##1
+        pose_valid && pose_err == $past(tag_err_r, 2)
+        && pose_data[CHECK_LSB+:SAMPLE_BITS] == $past(
+      expected, 2
+  ))
+  else $error("read engine: pose beat delivered with data or error flag other than its own");
 `endif
 
 endmodule

@@ -34,7 +34,7 @@ FORMAL_SRC_ctrl  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/ctrl/,$(notdir $(sh
                     $(FORMAL_DV)/fdb_ctrl_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_fv.sv
 FORMAL_SRC_held  := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/ctrl/,$(notdir $(shell cat $(ROOT)/rtl/ctrl/fdb_ctrl.f))) \
                     $(FORMAL_DV)/fdb_ctrl_held_fv.sv $(FORMAL_DV)/tb_fdb_ctrl_held_fv.sv
-FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv) \
+FORMAL_SRC_rd    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/rd/,fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd_pose.sv fdb_rd.sv) \
                     $(FORMAL_DV)/fdb_rd_fv.sv $(FORMAL_DV)/tb_fdb_rd_fv.sv
 FORMAL_SRC_wr    := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/back/,fdb_back_pkg.sv fdb_wr_pack.sv fdb_wr.sv) \
                     $(FORMAL_DV)/fdb_wr_fv.sv $(FORMAL_DV)/tb_fdb_wr_fv.sv

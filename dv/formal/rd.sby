@@ -14,8 +14,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-ids4: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=4 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
-ids8: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=8 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
+ids4: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=4 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd_pose.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
+ids8: read_slang -D FDB_MAX_WIDTH=256 -D FDB_BAND=1 -D FDB_DEPTH_BITS=2 -D FDB_MESH_ROWS=8 -D FORMAL -D SYNTHESIS -G IDS=8 --top fdb_rd_fv fdb_pkg.sv fdb_ram_1r1w.sv fdb_fifo.sv fdb_rd_dfifo.sv fdb_rd_stream.sv fdb_rd_pose.sv fdb_rd.sv fdb_fv_start.sv fdb_rd_fv.sv
 prep -top fdb_rd_fv
 flatten
 
@@ -40,5 +40,6 @@ fdb_fv_start.sv
 ../../rtl/common/fdb_fifo.sv
 ../../rtl/rd/fdb_rd_dfifo.sv
 ../../rtl/rd/fdb_rd_stream.sv
+../../rtl/rd/fdb_rd_pose.sv
 ../../rtl/rd/fdb_rd.sv
 fdb_rd_fv.sv

@@ -25,11 +25,15 @@ module tb_fdb_rd_fv;
   logic                                         tag;
   logic  [    BEAT_BITS-1:0]                    beat;
 
-  // Stream outputs, driven here instead of by the streams
-  logic  [              5:0]                    eligible;
-  logic  [              5:0][    BEAT_BITS-1:0] last_beat;
-  logic  [              5:0][   BLOCK_BITS-1:0] block;
-  logic  [              5:0][AXI_ADDR_BITS-1:0] address;
+  // Stream outputs, driven here instead of by the streams. The knot streams
+  // 6 and 7 stay idle, and the pose stream 8 takes bursts of 2, 4, 6 or 8 beats.
+  localparam int STREAMS = 9;
+  localparam int POSE_STREAM = 8;
+
+  logic  [       STREAMS-1:0]                    eligible;
+  logic  [       STREAMS-1:0][    BEAT_BITS-1:0] last_beat;
+  logic  [       STREAMS-1:0][   BLOCK_BITS-1:0] block;
+  logic  [       STREAMS-1:0][AXI_ADDR_BITS-1:0] address;
 
   fdb_rd_fv #(
       .IDS(IDS)
@@ -61,6 +65,7 @@ module tb_fdb_rd_fv;
     $assertoff(0, u_fv.u_dut.g_stream[3].u_stream);
     $assertoff(0, u_fv.u_dut.g_stream[4].u_stream);
     $assertoff(0, u_fv.u_dut.g_stream[5].u_stream);
+    $assertoff(0, u_fv.u_dut.u_pose);
   end
 
   initial begin
@@ -91,8 +96,9 @@ module tb_fdb_rd_fv;
   int most_ids;
   int tag_retires;
   int data_checks;
+  int pose_checks;
   int grant_weight;
-  int grant_gap[6];
+  int grant_gap[STREAMS];
   int beat_weight;
 
   initial begin
@@ -103,6 +109,7 @@ module tb_fdb_rd_fv;
     most_ids         = 0;
     tag_retires      = 0;
     data_checks      = 0;
+    pose_checks      = 0;
     grant_weight     = 50;
     beat_weight      = 50;
     rst_n            = 1'b0;
@@ -130,17 +137,21 @@ module tb_fdb_rd_fv;
         rst_n = 1'b1;
       end
 
-      for (int k = 0; k < 6; k++) begin
+      for (int k = 0; k < STREAMS; k++) begin
         // Depth bursts still wait for room in both FIFOs of their reference.
         // A stream does not request in the two cycles after its grant, which
         // the depth reservation relies on, because it is counted one cycle
         // late.
         eligible[k] = $urandom_range(0, 99) < grant_weight && grant_gap[k] == 0 &&
-            (k % 3 != 2 || u_fv.u_dut.dep_space[k/3]);
+            (k < 6 || k == POSE_STREAM) && (k >= 6 || k % 3 != 2 || u_fv.u_dut.dep_space[k/3]);
         address[k] = {AXI_ADDR_BITS'($urandom), 8'h00};
         last_beat[k] = $urandom_range(0, 1) ? BEAT_BITS'(BURST_BEATS - 1) :
             BEAT_BITS'(BURST_BEATS / 2 - 1);
         block[k] = BLOCK_BITS'($urandom);
+        if (k == POSE_STREAM) begin
+          last_beat[k] = BEAT_BITS'(2 * $urandom_range(0, 3) + 1);
+          block[k]     = '0;
+        end
       end
       arready = $urandom_range(0, 3) != 0;
       tag     = $urandom_range(0, 7) == 0;
@@ -154,13 +165,17 @@ module tb_fdb_rd_fv;
     end
 
     $display(
-        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, %0d data checks, at most %0d entries held and %0d IDs out",
-        CYCLES, resets, grants, beats_out, tag_retires, data_checks, most_outstanding, most_ids);
+        "rd sim: %0d cycles, %0d resets, %0d bursts, %0d beats retired, %0d tagged beats, %0d data checks (%0d of pose beats), at most %0d entries held and %0d IDs out",
+        CYCLES, resets, grants, beats_out, tag_retires, data_checks, pose_checks, most_outstanding,
+        most_ids);
+    if (pose_checks == 0) begin
+      $error("rd sim: no pose beat checked");
+    end
     $finish;
   end
 
   always @(posedge clk) begin
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < STREAMS; k++) begin
       if (!rst_n) begin
         grant_gap[k] <= 0;
       end else if (u_fv.u_dut.stream_grant[k]) begin
@@ -183,6 +198,9 @@ module tb_fdb_rd_fv;
     end
     if (rst_n && u_fv.out_watch_r) begin
       data_checks <= data_checks + 1;
+    end
+    if (rst_n && u_fv.pose_watch_r) begin
+      pose_checks <= pose_checks + 1;
     end
     if (rst_n && int'(u_fv.u_dut.count_r) > most_outstanding) begin
       most_outstanding <= int'(u_fv.u_dut.count_r);
