@@ -617,9 +617,10 @@ module tb_fdb_rd;
           address  = pose_addr(expected.job, expected.pose_ref, entry, pose_out_beat % 2);
           failed   = err_burst.exists(address & ~longint'(255));
           check(int'(pose_ref) == expected.pose_ref && int'(pose_beat) == pose_out_beat % 2,
-                $sformatf("pose beat of reference %0d beat %0d, expected job %0d reference %0d entry %0d beat %0d",
-                          pose_ref, pose_beat, expected.job, expected.pose_ref, entry,
-                          pose_out_beat % 2));
+                $sformatf("pose beat of reference %0d beat %0d, expected job %0d %s",
+                          pose_ref, pose_beat, expected.job,
+                          $sformatf("reference %0d entry %0d beat %0d", expected.pose_ref,
+                                    entry, pose_out_beat % 2)));
           check(pose_err == failed, $sformatf(
                 "pose job %0d reference %0d entry %0d beat %0d error flag %0d, burst failed %0d",
                 expected.job, expected.pose_ref, entry, pose_out_beat % 2, pose_err, failed));
@@ -1172,9 +1173,10 @@ module tb_fdb_rd;
     $display("rd: %s: %0d texture bursts at the free limit, %0d cycles of full depth FIFOs", name,
              at_free_limit, dep_full);
     if (pose_beats_seen != 0) begin
-      $display("rd: %s: %0d pose beats, %0d pose bursts filling a buffer, %0d failed pose bursts, %0d flagged beats, at most %0d grants passing a waiting pose burst",
-               name, pose_beats_seen, pose_at_limit, pose_errors(), pose_err_beats,
-               pose_passed_max);
+      $display("rd: %s: %0d pose beats, %0d pose bursts filling a buffer, %0d failed pose bursts,%s",
+               name, pose_beats_seen, pose_at_limit, pose_errors(),
+               $sformatf(" %0d flagged beats, at most %0d grants passing a waiting pose burst",
+                         pose_err_beats, pose_passed_max));
     end
     if (mesh_beats_seen != 0) begin
       $display("rd: %s: %0d knot beats, %0d knot bursts at the free limit, %0d failed knot bursts",
