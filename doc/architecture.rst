@@ -852,15 +852,15 @@ crosses the frame.
 4.2 Read engine
 ---------------
 
-Eight streams are read: luma, CbCr and depth of each reference, and the mesh
-of each eye. Each request is a 256-byte INCR burst, shorter at a row end,
-with one of 32 IDs. A round-robin arbiter picks among streams whose next row
-is ready and whose destination space is reserved, while an ID and room in the
-reorder buffer are free. Beats land in the reorder RAM, and bursts retire in
-allocation order at one beat per clock. Depth beats go to one FIFO per
-forward warper. Texture beats are written into the texture band of their
-reference. An error response replaces the burst's data with zeros, which
-reads as invalid depth or black texture.
+Nine streams are read: luma, CbCr and depth of each reference, the mesh of
+each eye and the pose tables (section 7.7). Each request is a 256-byte INCR
+burst, shorter at a row end, with one of 32 IDs. A round-robin arbiter picks
+among streams whose next row is ready and whose destination space is reserved,
+while an ID and room in the reorder buffer are free. Beats land in the reorder
+RAM, and bursts retire in allocation order at one beat per clock. Depth beats
+go to one FIFO per forward warper. Texture beats are written into the texture
+band of their reference. An error response replaces the burst's data with
+zeros, which reads as invalid depth or black texture.
 
 The six streams are numbered 3r + p, with p = 0 for luma, 1 for CbCr and 2
 for depth of reference r. Each stream keeps its own frame counter, starts
@@ -887,7 +887,7 @@ than an add, and they hold 64 bursts of four beats (a 64-pixel row) or 32 of
 eight. An ID held until its burst retires would allow only 32 bursts, 128
 beats at a 64-pixel row, which is too few to cover reads of 600 cycles. The
 table holds the stream, word block, ring slot, row end and bank of each
-entry.
+entry. A pose burst keeps its reference in the ring slot field.
 
 When the RLAST beat of a burst is registered its ID is free again, and its
 entries are marked complete with the error flag of the whole burst. The
@@ -1448,10 +1448,10 @@ of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
 9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
-engine and the path of the depth codes, and leaves texture, blending, hole
-filling and writing as they are.
+units only the depth path carries the tag and the read engine reads the pose
+tables so far (sections 7.2 and 7.7, and the known issues). The feature
+changes the transform generator, the read engine and the path of the depth
+codes, and leaves texture, blending, hole filling and writing as they are.
 
 7.1 Units that change
 ---------------------
@@ -1774,15 +1774,55 @@ BAND. The bank becomes valid once the frame part is final.
 7.7 Read engine
 ---------------
 
-The pose tables are read as a ninth stream, number 8. The stream starts frame
-n like the mesh streams, from the take of job n, and reads nothing for a job
-with strips disabled. It reads the NS entries of both tables in bursts of up
-to four entries, alternating between the references by burst, and delivers
-the beats in order to the generator's pose buffer. Its only gate is room in
-the buffer of the burst's reference, reserved for the whole burst at the
-grant and freed as the generator takes entries, so the stream never waits on
-the ISP or on a consumer. An error response on a pose burst marks every entry
-of the burst as failed instead of zeroing its data.
+The pose tables are read as a ninth stream, number 8, by its own sequencer
+(``fdb_rd_pose``). The stream starts frame n like the mesh streams, from the
+take of job n, and with strips disabled it counts the frame finished in the
+cycle after it starts, without a read. Otherwise it latches NS and both table
+bases and reads the NS entries of both tables in bursts of up to four entries,
+burst k of reference 0, then burst k of reference 1, then burst k + 1. Each
+reference keeps its own address in 256-byte lines, which steps by one line
+after each of its grants, and one count of entries left serves both tables
+because they have the same length. A burst of n entries has 2n beats, so the
+last pair of bursts of a table is shorter when NS is not a multiple of four.
+
+The stream's only gate is a credit count per reference, POSE_BUF_ENTRIES (8)
+after reset. A burst requests only when the count of its reference covers
+every entry of the burst. The grant takes the credits one cycle late, like
+the depth reservation, and each ``i_pose_free`` pulse returns one. The stream
+therefore never waits on the ISP or on a consumer, and the reorder buffer never
+holds a pose beat that the generator cannot take. Beyond that the stream takes
+part in the round robin like the others, so while it can issue it waits for
+at most eight other grants (checked by ``make test-rd``), and its bursts take
+IDs and reorder entries like any other burst of their length. At NS = 64, the
+largest table, a frame of 512 × 2048 pixels reads 256 pose beats beside
+327,680 beats of its planes. The unit test loads the stream far harder, with
+NS_MAX entries per table on frames of 16 rows, and the engine still retires
+the same number of beats per clock with and without the pose tables, as
+listed below (``make test-rd``, default build, two frames of 2048 × 16
+pixels, pose beats counted with the others).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read latency
+     - Without pose tables
+     - With two tables of 16 entries per frame
+   * - 20 to 40 cycles
+     - 1.000 beats per clock
+     - 1.000 beats per clock
+   * - 200 to 600 cycles
+     - 0.448 beats per clock
+     - 0.450 beats per clock
+
+Pose beats leave the reorder buffer in order with the other streams and reach
+``o_pose_*`` one cycle after the retire stage, with the reference and the
+beat's position in its entry (``o_pose_beat``, 0 for words 0 to 7). They share
+the 256-bit output register of the knot beats, because one beat retires per
+clock. An error response on any beat of a pose burst sets ``o_pose_err`` on
+every beat of the burst, and its data reads as zeros like every failed
+burst. It is counted once on ``o_rd_err`` with the bank of the frame that
+issued it. The generator marks the entries of a flagged burst as failed and
+does not use their data.
 
 7.8 Reverse evaluator
 ---------------------

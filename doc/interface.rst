@@ -199,7 +199,7 @@ order.
    * - ``o_rd_arlen``
      - out
      - 8
-     - Beats minus one, 7, or less for the last burst of a row
+     - Beats minus one, 7, or less for the last burst of a row or knot row and for the last pose burst of a table
    * - ``o_rd_arsize``, ``o_rd_arburst``
      - out
      - 3, 2

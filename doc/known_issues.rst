@@ -10,7 +10,8 @@ top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
 listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing
+units only the depth path, which carries the strip tag, and the read engine's
+pose stream are built (section 4). A listed failing
 test stays in the suite and is reported by it, and it does not fail the
 per-change suite.
 
@@ -142,4 +143,8 @@ The specified features that the RTL does not yet contain are listed below.
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       evaluator's part of the feature. The read engine reads both pose tables
+       of a job with strips enabled as its ninth stream and delivers their
+       beats with the error flag of their burst (``make test-rd``), but the
+       generator's pose buffer that takes them is not built, so ``fdb_top``
+       does not yet connect the pose ports. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.

@@ -442,8 +442,8 @@ interface document, including a reset in mid-frame and its rate at full
 speed. The filtered depth ring has a unit test of its own (``make test-zring``,
 four builds) with random stalls and releases against a ring model.
 
-The read engine unit test (``make test-rd``, default and small builds and a
-run in the team simulator) drives the engine from a slave model with reads of
+The read engine unit test (``make test-rd``, default, small and layout
+builds and a run in the team simulator) drives the engine from a slave model with reads of
 200 to 600 cycles. Each session returns its bursts in one order: in issue
 order, fully reversed in batches, interleaved beat by beat across IDs, or with
 row-end and knot bursts ahead of full bursts issued earlier. Further sessions
@@ -458,6 +458,28 @@ come once per failed burst and name the bank that still holds the burst's
 job. Every session logs its peak number of IDs in flight and of bursts in
 flight, counted from the address handshake to the last beat at the
 destination.
+
+Six sessions add pose tables. Their jobs mix strips enabled and disabled, with
+NS from 1 to NS_MAX = MAX_HEIGHT / STRIP_MIN (16 at the default build, 32 at
+the small build and 64 at the layout build, whose MESH_ROWS of 8 gives the
+smallest STRIP_MIN). The testbench lists every pose burst of a session from
+the interface document (reference 0 then reference 1 per group of four
+entries, job after job), and each pose address must match the next burst of
+that list in address, length and order. Each pose beat must match the next
+beat of the list in reference, entry and beat, with the memory contents when
+its burst did not fail and with the error flag set on every beat of a burst
+that did. The generator stand-in frees complete entries at 1% to 100% of
+cycles, and the entries of pose bursts accepted and not yet freed must never
+exceed POSE_BUF_ENTRIES per reference. The responses come at random, fully
+reversed, short bursts first or interleaved. One session resets the engine
+with pose bursts outstanding and entries held, and two measure throughput
+with both tables at NS_MAX, counting pose beats with the others. While the
+pose stream can issue, no more than eight grants may go to other streams
+before it. A session fails if
+the pose buffer is never filled or no pose burst fails where the session
+injects errors, and every session checks that the pose stream's frame count
+equals the number of jobs at its end. The bank model releases a job only once
+the pose stream has passed its frame, as the top level does.
 
 2.4 Wrap of the running numbers
 -------------------------------
@@ -629,6 +651,10 @@ The cover points below must each be hit by the suite.
      - Write engine
    * - Read error on a mesh burst
      - Read engine
+   * - Read error on a pose burst, and the pose stream waiting for buffer credits
+     - Read engine
+   * - Pose tables of 1 to NS_MAX entries, with entries freed slowly and at once, in every response order
+     - Read engine unit test
    * - Outside pixel, mesh drop
      - Reverse warper
    * - A row range at the ring's limit, pace event, a mesh job whose output is smaller than the frame
@@ -786,7 +812,7 @@ are described in ``dv/formal/README.rst``.
      - In the cycle after a push the queue's job input still holds the pushed job's lower slice, which the job queue proof assumes
      - Whole control unit, as shipped, depth 2
    * - Read engine
-     - No ID is reused before its RLAST and no two bursts of one ID are in flight. Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, each with the slave's data for it (zero after an error response) and, for texture and knots, reach the band or mesh port with it, and no order entry is reused before its last beat has left
+     - No ID is reused before its RLAST and no two bursts of one ID are in flight. Every burst's beats leave the reorder buffer exactly once, in grant and beat order and after the whole burst has arrived, whatever the response order, each with the slave's data for it (zero after an error response) and, for texture, knots and pose entries, reach the band, mesh or pose port with it, pose beats with the error flag of their burst, and no order entry is reused before its last beat has left
      - 4 and 8 IDs (8 and 16 order entries), bursts of 1 to 8 beats, depth 1
    * - Texture band
      - Both readers' 2 × 2 luma and CbCr footprints return the last written words in every cycle, so both are served in the same cycle without a bank conflict
@@ -809,7 +835,8 @@ the pixel port to the bus, but not the burst addresses and lengths, which
 are checked by the write engine's unit test and the byte maps of the
 top-level harness. The texture band proof covers words written since
 the last reset. The read engine proof follows one sample of each watched
-beat. The release proof drives the release unit from a model of the
+beat, and it frees the stream sequencers, so the pose stream's addresses,
+alternation and credit gate are checked by the unit test only. The release proof drives the release unit from a model of the
 reverse warper's row unit. The ring proof checks only the reads that the
 interface allows, and that the reverse warper keeps to that rule is checked
 in simulation.
@@ -1198,10 +1225,11 @@ target.
      - A fast head turn of several degrees across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
 
 The unit tests will gain the cases below: the control unit test the new
-registers and every strip refusal (``test-ctrl``), the generator test the strip
-maps against a double-precision reference, the slot releases, the pose event
-per strip and the failed entry (``test-xfm``), the read engine test the pose
-stream's order, burst lengths, gate and error marking (``test-rd``).
+registers and every strip refusal (``test-ctrl``), and the generator test the
+strip maps against a double-precision reference, the slot releases, the pose
+event per strip and the failed entry (``test-xfm``). The read engine test
+already checks the pose stream's order, burst lengths, credit gate and error
+flags (``test-rd``, section 2.3).
 
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, session "strip tags" at the three builds of

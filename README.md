@@ -47,8 +47,10 @@ views with full projective warping, at one pixel per clock per warper on one
 
 Per-strip poses for rolling-shutter cameras are specified (interface document,
 section 6.6) and not yet built. Of that feature only the depth path carries
-the strip tag, which is 0 for every row, and the block runs every job with
-the job's single pose per reference (`doc/known_issues.rst`, section 4).
+the strip tag, which is 0 for every row, and the read engine reads the pose
+tables as a ninth stream, which the top level does not yet connect. The block
+runs every job with the job's single pose per reference
+(`doc/known_issues.rst`, section 4).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
 memory formats), `architecture.rst`, `accuracy.rst` (arithmetic and error
@@ -103,8 +105,8 @@ has changed since in these ways:
 - A table bank is released only once the read engine and the post-filters
   have finished its frame, which removes a hang after frames whose output rows
   are all unlit.
-- The depth path carries the strip tag of per-strip poses (specified, not yet
-  built otherwise).
+- The depth path carries the strip tag of per-strip poses, and the read
+  engine reads their pose tables (specified, not yet built otherwise).
 
 The changed RTL passes `.ci/run` (lint, every unit and top-level test,
 elaboration checks, proofs, coverage and the mutation campaign), with the
@@ -179,7 +181,7 @@ register file macros (64x64 and 32x46) at the layout build.
 |---|---|---|
 | `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
 | `fdb_xfm` | +282.2, 100,999, 15,673 | +132.2, 102,064, 16,543 |
-| `fdb_rd` | +209.8, 27,263, 7,716 | +127.4, 33,217, 11,130 |
+| `fdb_rd` | +216.0, 28,445, 7,848 | +181.4, 33,965, 11,260 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +333.2, 48,153, 7,126 | +241.5, 46,516, 7,060 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
@@ -192,7 +194,8 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
 | `fdb_wr` | +376.5, 24,380, 4,626 | +398.6, 26,946, 5,780 |
 
-The table is of the RTL of this tree (`make synth-units`). The figures before
+The table is of the RTL of this tree (`make synth-units`, and for the read
+engine with its pose stream `make synth-unit UNIT=fdb_rd`). The figures before
 and after the running row numbers were narrowed are in `syn/README.rst`,
 section 5.1.
 
@@ -202,13 +205,14 @@ timing repair inserted, and slacks are the worst setup and hold slack in ps at
 each corner. Every layout has every net routed and no router DRC violation.
 The flow and its settings are described in `pnr/README.rst`. The `fdb_xfm` and
 `fdb_wr` layouts are of the RTL before the blend items were published ahead of
-the bank, and were not run again.
+the bank, and were not run again. The `fdb_rd` layout is of the read engine
+with its pose stream (`make pnr-layout-fdb_rd`), proved equal to its RTL.
 
 | Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold |
 |---|---|---|---|---|---|
 | `fdb_ctrl` | 62,453 | 5,012 | 0 | 426.7 / 67.9 | 860.1 / 3.1 |
 | `fdb_xfm` | 145,339 | 2,868 | 0 | 476.8 / 30.6 | 657.0 / 6.4 |
-| `fdb_rd` | 48,861 | 7,041 | 0 | 455.6 / 28.6 | 1051.7 / 5.9 |
+| `fdb_rd` | 50,319 | 5,202 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 |
 | `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
 | `fdb_fwd` | 55,421 | 268 | 0 | 499.9 / 36.4 | 734.9 / 11.3 |
 | `fdb_dband` | 17,554 | 890 | 0 | 367.9 / 56.6 | 639.4 / 28.7 |
