@@ -459,9 +459,9 @@ job. Every session logs its peak number of IDs in flight and of bursts in
 flight, counted from the address handshake to the last beat at the
 destination.
 
-Six sessions add pose tables. Their jobs mix strips enabled and disabled, with
-NS from 1 to NS_MAX = MAX_HEIGHT / STRIP_MIN (16 at the default build, 32 at
-the small build and 64 at the layout build, whose MESH_ROWS of 8 gives the
+Seven sessions add pose tables. Their jobs mix strips enabled and disabled,
+with NS from 1 to NS_MAX = MAX_HEIGHT / STRIP_MIN (16 at the default build, 32
+at the small build and 64 at the layout build, whose MESH_ROWS of 8 gives the
 smallest STRIP_MIN). The testbench lists every pose burst of a session from
 the interface document (reference 0 then reference 1 per group of four
 entries, job after job), and each pose address must match the next burst of
@@ -472,14 +472,14 @@ that did. The generator stand-in frees complete entries at 1% to 100% of
 cycles, and the entries of pose bursts accepted and not yet freed must never
 exceed POSE_BUF_ENTRIES per reference. The responses come at random, fully
 reversed, short bursts first or interleaved. One session resets the engine
-with pose bursts outstanding and entries held, and two measure throughput
-with both tables at NS_MAX, counting pose beats with the others. While the
-pose stream can issue, no more than eight grants may go to other streams
-before it. A session fails if
-the pose buffer is never filled or no pose burst fails where the session
-injects errors, and every session checks that the pose stream's frame count
-equals the number of jobs at its end. The bank model releases a job only once
-the pose stream has passed its frame, as the top level does.
+with pose bursts outstanding and entries held, and two measure throughput with
+both tables at NS_MAX, counting pose beats with the others. While the pose
+stream can issue, no more than eight grants may go to other streams before it.
+The session with slow frees fails if the pose buffer is never filled, the
+sessions with a pose error rate of their own fail if no pose burst fails, and
+every session checks that the pose stream's frame count equals the number of
+jobs at its end. The bank model releases a job only once the pose stream has
+passed its frame, as the top level does.
 
 2.4 Wrap of the running numbers
 -------------------------------

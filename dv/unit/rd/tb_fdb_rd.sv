@@ -1545,6 +1545,7 @@ module tb_fdb_rd;
     leave_reset();
     finish_session("poses interleaved", 3000000);
     check(id_switches > 0 && overtakes > 0, "poses interleaved: no beats interleaved");
+    check(pose_errors() > 0, "poses interleaved: no failed pose burst");
 
     // Reset while pose bursts are outstanding and entries held
     enter_reset();
