@@ -20,7 +20,20 @@ module fdb_xfm
     input  logic  [1:0]      i_bank_release,
     output logic             o_pose_event,
     output logic             o_pose_bank,
-    output logic             o_busy
+    output logic             o_busy,
+
+    // Pose stream
+    input  logic                     i_pose_valid,
+    input  logic                     i_pose_ref,
+    input  logic                     i_pose_beat,
+    input  logic [AXI_DATA_BITS-1:0] i_pose_data,
+    input  logic                     i_pose_err,
+    output logic [              1:0] o_pose_free,
+
+    // Strip ring
+    output strip_t [1:0][STRIP_SLOTS-1:0] o_strip,
+    input  logic   [3:0][   ROW_BITS-1:0] i_fwd_rows,
+    input  logic   [3:0][   ROW_BITS-1:0] i_rev_need
 );
 
   localparam int CTL_STAGES = EXEC_LAT + 2;
@@ -32,6 +45,14 @@ module fdb_xfm
   localparam int QUEUE = 3;
 
   localparam logic [PC_BITS-1:0] PC_IDLE = PC_BITS'(1);
+  localparam logic [PC_BITS-1:0] PC_FRAME = '0;
+  localparam logic [PC_BITS-1:0] PC_STRIP = PC_BITS'(UCODE_STRIP_START);
+
+  // Two register sets, one per bank, because the frame part of the next job
+  // can run between two strips of a job and must not overwrite the values
+  // that the strip part reads from the frame part of its own job.
+  localparam int SETS      = 2;
+  localparam int SET_DEPTH = SETS * NUM_REGS;
 
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
@@ -45,6 +66,7 @@ module fdb_xfm
   } ctl_t;
 
   state_e                               state_r;
+  logic                                 strip_item_r;
   logic                                 bank_sel_r;
   logic    [          PC_BITS-1:0]      pc_r;
   logic    [        ROM_INDEX-1:0]      rom_index_r  [ ROM_BANKS];
@@ -61,6 +83,9 @@ module fdb_xfm
   logic    [                  1:0]      forward_r;
   logic    [                  1:0][3:0] reverse_r;
   logic    [                  1:0][1:0] blend_r;
+  logic    [                  3:0][15:0] bound_r;
+  logic                                 fwd_done_r;
+  logic                                 rev_done_r;
   logic                                 pose_event_r;
   logic                                 pose_bank_r;
   logic                                 busy_r;
@@ -82,17 +107,77 @@ module fdb_xfm
   endfunction
 
   // ==========================================================================
-  // Job take
+  // Strip ring
   // ==========================================================================
-  logic  take;
+  logic                      take;
+  logic [STRIP_RUN_BITS-1:0] take_base;
+  logic                      next_valid;
+  logic                      next_bank;
+  logic                      next_first;
+  logic                      next_last;
+  pose_t [1:0]               next_pose;
+  logic  [1:0]               next_use_job;
+  logic                      form_start;
+  logic                      form_done;
+  logic                      wr_en;
+  logic                      wr_ref;
+  logic                      wr_eye;
+  strip_field_e              wr_field;
+  logic [3:0]                wr_entry;
+  map_entry_t                wr_data;
+  logic                      pub_fwd;
+  logic                      pub_rev;
+  logic                      ring_busy;
+
+  fdb_xfm_ring u_ring (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_take        (take),
+      .i_take_job    (i_job),
+      .o_take_base   (take_base),
+      .o_next_valid  (next_valid),
+      .o_next_bank   (next_bank),
+      .o_next_first  (next_first),
+      .o_next_last   (next_last),
+      .o_next_pose   (next_pose),
+      .o_next_use_job(next_use_job),
+      .i_form_start  (form_start),
+      .i_form_done   (form_done),
+      .i_wr_en       (wr_en),
+      .i_wr_ref      (wr_ref),
+      .i_wr_eye      (wr_eye),
+      .i_wr_field    (wr_field),
+      .i_wr_entry    (wr_entry),
+      .i_wr_data     (wr_data),
+      .i_pub_fwd     (pub_fwd),
+      .i_pub_rev     (pub_rev),
+      .i_pose_valid  (i_pose_valid),
+      .i_pose_ref    (i_pose_ref),
+      .i_pose_beat   (i_pose_beat),
+      .i_pose_err    (i_pose_err),
+      .i_pose_data   (i_pose_data),
+      .o_pose_free   (o_pose_free),
+      .o_strip       (o_strip),
+      .i_fwd_rows    (i_fwd_rows),
+      .i_rev_need    (i_rev_need),
+      .o_busy        (ring_busy)
+  );
+
+  // ==========================================================================
+  // Item start
+  // ==========================================================================
+  // A strip of a taken frame goes before the take of the next job.
   bank_t fresh;
 
-  assign take       = i_rst_n && (state_r == ST_IDLE) && i_job_valid && !bank_r[i_job.seq[0]].valid;
+  assign form_start = i_rst_n && (state_r == ST_IDLE) && next_valid;
+  assign take       = i_rst_n && (state_r == ST_IDLE) && !next_valid && i_job_valid
+      && !bank_r[i_job.seq[0]].valid;
   assign o_job_take = take;
 
   always_comb begin
-    fresh     = bank_t'(0);
-    fresh.job = i_job;
+    fresh            = bank_t'(0);
+    fresh.job        = i_job;
+    fresh.strip_base = take_base;
   end
 
   // ==========================================================================
@@ -127,34 +212,35 @@ module fdb_xfm
 
   fdb_ram_1r1w #(
       .WIDTH(FP_BITS),
-      .DEPTH(NUM_REGS)
+      .DEPTH(SET_DEPTH)
   ) u_regs_a (
       .i_clk  (i_clk),
       .i_wen  (wb_wen),
-      .i_waddr(wb_addr),
+      .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr(word_r.src_a[REG_BITS-1:0]),
+      .i_raddr({bank_sel_r, word_r.src_a[REG_BITS-1:0]}),
       .o_rdata(rdata_a)
   );
 
   fdb_ram_1r1w #(
       .WIDTH(FP_BITS),
-      .DEPTH(NUM_REGS)
+      .DEPTH(SET_DEPTH)
   ) u_regs_b (
       .i_clk  (i_clk),
       .i_wen  (wb_wen),
-      .i_waddr(wb_addr),
+      .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr(word_r.src_b[REG_BITS-1:0]),
+      .i_raddr({bank_sel_r, word_r.src_b[REG_BITS-1:0]}),
       .o_rdata(rdata_b)
   );
 
   // ==========================================================================
   // Operand select
   // ==========================================================================
-  // Job registers are read from the shadow copy in the bank being filled.
+  // Job registers are read from the shadow copy in the bank of the item, and
+  // the pose words of a strip from the ring or, where it says so, the job.
   logic [31:0] job_raw[1<<SRC_IDX_BITS];
   fp_t         op_a_r;
   fp_t         op_b_r;
@@ -181,6 +267,16 @@ module fdb_xfm
       end
       for (int k = 0; k < 3; k++) begin
         job_raw[16*c+JOB_TRANS+k] = bank_r[bank_sel_r].job.cam[c].trans[k];
+      end
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 9; k++) begin
+        job_raw[JOB_POSE+16*r+JOB_ROT+k] = next_use_job[r] ? bank_r[bank_sel_r].job.cam[r].rot[k]
+            : next_pose[r].rot[k];
+      end
+      for (int k = 0; k < 3; k++) begin
+        job_raw[JOB_POSE+16*r+JOB_TRANS+k] = next_use_job[r] ?
+            bank_r[bank_sel_r].job.cam[r].trans[k] : next_pose[r].trans[k];
       end
     end
     job_raw[JOB_NEAR]   = bank_r[bank_sel_r].job.near_mm;
@@ -295,17 +391,64 @@ module fdb_xfm
   endfunction
 
   // ==========================================================================
-  // Pose flag
+  // Strip bounds and pose flag
   // ==========================================================================
   logic pose_flag;
 
   always_comb begin
     pose_flag = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      if (int'(bank_r[bank_sel_r].bound[k]) > BAND) begin
+      if (int'(bound_r[k]) > BAND) begin
         pose_flag = 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r    <= '0;
+      fwd_done_r <= 1'b0;
+      rev_done_r <= 1'b0;
+    end else begin
+      if (form_start) begin
+        bound_r    <= '0;
+        fwd_done_r <= 1'b0;
+        rev_done_r <= 1'b0;
+      end
+      if (wb_store && (wb_class == TGT_MISC) && (int'(wb_entry) == MISC_BOUND)) begin
+        bound_r[wb_index] <= 16'(clamp(cvt_value, BOUND_MAX));
+      end
+      if (pub_fwd) begin
+        fwd_done_r <= 1'b1;
+      end
+      if (pub_rev) begin
+        rev_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot writes
+  // ==========================================================================
+  // Forward maps are indexed 2*ref + eye, reverse maps and qc 2*eye + ref.
+  logic forward_store;
+
+  assign forward_store = (wb_class == TGT_FWD_H0) || (wb_class == TGT_FWD_H1);
+  assign wr_en = wb_store && strip_item_r && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1,
+      TGT_REV_H0, TGT_REV_H1, TGT_QC});
+  assign wr_ref = forward_store ? wb_index[1] : wb_index[0];
+  assign wr_eye = forward_store ? wb_index[0] : wb_index[1];
+  assign wr_entry = (wb_class == TGT_QC) ? '0 : wb_entry;
+  assign wr_data = cvt_value;
+
+  always_comb begin
+    case (wb_class)
+      TGT_FWD_H0: wr_field = FIELD_FWD_H0;
+      TGT_FWD_H1: wr_field = FIELD_FWD_H1;
+      TGT_REV_H0: wr_field = FIELD_REV_H0;
+      TGT_REV_H1: wr_field = FIELD_REV_H1;
+      default:    wr_field = wb_entry[0] ? FIELD_QC1 : FIELD_QC0;
+    endcase
   end
 
   // ==========================================================================
@@ -315,8 +458,8 @@ module fdb_xfm
   // looked up and registered, and the next cycle selects one into a queue of
   // QUEUE words whose head is word_r. The fetch runs ahead of the issue and is
   // held back only by a full queue, counted from registers, so that the issue
-  // decision drives no enable of the banks. While idle, pc_r rests at PC_IDLE
-  // and the banks hold word 1 for the take.
+  // decision drives no enable of the banks. An item starts with its first
+  // word taken from a constant, while the banks look up the second.
   logic    [PC_BITS-1:0] pc_nxt;
   logic                  fetch;
   uinstr_t               arrival;
@@ -327,32 +470,20 @@ module fdb_xfm
 
   always_comb begin
     fetch = 1'b0;
-    if (state_r == ST_IDLE) begin
-      fetch = take;
-    end else if (state_r == ST_RUN) begin
+    if (state_r == ST_RUN) begin
       fetch = ({1'b0, count_r} + fetched_r) < 3'(QUEUE);
     end
   end
 
   always_comb begin
     pc_nxt = pc_r;
-    case (state_r)
-      ST_IDLE: begin
-        if (take) begin
-          pc_nxt = PC_IDLE + 1'b1;
-        end
-      end
-      ST_RUN: begin
-        if (fetch) begin
-          pc_nxt = pc_r + 1'b1;
-        end
-      end
-      default: begin
-        if (wb_end) begin
-          pc_nxt = PC_IDLE;
-        end
-      end
-    endcase
+    if (form_start) begin
+      pc_nxt = PC_STRIP + 1'b1;
+    end else if (take) begin
+      pc_nxt = PC_FRAME + 1'b1;
+    end else if (fetch) begin
+      pc_nxt = pc_r + 1'b1;
+    end
   end
 
   // Every bank reads its own copy of the low pc bits, which is loaded only
@@ -413,8 +544,9 @@ module fdb_xfm
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= ST_IDLE;
-      bank_sel_r <= 1'b0;
+      state_r      <= ST_IDLE;
+      strip_item_r <= 1'b0;
+      bank_sel_r   <= 1'b0;
       pc_r       <= PC_IDLE;
       fetched_r  <= 1'b0;
       count_r    <= '0;
@@ -425,12 +557,13 @@ module fdb_xfm
       fetched_r <= fetch;
       case (state_r)
         ST_IDLE: begin
-          if (take) begin
-            state_r    <= ST_RUN;
-            busy_r     <= 1'b1;
-            bank_sel_r <= i_job.seq[0];
-            count_r    <= 2'd1;
-            word_r     <= ucode_word('0);
+          if (form_start || take) begin
+            state_r      <= ST_RUN;
+            busy_r       <= 1'b1;
+            strip_item_r <= form_start;
+            bank_sel_r   <= form_start ? next_bank : i_job.seq[0];
+            count_r      <= 2'd1;
+            word_r       <= form_start ? ucode_word(PC_STRIP) : ucode_word(PC_FRAME);
           end
         end
         ST_RUN: begin
@@ -483,17 +616,21 @@ module fdb_xfm
   // ==========================================================================
   // Table banks
   // ==========================================================================
-  // A bank is loaded from the take, holds final forward maps, each final
-  // reverse map and each eye's final blend items from the PUBLISH write back
-  // that names them, and is valid from the END write back. All its bits fall
-  // together at the release.
+  // A bank is loaded from the take, shows the frame-level results for the
+  // forward and reverse warpers and each eye's blend items from the PUBLISH
+  // write back of the frame part that names them, and is valid from its END
+  // write back. All its bits fall together at the release. The same PUBLISH
+  // words of the strip part mark the slots of the strip being formed.
   logic publish_forward;
   logic publish_reverse;
   logic publish_blend;
 
-  assign publish_forward = wb_publish && (wb_class == TGT_FWD_H0);
-  assign publish_reverse = wb_publish && (wb_class == TGT_REV_H0);
-  assign publish_blend   = wb_publish && (wb_class == TGT_WEIGHT);
+  assign publish_forward = wb_publish && !strip_item_r && (wb_class == TGT_FWD_H0);
+  assign publish_reverse = wb_publish && !strip_item_r && (wb_class == TGT_REV_H0);
+  assign publish_blend   = wb_publish && !strip_item_r && (wb_class == TGT_WEIGHT);
+  assign pub_fwd         = wb_publish && strip_item_r && (wb_class == TGT_FWD_H0);
+  assign pub_rev         = wb_publish && strip_item_r && (wb_class == TGT_REV_H0);
+  assign form_done       = wb_end && strip_item_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -541,37 +678,29 @@ module fdb_xfm
       if (take) begin
         bank_r[i_job.seq[0]] <= fresh;
       end
-      if (wb_store) begin
+      if (wb_store && !strip_item_r) begin
         case (wb_class)
-          TGT_FWD_H0: bank_r[bank_sel_r].fwd[wb_index].h0[wb_entry] <= cvt_value;
-          TGT_FWD_H1: bank_r[bank_sel_r].fwd[wb_index].h1[wb_entry] <= cvt_value;
-          TGT_REV_H0: bank_r[bank_sel_r].rev[wb_index].h0[wb_entry] <= cvt_value;
-          TGT_REV_H1: bank_r[bank_sel_r].rev[wb_index].h1[wb_entry] <= cvt_value;
-          TGT_QC: begin
-            if (wb_entry[0]) begin
-              bank_r[bank_sel_r].qc[wb_index].c1 <= cvt_value;
-            end else begin
-              bank_r[bank_sel_r].qc[wb_index].c0 <= cvt_value;
-            end
-          end
           TGT_G: bank_r[bank_sel_r].g <= G_BITS'(clamp(cvt_value, G_MAX));
           TGT_WEIGHT: begin
             bank_r[bank_sel_r].weight[wb_index[0]] <= WEIGHT_BITS'(clamp(cvt_value, WEIGHT_ONE));
           end
-          default: begin
-            if (int'(wb_entry) == MISC_BOUND) begin
-              bank_r[bank_sel_r].bound[wb_index] <= 16'(clamp(cvt_value, BOUND_MAX));
-            end else begin
+          TGT_MISC: begin
+            if (int'(wb_entry) == MISC_DIR) begin
               bank_r[bank_sel_r].dir_left[wb_index] <= cvt_negative;
             end
           end
+          default: ;
         endcase
       end
-      if (wb_end) begin
-        bank_r[bank_sel_r].valid     <= 1'b1;
-        bank_r[bank_sel_r].pose_flag <= pose_flag;
-        pose_event_r                 <= pose_flag;
-        pose_bank_r                  <= bank_sel_r;
+      if (wb_end && !strip_item_r) begin
+        bank_r[bank_sel_r].valid <= 1'b1;
+      end
+      if (form_done) begin
+        if (pose_flag) begin
+          bank_r[bank_sel_r].pose_flag <= 1'b1;
+        end
+        pose_event_r <= pose_flag;
+        pose_bank_r  <= bank_sel_r;
       end
     end
   end
@@ -581,7 +710,7 @@ module fdb_xfm
   assign o_bank_forward = forward_r;
   assign o_bank_reverse = reverse_r;
   assign o_bank_blend   = blend_r;
-  assign o_busy         = busy_r;
+  assign o_busy         = busy_r || ring_busy;
   assign o_pose_event   = pose_event_r;
   assign o_pose_bank    = pose_bank_r;
 
@@ -622,8 +751,13 @@ module fdb_xfm
 
   a_fill_invalid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != ST_IDLE) |-> !bank_r[bank_sel_r].valid)
+    ((state_r != ST_IDLE) && !strip_item_r) |-> !bank_r[bank_sel_r].valid)
   else $error("bank in use became valid before its tables were complete");
+
+  a_strip_bank_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r != ST_IDLE) && strip_item_r) |-> bank_r[bank_sel_r].valid)
+  else $error("strip formed for a bank whose frame part is not final");
 
   a_wb_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_wen |-> pending_r[wb_addr])
@@ -677,7 +811,8 @@ module fdb_xfm
 
   a_publish_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))))
+    wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))
+                    || pub_fwd || pub_rev))
   else $error("publish of an unknown table");
 
   a_reverse_once :
@@ -685,14 +820,6 @@ module fdb_xfm
     publish_reverse |-> (loaded_r[bank_sel_r] && !reverse_r[bank_sel_r][wb_index]
                          && !bank_r[bank_sel_r].valid))
   else $error("reverse map published twice or into a bank not being filled");
-
-  // A reverse map is published after its last entry, its eye depth constants
-  // and g are written, and stays published until its bank is released.
-  a_reverse_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wb_store && (wb_class inside {TGT_REV_H0, TGT_REV_H1, TGT_QC}))
-      |-> !reverse_r[bank_sel_r][wb_index])
-  else $error("reverse map stored after it was published");
 
   a_reverse_g :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -735,11 +862,6 @@ module fdb_xfm
       |-> !blend_r[bank_sel_r][(wb_class == TGT_WEIGHT) ? wb_index[0] : wb_index[1]])
   else $error("blend item stored after it was published");
 
-  a_forward_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wb_store && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1})) |-> !forward_r[bank_sel_r])
-  else $error("forward map stored after it was published");
-
   a_valid_forward0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!bank_r[0].valid || forward_r[0]) && (!forward_r[0] || loaded_r[0]))
@@ -750,9 +872,92 @@ module fdb_xfm
     (!bank_r[1].valid || forward_r[1]) && (!forward_r[1] || loaded_r[1]))
   else $error("bank 1 valid without forward maps, or forward maps without a job");
 
+  // ==========================================================================
+  // Strips
+  // ==========================================================================
+  a_start_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(form_start && take))
+  else $error("strip started in the cycle of a take");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_start |-> ((state_r == ST_IDLE) && next_valid))
+  else $error("strip started while busy or not offered");
+
+  a_slot_store_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en |-> ((state_r != ST_IDLE) && strip_item_r))
+  else $error("slot written outside the strip being formed");
+
+  a_bank_store_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && !strip_item_r) |-> (wb_class inside {TGT_G, TGT_WEIGHT, TGT_MISC}))
+  else $error("map stored by the frame part");
+
+  a_strip_store_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && strip_item_r) |-> (wr_en || ((wb_class == TGT_MISC)
+                                              && (int'(wb_entry) == MISC_BOUND))))
+  else $error("strip part stored a frame-level result");
+
+  a_publish_forward_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_fwd |-> !fwd_done_r)
+  else $error("forward maps of a strip published twice");
+
+  a_publish_reverse_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_rev |-> (fwd_done_r && !rev_done_r))
+  else $error("reverse maps of a strip published twice or before its forward maps");
+
+  a_forward_stored_before_publish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_en && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1})) |-> !fwd_done_r)
+  else $error("forward map stored after it was published");
+
+  a_reverse_stored_before_publish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_en && (wb_class inside {TGT_REV_H0, TGT_REV_H1, TGT_QC})) |-> !rev_done_r)
+  else $error("reverse map or qc stored after it was published");
+
+  a_form_done_published :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_done |-> (fwd_done_r && rev_done_r))
+  else $error("strip finished without publishing its maps");
+
+  a_pose_event_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pose_event |-> pose_flag)
+  else $error("pose event without a strip bound above BAND");
+
+  a_pose_event_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pose_event |-> ($past(form_done) && (o_pose_bank == $past(bank_sel_r))))
+  else $error("pose event outside the end of a strip");
+
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r != ST_IDLE) && strip_item_r) |-> (next_valid && (next_bank == bank_sel_r)))
+  else $error("ring withdrew the strip being formed");
+
+  // A frame's strips are formed in order, from its first to its last
+  logic [1:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else if (form_start) begin
+      open_r[next_bank] <= !next_last;
+    end
+  end
+
+  a_strip_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_start |-> (next_first == !open_r[next_bank]))
+  else $error("strip out of order within its frame");
+
   a_drain_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) && (word_r.op == XOP_END) |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
+    (state_r == ST_RUN) && (count_r != 0) && (word_r.op == XOP_END)
+      |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
   else $error("drain did not finish");
 `endif
 

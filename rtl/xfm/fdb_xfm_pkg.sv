@@ -99,13 +99,16 @@ package fdb_xfm_pkg;
   localparam int CONST_LEVEL = 9;
   localparam int CONST_BIG = 10;
 
-  // Job fields: camera c at c*16 (fx fy cx cy, rot 0..8, trans 0..2)
+  // Job fields: camera c at c*16 (fx fy cx cy, rot 0..8, trans 0..2). The
+  // pose words of the strip being formed follow at JOB_POSE + 16r, in the
+  // same places as those of camera r.
   localparam int JOB_ROT = 4;
   localparam int JOB_TRANS = 13;
   localparam int JOB_NEAR = 64;
   localparam int JOB_FAR = 65;
   localparam int JOB_WIDTH = 66;
   localparam int JOB_HEIGHT = 67;
+  localparam int JOB_POSE = 96;
 
   // ==========================================================================
   // Store targets
@@ -127,6 +130,16 @@ package fdb_xfm_pkg;
 
   localparam int MISC_DIR = 0;
   localparam int MISC_BOUND = 1;
+
+  // Slot fields of a strip store
+  typedef enum logic [2:0] {
+    FIELD_FWD_H0,
+    FIELD_FWD_H1,
+    FIELD_REV_H0,
+    FIELD_REV_H1,
+    FIELD_QC0,
+    FIELD_QC1
+  } strip_field_e;
 
   localparam int BOUND_MAX = 65535;
   localparam int G_MAX = (1 << G_BITS) - 1;
@@ -173,7 +186,7 @@ package fdb_xfm_pkg;
   // The raw register sits in the low mantissa bits under a fixed exponent,
   // so one subtraction of the matching CONST_M* value gives the exact value.
   function automatic fp_t job_value(input logic [31:0] raw, input logic [SRC_IDX_BITS-1:0] index);
-    if (index[6]) begin
+    if (index[6] && !index[5]) begin
       case (int'(index))
         JOB_NEAR, JOB_FAR: return {12'h423, 20'h0, raw};
         default:           return {12'h433, 20'h0, raw};

@@ -17,15 +17,15 @@ SRC_JOB = 384
 CONST = {"ZERO": 0, "ONE": 1, "HALF": 2, "1P5": 3, "MQ16": 4, "MROT": 5,
          "MTRANS": 6, "MINT": 7, "DMAX": 8, "LEVEL": 9, "BIG": 10}
 JOB_NEAR, JOB_FAR, JOB_WIDTH, JOB_HEIGHT = 64, 65, 66, 67
+JOB_POSE = 96
 
 TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
        "G": 5, "WEIGHT": 6, "MISC": 7}
 MISC_DIR, MISC_BOUND = 0, 1
 
-# Issue priority: forward maps, reverse maps 0 to 3, blend items, bounds
-FORWARD_PHASE = 0
-BLEND_PHASE = 5
-LAST_PHASE = 6
+# Issue priority within a part: published tables in order, then the rest
+LAST_PHASE = 2
+PARTS = ("frame", "strip")
 
 
 # ============================================================================
@@ -55,15 +55,18 @@ class Op:
         self.succs = []
         self.issue = None
         self.phase = LAST_PHASE
+        self.part = None
 
 
 class Program:
     def __init__(self):
         self.ops = []
         self.jobs = {}
+        self.part = PARTS[0]
 
     def emit(self, kind, srcs, writes=True, **kw):
         op = Op(kind, srcs, **kw)
+        op.part = self.part
         self.ops.append(op)
         op.index = len(self.ops) - 1
         for s in srcs:
@@ -131,11 +134,12 @@ class Program:
     def publish(self, stores, phase, target):
         """Moves the stores, and all that feeds them, into the given phase
         unless they already sit in an earlier one, and adds a PUBLISH that
-        issues after them and names the published tables by target."""
+        issues after them and names the published tables by target. Values
+        of the other part are inputs and keep their phase."""
         stack = list(stores)
         while stack:
             op = stack.pop()
-            if op.phase <= phase:
+            if op.part != self.part or op.phase <= phase:
                 continue
             op.phase = phase
             stack.extend(s.op for s in op.srcs if isinstance(s, Value))
@@ -147,34 +151,47 @@ class Program:
     def stores_of(self, classes, index=None):
         return [op for op in self.ops
                 if op.kind == "STORE" and op.target[0] in [TGT[c] for c in classes]
-                and index in (None, op.target[1])]
+                and index in (None, op.target[1]) and op.part == self.part]
 
 
 # ============================================================================
 # Transform program
 # ============================================================================
+def camera(p, base, with_pose=True):
+    cam = {
+        "fx": p.job(base + 0, "MQ16"),
+        "fy": p.job(base + 1, "MQ16"),
+        "cx": p.job(base + 2, "MQ16"),
+        "cy": p.job(base + 3, "MQ16"),
+    }
+    if with_pose:
+        cam["R"] = [[p.job(base + 4 + 3 * i + j, "MROT") for j in range(3)] for i in range(3)]
+        cam["t"] = [p.job(base + 13 + i, "MTRANS") for i in range(3)]
+    return cam
+
+
+def dot3(p, col_a, col_b):
+    return p.add(p.add(p.mul(col_a[0], col_b[0]), p.mul(col_a[1], col_b[1])),
+                 p.mul(col_a[2], col_b[2]))
+
+
 def build():
+    """Frame part, then the strip part. The strip part reads the pose words
+    of reference r from source SRC_JOB + JOB_POSE + 16r, and every other
+    input from values that the frame part leaves in registers."""
     p = Program()
-    cams = []
-    for c in range(4):
-        base = 16 * c
-        cam = {
-            "fx": p.job(base + 0, "MQ16"),
-            "fy": p.job(base + 1, "MQ16"),
-            "cx": p.job(base + 2, "MQ16"),
-            "cy": p.job(base + 3, "MQ16"),
-            "R": [[p.job(base + 4 + 3 * i + j, "MROT") for j in range(3)] for i in range(3)],
-            "t": [p.job(base + 13 + i, "MTRANS") for i in range(3)],
-        }
-        cams.append(cam)
+
+    # frame part: intrinsics and depth
+    p.part = "frame"
+    cams = [camera(p, 16 * c, with_pose=(c >= 2)) for c in range(4)]
+    for r in range(2):
+        cams[r]["t"] = [p.job(16 * r + 13 + i, "MTRANS") for i in range(3)]
     near = p.job(JOB_NEAR, "MQ16")
     far = p.job(JOB_FAR, "MQ16")
     width = p.job(JOB_WIDTH, "MINT")
     height = p.job(JOB_HEIGHT, "MINT")
     xw = p.sub(width, p.const("ONE"))
     sh = p.sub(height, p.const("ONE"))
-
-    # intrinsics and depth
     for cam in cams:
         cam["ifx"] = p.rcp(cam["fx"])
         cam["ify"] = p.rcp(cam["fy"])
@@ -186,80 +203,15 @@ def build():
     g = p.mul(wf, p.rcp(dw))
     p.store(g, "G", 0, 0, "RHA8")
 
-    def dot3(col_a, col_b):
-        return p.add(p.add(p.mul(col_a[0], col_b[0]), p.mul(col_a[1], col_b[1])),
-                     p.mul(col_a[2], col_b[2]))
-
+    # frame part: expansion directions and blend weights from the job's poses
     deltas = {}
     for r in range(2):
         for e in range(2):
-            ref = cams[r]
             eye = cams[2 + e]
-            dl = [p.sub(ref["t"][i], eye["t"][i]) for i in range(3)]
+            dl = [p.sub(cams[r]["t"][i], eye["t"][i]) for i in range(3)]
             deltas[(r, e)] = dl
-            rel = [[dot3([eye["R"][k][i] for k in range(3)], [ref["R"][k][j] for k in range(3)])
-                    for j in range(3)] for i in range(3)]
-            tf = [dot3([eye["R"][k][i] for k in range(3)], dl) for i in range(3)]
-            u = [dot3([ref["R"][k][i] for k in range(3)], dl) for i in range(3)]
-
-            # forward map, reference r to eye e
-            fk = 2 * r + e
-            gm = [[p.add(p.mul(eye["fx"], rel[0][j]), p.mul(eye["cx"], rel[2][j])) for j in range(3)],
-                  [p.add(p.mul(eye["fy"], rel[1][j]), p.mul(eye["cy"], rel[2][j])) for j in range(3)],
-                  [rel[2][j] for j in range(3)]]
-            kt = [p.add(p.mul(eye["fx"], tf[0]), p.mul(eye["cx"], tf[2])),
-                  p.add(p.mul(eye["fy"], tf[1]), p.mul(eye["cy"], tf[2])),
-                  tf[2]]
-            h0 = [[None] * 3 for _ in range(3)]
-            h1 = [None] * 3
-            for i in range(3):
-                fmt = "RHA44" if i == 2 else "RHA28"
-                h0[i][0] = p.mul(gm[i][0], ref["ifx"])
-                h0[i][1] = p.mul(gm[i][1], ref["ify"])
-                b = p.sub(p.sub(gm[i][2], p.mul(gm[i][0], ref["ax"])), p.mul(gm[i][1], ref["ay"]))
-                h0[i][2] = p.add(b, p.mul(wf, kt[i]))
-                h1[i] = p.mul(dw, kt[i])
-                for j in range(3):
-                    p.store(h0[i][j], "FWD_H0", fk, 3 * i + j, fmt)
-                p.store(h1[i], "FWD_H1", fk, 3 * i + 2, "RHA44" if i == 2 else "RHA40")
-
-            # reverse map, eye e to reference r
-            vk = 2 * e + r
-            mm = [[p.add(p.mul(ref["fx"], rel[j][0]), p.mul(ref["cx"], rel[j][2])) for j in range(3)],
-                  [p.add(p.mul(ref["fy"], rel[j][1]), p.mul(ref["cy"], rel[j][2])) for j in range(3)]]
-            nv = [rel[j][2] for j in range(3)]
-            ku = [p.add(p.mul(ref["fx"], u[0]), p.mul(ref["cx"], u[2])),
-                  p.add(p.mul(ref["fy"], u[1]), p.mul(ref["cy"], u[2]))]
-            am = [[None] * 3 for _ in range(3)]
-            bm = [[None] * 3 for _ in range(2)]
-            for i in range(2):
-                for j in range(3):
-                    nn = p.sub(p.mul(u[2], mm[i][j]), p.mul(ku[i], nv[j]))
-                    am[i][j] = p.add(mm[i][j], p.mul(wf, nn))
-                    bm[i][j] = p.mul(dw, nn)
-            am[2] = nv
-            for i in range(3):
-                fmt = "RHA44" if i == 2 else "RHA28"
-                x0 = p.mul(am[i][0], eye["ifx"])
-                x1 = p.mul(am[i][1], eye["ify"])
-                x2 = p.sub(p.sub(am[i][2], p.mul(am[i][0], eye["ax"])), p.mul(am[i][1], eye["ay"]))
-                for j, v in enumerate((x0, x1, x2)):
-                    p.store(v, "REV_H0", vk, 3 * i + j, fmt)
-            for i in range(2):
-                y0 = p.mul(bm[i][0], eye["ifx"])
-                y1 = p.mul(bm[i][1], eye["ify"])
-                y2 = p.sub(p.sub(bm[i][2], p.mul(bm[i][0], eye["ax"])), p.mul(bm[i][1], eye["ay"]))
-                for j, v in enumerate((y0, y1, y2)):
-                    p.store(v, "REV_H1", vk, 3 * i + j, "RHA40")
-            p.store(p.add(p.const("ONE"), p.mul(u[2], wf)), "QC", vk, 0, "RHA44")
-            p.store(p.mul(u[2], dw), "QC", vk, 1, "RHA44")
-
-            # expansion direction of (eye e, reference r)
-            p.store(tf[0], "MISC", 2 * e + r, MISC_DIR, "SIGN")
-
-            bound(p, fk, h0, h1, xw, sh)
-
-    # blend weights of each eye
+            tf0 = dot3(p, [eye["R"][k][0] for k in range(3)], dl)
+            p.store(tf0, "MISC", 2 * e + r, MISC_DIR, "SIGN")
     for e in range(2):
         sq = []
         dist = []
@@ -275,19 +227,90 @@ def build():
         w = p.fmax(p.sel(both, "NZ", w), p.sel(both, "ZERO", p.const("HALF")))
         p.store(w, "WEIGHT", e, 0, "RHA10")
 
-    # The reverse warpers read their own map, its eye depth constants and g
-    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), FORWARD_PHASE, (TGT["FWD_H0"], 0, 0))
+    # The forward and reverse warpers of a frame read only g from the bank
+    p.publish(p.stores_of(["G"]), 0, (TGT["FWD_H0"], 0, 0))
     for k in range(4):
-        stores = p.stores_of(["REV_H0", "REV_H1", "QC"], k) + p.stores_of(["G"])
-        p.publish(stores, FORWARD_PHASE + 1 + k, (TGT["REV_H0"], k, 0))
-
-    # The blender of each eye reads its weight and both expansion directions
+        p.publish(p.stores_of(["G"]), 0, (TGT["REV_H0"], k, 0))
     for e in range(2):
         stores = p.stores_of(["WEIGHT"], e) + [
             op for op in p.stores_of(["MISC"])
             if op.target[1] in (2 * e, 2 * e + 1) and op.target[2] == MISC_DIR]
-        p.publish(stores, BLEND_PHASE, (TGT["WEIGHT"], e, 0))
+        p.publish(stores, 1, (TGT["WEIGHT"], e, 0))
+
+    # strip part: entry words, relative poses and maps of each reference
+    p.part = "strip"
+    for r in range(2):
+        ref = dict(cams[r])
+        ref["R"] = [[p.job(JOB_POSE + 16 * r + 4 + 3 * i + j, "MROT") for j in range(3)]
+                    for i in range(3)]
+        ref["t"] = [p.job(JOB_POSE + 16 * r + 13 + i, "MTRANS") for i in range(3)]
+        for e in range(2):
+            eye = cams[2 + e]
+            dl = [p.sub(ref["t"][i], eye["t"][i]) for i in range(3)]
+            rel = [[dot3(p, [eye["R"][k][i] for k in range(3)], [ref["R"][k][j] for k in range(3)])
+                    for j in range(3)] for i in range(3)]
+            tf = [dot3(p, [eye["R"][k][i] for k in range(3)], dl) for i in range(3)]
+            u = [dot3(p, [ref["R"][k][i] for k in range(3)], dl) for i in range(3)]
+            h0, h1 = forward_map(p, 2 * r + e, ref, eye, rel, tf, wf, dw)
+            reverse_map(p, 2 * e + r, ref, eye, rel, u, wf, dw)
+            bound(p, 2 * r + e, h0, h1, xw, sh)
+
+    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), 0, (TGT["FWD_H0"], 0, 0))
+    p.publish(p.stores_of(["REV_H0", "REV_H1", "QC"]), 1, (TGT["REV_H0"], 0, 0))
     return p
+
+
+def forward_map(p, fk, ref, eye, rel, tf, wf, dw):
+    gm = [[p.add(p.mul(eye["fx"], rel[0][j]), p.mul(eye["cx"], rel[2][j])) for j in range(3)],
+          [p.add(p.mul(eye["fy"], rel[1][j]), p.mul(eye["cy"], rel[2][j])) for j in range(3)],
+          [rel[2][j] for j in range(3)]]
+    kt = [p.add(p.mul(eye["fx"], tf[0]), p.mul(eye["cx"], tf[2])),
+          p.add(p.mul(eye["fy"], tf[1]), p.mul(eye["cy"], tf[2])),
+          tf[2]]
+    h0 = [[None] * 3 for _ in range(3)]
+    h1 = [None] * 3
+    for i in range(3):
+        fmt = "RHA44" if i == 2 else "RHA28"
+        h0[i][0] = p.mul(gm[i][0], ref["ifx"])
+        h0[i][1] = p.mul(gm[i][1], ref["ify"])
+        b = p.sub(p.sub(gm[i][2], p.mul(gm[i][0], ref["ax"])), p.mul(gm[i][1], ref["ay"]))
+        h0[i][2] = p.add(b, p.mul(wf, kt[i]))
+        h1[i] = p.mul(dw, kt[i])
+        for j in range(3):
+            p.store(h0[i][j], "FWD_H0", fk, 3 * i + j, fmt)
+        p.store(h1[i], "FWD_H1", fk, 3 * i + 2, "RHA44" if i == 2 else "RHA40")
+    return h0, h1
+
+
+def reverse_map(p, vk, ref, eye, rel, u, wf, dw):
+    mm = [[p.add(p.mul(ref["fx"], rel[j][0]), p.mul(ref["cx"], rel[j][2])) for j in range(3)],
+          [p.add(p.mul(ref["fy"], rel[j][1]), p.mul(ref["cy"], rel[j][2])) for j in range(3)]]
+    nv = [rel[j][2] for j in range(3)]
+    ku = [p.add(p.mul(ref["fx"], u[0]), p.mul(ref["cx"], u[2])),
+          p.add(p.mul(ref["fy"], u[1]), p.mul(ref["cy"], u[2]))]
+    am = [[None] * 3 for _ in range(3)]
+    bm = [[None] * 3 for _ in range(2)]
+    for i in range(2):
+        for j in range(3):
+            nn = p.sub(p.mul(u[2], mm[i][j]), p.mul(ku[i], nv[j]))
+            am[i][j] = p.add(mm[i][j], p.mul(wf, nn))
+            bm[i][j] = p.mul(dw, nn)
+    am[2] = nv
+    for i in range(3):
+        fmt = "RHA44" if i == 2 else "RHA28"
+        x0 = p.mul(am[i][0], eye["ifx"])
+        x1 = p.mul(am[i][1], eye["ify"])
+        x2 = p.sub(p.sub(am[i][2], p.mul(am[i][0], eye["ax"])), p.mul(am[i][1], eye["ay"]))
+        for j, v in enumerate((x0, x1, x2)):
+            p.store(v, "REV_H0", vk, 3 * i + j, fmt)
+    for i in range(2):
+        y0 = p.mul(bm[i][0], eye["ifx"])
+        y1 = p.mul(bm[i][1], eye["ify"])
+        y2 = p.sub(p.sub(bm[i][2], p.mul(bm[i][0], eye["ax"])), p.mul(bm[i][1], eye["ay"]))
+        for j, v in enumerate((y0, y1, y2)):
+            p.store(v, "REV_H1", vk, 3 * i + j, "RHA40")
+    p.store(p.add(p.const("ONE"), p.mul(u[2], wf)), "QC", vk, 0, "RHA44")
+    p.store(p.mul(u[2], dw), "QC", vk, 1, "RHA44")
 
 
 def bound(p, fk, h0, h1, xw, sh):
@@ -333,32 +356,56 @@ def bound(p, fk, h0, h1, xw, sh):
 # ============================================================================
 # List scheduling
 # ============================================================================
-def schedule(p):
-    for op in p.ops:
+def schedule(p, part, budget):
+    """Schedules the operations of one part. Values of the frame part are
+    final before a strip starts, so the strip part sees them as inputs. An
+    operation is held back while its result would need more than budget
+    registers, counting the frame values that the strip part reads."""
+    ops = [op for op in p.ops if op.part == part]
+    for op in ops:
         for s in op.srcs:
-            if isinstance(s, Value):
+            if isinstance(s, Value) and s.op.part == part:
                 op.preds.append((s.op, ISSUE_LAT))
         for s in getattr(op, "after", []):
             op.preds.append((s, 1))
-    for op in p.ops:
+    for op in ops:
         for pred, lat in op.preds:
             pred.succs.append((op, lat))
 
     # Within a phase the op with the longest path to the end goes first,
     # so that the long reciprocal and bound chains do not trail the program.
-    for op in reversed(p.ops):
+    for op in reversed(ops):
         op.height = max((lat + s.height for s, lat in op.succs), default=0)
 
+    # registers in use
+    kept = kept_values(p)
+    readers = {}
+    for op in ops:
+        for s in set(v for v in op.srcs if isinstance(v, Value)):
+            if s.op.part == part and id(s) not in kept:
+                readers[id(s)] = readers.get(id(s), 0) + 1
+
+    def growth(op):
+        freed = sum(1 for s in set(v for v in op.srcs if isinstance(v, Value))
+                    if readers.get(id(s)) == 1)
+        return (op.dst is not None) - freed
+
+    live = len(kept) if part == "strip" else 0
     order = []
-    pending = {id(op): len(op.preds) for op in p.ops}
-    ready = [op for op in p.ops if not op.preds]
-    earliest = {id(op): 0 for op in p.ops}
+    pending = {id(op): len(op.preds) for op in ops}
+    ready = [op for op in ops if not op.preds]
+    earliest = {id(op): 0 for op in ops}
     cycle = 0
-    while len(order) < len(p.ops):
-        cands = [op for op in ready if earliest[id(op)] <= cycle]
+    while len(order) < len(ops):
+        cands = [op for op in ready
+                 if earliest[id(op)] <= cycle and live + growth(op) <= budget]
         if cands:
             best = min(cands, key=lambda o: (o.phase, -o.height, o.index))
             ready.remove(best)
+            live += growth(best)
+            for s in set(v for v in best.srcs if isinstance(v, Value)):
+                if id(s) in readers:
+                    readers[id(s)] -= 1
             best.issue = cycle
             order.append(best)
             for s, lat in best.succs:
@@ -366,29 +413,45 @@ def schedule(p):
                 pending[id(s)] -= 1
                 if pending[id(s)] == 0:
                     ready.append(s)
+        elif not [op for op in ready if earliest[id(op)] > cycle]:
+            raise SystemExit("%s part does not fit %d registers" % (part, budget))
         cycle += 1
     return order, cycle
+
+
+def kept_values(p):
+    """Frame values that the strip part reads."""
+    return set(id(s) for op in p.ops if op.part == "strip"
+               for s in op.srcs if isinstance(s, Value) and s.op.part == "frame")
 
 
 # ============================================================================
 # Register allocation
 # ============================================================================
-def allocate(order):
-    position = {id(op): n for n, op in enumerate(order)}
-    free = list(range(NUM_REGS))
+def allocate(program, frame, strip):
+    """Values of the frame part that the strip part reads stay in their
+    registers to the end of the frame part and through every strip."""
+    kept = kept_values(program)
     peak = 0
-    for op in order:
-        for s in set(v for v in op.srcs if isinstance(v, Value)):
-            if max(position[id(r)] for r in s.readers) == position[id(op)]:
-                free.append(s.reg)
-        if op.dst is not None:
-            if not op.dst.readers:
-                raise SystemExit("value without readers in %s" % op.kind)
-            else:
+    held = []
+    for order in (frame, strip):
+        position = {id(op): n for n, op in enumerate(order)}
+        free = [r for r in range(NUM_REGS) if r not in held]
+        for op in order:
+            for s in set(v for v in op.srcs if isinstance(v, Value)):
+                if id(s) in kept:
+                    continue
+                if max(position[id(r)] for r in s.readers) == position[id(op)]:
+                    free.append(s.reg)
+            if op.dst is not None:
+                if not op.dst.readers:
+                    raise SystemExit("value without readers in %s" % op.kind)
                 free.sort()
                 op.dst.reg = free.pop(0)
-        peak = max(peak, NUM_REGS - len(free))
-    return peak
+                if id(op.dst) in kept:
+                    held.append(op.dst.reg)
+            peak = max(peak, NUM_REGS - len(free))
+    return peak, len(held)
 
 
 # ============================================================================
@@ -431,23 +494,24 @@ def word(op):
 
 
 def publish_cycles(order):
-    """Issue cycles of the forward PUBLISH, of reverse maps 0 to 3 and of the
-    blend items of eyes 0 and 1."""
-    cycles = [None] * 7
+    """Issue cycles of each PUBLISH of a part, by target."""
+    cycles = {}
     for op in order:
         if op.kind == "PUBLISH":
-            tclass, index, _ = op.target
-            if tclass == TGT["FWD_H0"]:
-                cycles[0] = op.issue
-            elif tclass == TGT["REV_H0"]:
-                cycles[1 + index] = op.issue
-            else:
-                cycles[5 + index] = op.issue
+            cycles[op.target[:2]] = op.issue
     return cycles
 
 
-def write(path, order, cycles, peak):
+def instructions(order):
+    return sum(1 for op in order if op.kind != "PUBLISH")
+
+
+def write(path, frame, strip, peak, held):
     end = Op("END", [])
+    program = frame[0] + [end] + strip[0] + [end]
+    strip_start = len(frame[0]) + 1
+    frame_publish = publish_cycles(frame[0])
+    strip_publish = publish_cycles(strip[0])
     lines = []
     lines.append("// " + "=" * 76)
     lines.append("// fdb_xfm_rom_pkg.sv : transform generator microcode and seeds")
@@ -459,19 +523,25 @@ def write(path, order, cycles, peak):
     lines.append("")
     lines.append("  import fdb_xfm_pkg::*;")
     lines.append("")
-    publish = publish_cycles(order)
-    lines.append("  // %d operations issue in %d cycles when no instruction waits" % (len(order), cycles))
-    lines.append("  // longer than the schedule assumes. The forward maps are published")
-    lines.append("  // at issue cycle %d, reverse maps 0 to 3 at %s and the blend" % (
-        publish[0], ", ".join(str(c) for c in publish[1:5])))
-    lines.append("  // items of eyes 0 and 1 at %d and %d." % (publish[5], publish[6]))
-    lines.append("  localparam int UCODE_LEN       = %d;" % (len(order) + 1))
-    lines.append("  localparam int UCODE_ISSUE_LAT = %d;" % ISSUE_LAT)
-    lines.append("  localparam int UCODE_REGS      = %d;" % peak)
-    lines.append("  localparam int RCP_INDEX_BITS  = 7;")
-    lines.append("  localparam int RCP_SEED_BITS   = 8;")
-    lines.append("  localparam int RSQ_INDEX_BITS  = 7;")
-    lines.append("  localparam int RSQ_SEED_BITS   = 8;")
+    lines.append("  // The frame part issues %d instructions in %d cycles and publishes g" % (
+        instructions(frame[0]), frame[1]))
+    lines.append("  // at cycle %d and the blend items of eyes 0 and 1 at %d and %d. The" % (
+        frame_publish[(TGT["FWD_H0"], 0)], frame_publish[(TGT["WEIGHT"], 0)],
+        frame_publish[(TGT["WEIGHT"], 1)]))
+    lines.append("  // strip part issues %d instructions in %d cycles and publishes the" % (
+        instructions(strip[0]), strip[1]))
+    lines.append("  // forward maps at cycle %d and the reverse maps at %d. Both counts" % (
+        strip_publish[(TGT["FWD_H0"], 0)], strip_publish[(TGT["REV_H0"], 0)]))
+    lines.append("  // assume that no instruction waits longer than the schedule plans.")
+    lines.append("  localparam int UCODE_LEN         = %d;" % len(program))
+    lines.append("  localparam int UCODE_STRIP_START = %d;" % strip_start)
+    lines.append("  localparam int UCODE_KEPT_REGS   = %d;" % held)
+    lines.append("  localparam int UCODE_ISSUE_LAT   = %d;" % ISSUE_LAT)
+    lines.append("  localparam int UCODE_REGS        = %d;" % peak)
+    lines.append("  localparam int RCP_INDEX_BITS    = 7;")
+    lines.append("  localparam int RCP_SEED_BITS     = 8;")
+    lines.append("  localparam int RSQ_INDEX_BITS    = 7;")
+    lines.append("  localparam int RSQ_SEED_BITS     = 8;")
     lines.append("")
     lines.append("  // " + "=" * 74)
     lines.append("  // Reciprocal seed R[i] - 256, R[i] = round(2^17 / (257 + 2i))")
@@ -502,7 +572,7 @@ def write(path, order, cycles, peak):
     lines.append("  // " + "=" * 74)
     lines.append("  function automatic uinstr_t ucode_word(input logic [PC_BITS-1:0] pc);")
     lines.append("    case (pc)")
-    for n, op in enumerate(order + [end]):
+    for n, op in enumerate(program):
         lines.append("      12'd%d: return %s;" % (n, word(op)))
     lines.append("      default: return %s;" % word(end))
     lines.append("    endcase")
@@ -517,18 +587,24 @@ def main():
     out = sys.argv[1] if len(sys.argv) > 1 else os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "fdb_xfm_rom_pkg.sv")
     program = build()
-    order, cycles = schedule(program)
-    peak = allocate(order)
+    frame = schedule(program, "frame", NUM_REGS)
+    strip = schedule(program, "strip", NUM_REGS)
+    peak, held = allocate(program, frame[0], strip[0])
     if min(rcp_seed(i) for i in range(128)) <= 256 or min(rsq_seed(i) for i in range(128)) <= 256:
         raise SystemExit("seed outside 257..511")
-    if peak > NUM_REGS or len(order) + 1 > (1 << PC_BITS):
-        raise SystemExit("program does not fit: %d registers, %d words" % (peak, len(order)))
-    write(out, order, cycles, peak)
-    publish = publish_cycles(order)
-    print("%d operations, %d issue cycles, forward maps at %d, reverse maps at %s, "
-          "blend items at %s, %d registers"
-          % (len(order), cycles, publish[0], " ".join(str(c) for c in publish[1:5]),
-             " ".join(str(c) for c in publish[5:]), peak))
+    length = len(frame[0]) + len(strip[0]) + 2
+    if peak > NUM_REGS or length > (1 << PC_BITS):
+        raise SystemExit("program does not fit: %d registers, %d words" % (peak, length))
+    write(out, frame, strip, peak, held)
+    frame_publish = publish_cycles(frame[0])
+    strip_publish = publish_cycles(strip[0])
+    print("frame part %d instructions in %d cycles, g at %d, blend items at %d %d; "
+          "strip part %d instructions in %d cycles, forward maps at %d, reverse maps at %d; "
+          "%d registers, %d kept"
+          % (instructions(frame[0]), frame[1], frame_publish[(TGT["FWD_H0"], 0)],
+             frame_publish[(TGT["WEIGHT"], 0)], frame_publish[(TGT["WEIGHT"], 1)],
+             instructions(strip[0]), strip[1], strip_publish[(TGT["FWD_H0"], 0)],
+             strip_publish[(TGT["REV_H0"], 0)], peak, held))
 
 
 if __name__ == "__main__":
