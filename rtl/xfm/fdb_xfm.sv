@@ -47,6 +47,8 @@ module fdb_xfm
   localparam logic [PC_BITS-1:0] PC_IDLE = PC_BITS'(1);
   localparam logic [PC_BITS-1:0] PC_FRAME = '0;
   localparam logic [PC_BITS-1:0] PC_STRIP = PC_BITS'(UCODE_STRIP_START);
+  localparam logic [PC_BITS-1:0] PC_STRIP_NEXT = PC_STRIP + 1'b1;
+  localparam int STRIP_BANK = int'(PC_STRIP_NEXT[PC_BITS-1:ROM_INDEX]);
 
   // Two register sets, one per bank, because the frame part of the next job
   // can run between two strips of a job and must not overwrite the values
@@ -459,7 +461,8 @@ module fdb_xfm
   // QUEUE words whose head is word_r. The fetch runs ahead of the issue and is
   // held back only by a full queue, counted from registers, so that the issue
   // decision drives no enable of the banks. An item starts with its first
-  // word taken from a constant, while the banks look up the second.
+  // word taken from a constant. While idle, pc_r rests at PC_IDLE, and the
+  // banks of both second words hold them for the start of either part.
   logic    [PC_BITS-1:0] pc_nxt;
   logic                  fetch;
   uinstr_t               arrival;
@@ -468,22 +471,40 @@ module fdb_xfm
   logic    [        1:0] kept;
   logic    [        1:0] count_nxt;
 
+  logic rest;
+
+  assign rest = ((state_r == ST_IDLE) && !form_start && !take) || ((state_r == ST_DRAIN) && wb_end);
+
   always_comb begin
     fetch = 1'b0;
-    if (state_r == ST_RUN) begin
+    if (state_r == ST_IDLE) begin
+      fetch = take || form_start;
+    end else if (state_r == ST_RUN) begin
       fetch = ({1'b0, count_r} + fetched_r) < 3'(QUEUE);
     end
   end
 
   always_comb begin
     pc_nxt = pc_r;
-    if (form_start) begin
-      pc_nxt = PC_STRIP + 1'b1;
-    end else if (take) begin
-      pc_nxt = PC_FRAME + 1'b1;
-    end else if (fetch) begin
-      pc_nxt = pc_r + 1'b1;
-    end
+    case (state_r)
+      ST_IDLE: begin
+        if (form_start) begin
+          pc_nxt = PC_STRIP_NEXT + 1'b1;
+        end else if (take) begin
+          pc_nxt = PC_IDLE + 1'b1;
+        end
+      end
+      ST_RUN: begin
+        if (fetch) begin
+          pc_nxt = pc_r + 1'b1;
+        end
+      end
+      default: begin
+        if (wb_end) begin
+          pc_nxt = PC_IDLE;
+        end
+      end
+    endcase
   end
 
   // Every bank reads its own copy of the low pc bits, which is loaded only
@@ -495,11 +516,15 @@ module fdb_xfm
         rom_index_r[b] <= '0;
       end
       rom_index_r[PC_IDLE[PC_BITS-1:ROM_INDEX]] <= PC_IDLE[ROM_INDEX-1:0];
+      rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
     end else begin
       for (int b = 0; b < ROM_BANKS; b++) begin
         if (pc_nxt[PC_BITS-1:ROM_INDEX] == (PC_BITS - ROM_INDEX)'(b)) begin
           rom_index_r[b] <= pc_nxt[ROM_INDEX-1:0];
         end
+      end
+      if (rest) begin
+        rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
       end
     end
   end
@@ -508,7 +533,7 @@ module fdb_xfm
     for (int b = 0; b < ROM_BANKS; b++) begin
       rom_r[b] <= ucode_word({(PC_BITS - ROM_INDEX)'(b), rom_index_r[b]});
     end
-    rom_sel_r <= pc_r[PC_BITS-1:ROM_INDEX];
+    rom_sel_r <= form_start ? (PC_BITS - ROM_INDEX)'(STRIP_BANK) : pc_r[PC_BITS-1:ROM_INDEX];
   end
 
   // ==========================================================================
@@ -723,6 +748,8 @@ module fdb_xfm
     else $error("microcode was scheduled for another pipeline depth");
     assert (UCODE_REGS <= NUM_REGS && UCODE_LEN + 2 <= (1 << PC_BITS))
     else $error("microcode does not fit the register file or the program counter");
+    assert (STRIP_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX]))
+    else $error("both parts start in one table bank");
   end
 
   a_take_needs_valid :
@@ -766,6 +793,11 @@ module fdb_xfm
   a_end_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_end |-> (state_r == ST_DRAIN))
   else $error("end of program outside the drain state");
+
+  a_strip_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_IDLE) |-> (rom_index_r[STRIP_BANK] == PC_STRIP_NEXT[ROM_INDEX-1:0]))
+  else $error("strip part's second word not held while idle");
 
   a_issue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (int'(pc_r) <= UCODE_LEN + 2))
@@ -956,8 +988,7 @@ module fdb_xfm
 
   a_drain_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) && (count_r != 0) && (word_r.op == XOP_END)
-      |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
+    (state_r == ST_RUN) && (word_r.op == XOP_END) |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
   else $error("drain did not finish");
 `endif
 
