@@ -32,27 +32,54 @@ module fdb_xfm_tb;
     input int pose_flag
   );
   import "DPI-C" function int xfm_check(input int index);
+  import "DPI-C" function int xfm_check_frame(input int index);
+  import "DPI-C" function int xfm_check_strip(
+    input int index,
+    input int strip
+  );
+  import "DPI-C" function int xfm_job_strip_log2(input int index);
+  import "DPI-C" function int xfm_pose_word(
+    input int index,
+    input int ref_index,
+    input int strip,
+    input int word
+  );
+  import "DPI-C" function int xfm_pose_failed(
+    input int index,
+    input int ref_index,
+    input int burst
+  );
   import "DPI-C" function void xfm_report();
   import "DPI-C" function int xfm_failures();
 
-  localparam int WATCHDOG    = 20000;
+  localparam int WATCHDOG    = 40000;
   localparam int RESET_JOB   = 4;
   localparam int RESET_DELAY = 700;
+  localparam int BURST       = 4;
 
-  logic        clk;
-  logic        rst_n;
-  logic        job_valid;
-  job_t        job;
-  logic        job_take;
-  bank_t [1:0] bank;
-  logic  [1:0] bank_loaded;
-  logic  [1:0] bank_forward;
-  logic  [1:0][3:0] bank_reverse;
-  logic  [1:0][1:0] bank_blend;
-  logic  [1:0] bank_release;
-  logic        pose_event;
-  logic        pose_bank;
-  logic        busy;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 job_valid;
+  job_t                                 job;
+  logic                                 job_take;
+  bank_t  [1:0]                         bank;
+  logic   [1:0]                         bank_loaded;
+  logic   [1:0]                         bank_forward;
+  logic   [1:0][3:0]                    bank_reverse;
+  logic   [1:0][1:0]                    bank_blend;
+  logic   [1:0]                         bank_release;
+  logic                                 pose_event;
+  logic                                 pose_bank;
+  logic                                 busy;
+  logic                                 pose_valid;
+  logic                                 pose_ref;
+  logic                                 pose_beat;
+  logic   [AXI_DATA_BITS-1:0]           pose_data;
+  logic                                 pose_err;
+  logic   [1:0]                         pose_free;
+  strip_t [1:0][STRIP_SLOTS-1:0]        strip;
+  logic   [3:0][ROW_BITS-1:0]           fwd_rows;
+  logic   [3:0][ROW_BITS-1:0]           rev_need;
 
   fdb_xfm u_dut (
       .i_clk         (clk),
@@ -68,7 +95,16 @@ module fdb_xfm_tb;
       .i_bank_release(bank_release),
       .o_pose_event  (pose_event),
       .o_pose_bank   (pose_bank),
-      .o_busy        (busy)
+      .o_busy        (busy),
+      .i_pose_valid  (pose_valid),
+      .i_pose_ref    (pose_ref),
+      .i_pose_beat   (pose_beat),
+      .i_pose_data   (pose_data),
+      .i_pose_err    (pose_err),
+      .o_pose_free   (pose_free),
+      .o_strip       (strip),
+      .i_fwd_rows    (fwd_rows),
+      .i_rev_need    (rev_need)
   );
 
   initial clk = 1'b0;
@@ -77,21 +113,18 @@ module fdb_xfm_tb;
   // Busy from a take until its bank is valid
   a_busy_after_take : assert property (@(posedge clk) disable iff (!rst_n) job_take |=> busy)
     else $error("generator not busy after a take");
-  a_busy_ends_valid : assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(busy) |-> (bank[0].valid || bank[1].valid))
-    else $error("generator went idle with no valid bank");
 
-  // Loaded from the take, forward maps before the whole bank
+  // Loaded from the take, frame-level forward results before the whole bank
   a_loaded_after_take : assert property (@(posedge clk) disable iff (!rst_n)
     job_take |=> bank_loaded[$past(job.seq[0])])
     else $error("bank not loaded after a take");
   a_forward_loaded : assert property (@(posedge clk) disable iff (!rst_n)
     ((bank_forward & ~bank_loaded) == '0) && ((valid_bits() & ~bank_forward) == '0))
-    else $error("forward maps without a loaded bank, or a valid bank without them");
+    else $error("forward results without a loaded bank, or a valid bank without them");
   for (genvar b = 0; b < 2; b++) begin : g_reverse
     a_reverse_loaded : assert property (@(posedge clk) disable iff (!rst_n)
       ((bank_reverse[b] == '0) || bank_loaded[b]) && (!bank[b].valid || (bank_reverse[b] == '1)))
-      else $error("reverse maps without a loaded bank, or a valid bank without them");
+      else $error("reverse results without a loaded bank, or a valid bank without them");
     a_blend_loaded : assert property (@(posedge clk) disable iff (!rst_n)
       ((bank_blend[b] == '0) || bank_loaded[b]) && (!bank[b].valid || (bank_blend[b] == '1)))
       else $error("blend items without a loaded bank, or a valid bank without them");
@@ -111,40 +144,72 @@ module fdb_xfm_tb;
     int count;
   } span_t;
 
-  int         num_jobs;
-  int         cycle;
-  int         idle_cycles;
-  int         passed;
-  int         failed;
-  int         outstanding;
-  int         job_of_seq    [int];
-  job_t       sent_of_seq   [int];
-  int         take_cycle    [int];
-  span_t      latency;
-  int         pose_events;
-  int         pose_banks;
-  logic [1:0] seen;
-  logic [1:0] forward_seen;
-  map_t [3:0] forward_copy  [2];
-  span_t      forward;
-  logic [3:0] reverse_seen  [2];
-  map_t       reverse_copy  [2][4];
-  qconst_t    qc_copy       [2][4];
-  g_t         g_copy        [2][4];
-  span_t      reverse       [4];
-  int         release_wait  [2];
-  logic [1:0] blend_seen    [2];
-  int         blend_cycle   [2][2];
-  logic [2:0] blend_stored  [2][2];
-  weight_t    weight_copy   [2][2];
-  logic [1:0] dir_copy      [2][2];
-  span_t      blend         [2];
+  // One strip expected from the generator, in running order
+  typedef struct {
+    int                  index;
+    int                  seq;
+    int                  number;
+    int                  strips;
+    logic [ROW_BITS-1:0] last_row;
+  } strip_rec_t;
 
-  // Adds the cycles since the take of the job in bank b, when that take was seen
-  task automatic note_span(inout span_t span, input int b);
-    int seq;
+  typedef struct {
+    int                  due;
+    int                  seq;
+    logic [ROW_BITS-1:0] row;
+  } release_t;
+
+  int                  num_jobs;
+  int                  cycle;
+  int                  idle_cycles;
+  int                  passed;
+  int                  failed;
+  int                  outstanding;
+  int                  job_of_seq    [int];
+  job_t                sent_of_seq   [int];
+  int                  take_cycle    [int];
+  int                  take_run      [int];
+  int                  strips_done   [int];
+  logic                strip_flags   [int];
+  span_t               latency;
+  int                  pose_events;
+  int                  flagged_strips;
+  logic [1:0]          seen;
+  logic [1:0]          forward_seen;
+  logic [3:0]          reverse_seen  [2];
+  g_t                  g_copy        [2][4];
+  span_t               reverse       [4];
+  int                  release_wait  [2];
+  logic [1:0]          blend_seen    [2];
+  int                  blend_cycle   [2][2];
+  logic [2:0]          blend_stored  [2][2];
+  weight_t             weight_copy   [2][2];
+  logic [1:0]          dir_copy      [2][2];
+  span_t               blend         [2];
+  strip_rec_t          expected      [$];
+  release_t            releases      [$];
+  logic [ROW_BITS-1:0] row_base;
+  int                  run_count;
+  int                  formed;
+  int                  checked;
+  logic [3:0][15:0]    bounds        [int];
+  logic                strip_fwd_seen;
+  logic                strip_rev_seen;
+  strip_t [1:0]        strip_fwd_copy;
+  strip_t [1:0]        strip_rev_copy;
+  span_t               first_forward [2];
+  span_t               first_reverse [2];
+  span_t               strip_span;
+  span_t               strip_forward;
+  int                  form_cycle;
+  int                  event_due;
+  int                  strips_checked;
+  int                  failed_entries;
+  int                  interleaved;
+
+  // Adds the cycles since the take of sequence seq, when that take was seen
+  task automatic note_seq_span(inout span_t span, input int seq);
     int taken;
-    seq = int'(bank[b].job.seq);
     if (take_cycle.exists(seq)) begin
       taken = cycle - take_cycle[seq];
       span.min = (taken < span.min) ? taken : span.min;
@@ -152,6 +217,17 @@ module fdb_xfm_tb;
       span.sum += taken;
       span.count++;
     end
+  endtask
+
+  task automatic note_span(inout span_t span, input int b);
+    note_seq_span(span, int'(bank[b].job.seq));
+  endtask
+
+  task automatic add_span(inout span_t span, input int value);
+    span.min = (value < span.min) ? value : span.min;
+    span.max = (value > span.max) ? value : span.max;
+    span.sum += value;
+    span.count++;
   endtask
 
   function automatic span_t empty_span();
@@ -164,8 +240,8 @@ module fdb_xfm_tb;
       $display("xfm: %s never reached", step);
       failed++;
     end else begin
-      $display("xfm: cycles per job from take to %s: min %0d max %0d mean %0d", step, span.min,
-               span.max, span.sum / span.count);
+      $display("xfm: %s: min %0d max %0d mean %0d over %0d", step, span.min, span.max,
+               span.sum / span.count, span.count);
     end
   endtask
 
@@ -175,6 +251,7 @@ module fdb_xfm_tb;
 
   function automatic job_t make_job(input int index, input logic [SEQ_BITS-1:0] seq);
     job_t j;
+    int   log2;
     j = '0;
     for (int c = 0; c < 4; c++) begin
       j.cam[c].fx = xfm_job_field(index, 16 * c + 0);
@@ -203,17 +280,22 @@ module fdb_xfm_tb;
       j.plane[p].addr   = {8'($urandom), 32'($urandom)};
       j.plane[p].stride = $urandom;
     end
+    log2 = xfm_job_strip_log2(index);
+    j.strip_en   = (log2 != 0);
+    j.strip_log2 = STRIP_LOG2_BITS'((log2 != 0) ? log2 : Y_BITS);
+    j.strips     = STRIP_IDX_BITS'((log2 != 0) ? ((int'(j.height) >> log2) > 1 ?
+        (int'(j.height) >> log2) : 1) : 1);
+    j.pose_addr  = {{8'($urandom), 32'($urandom)}, {8'($urandom), 32'($urandom)}};
     return j;
   endfunction
 
   // ==========================================================================
-  // Bank check
+  // Frame check
   // ==========================================================================
   task automatic check_bank(input int b);
     int seq;
     int index;
     int errors;
-    int dir;
     seq    = int'(bank[b].job.seq);
     errors = 0;
     if (!job_of_seq.exists(seq) || (b != (seq & 1))) begin
@@ -226,20 +308,17 @@ module fdb_xfm_tb;
       $display("xfm: job %0d shadow copy differs from the job sent", index);
       errors++;
     end
-    if (!forward_seen[b]) begin
-      $display("xfm: job %0d valid before its forward maps were published", index);
-      errors++;
-    end else if (bank[b].fwd != forward_copy[b]) begin
-      $display("xfm: job %0d forward maps changed after they were published", index);
+    if (int'(bank[b].strip_base) != (take_run[seq] % (1 << STRIP_RUN_BITS))) begin
+      $display("xfm: job %0d strip base %0d, expected %0d", index, bank[b].strip_base,
+               take_run[seq]);
       errors++;
     end
     for (int m = 0; m < 4; m++) begin
       if (!reverse_seen[b][m]) begin
-        $display("xfm: job %0d valid before reverse map %0d was published", index, m);
+        $display("xfm: job %0d valid before reverse results %0d were published", index, m);
         errors++;
-      end else if ((bank[b].rev[m] != reverse_copy[b][m]) || (bank[b].qc[m] != qc_copy[b][m])
-                   || (bank[b].g != g_copy[b][m])) begin
-        $display("xfm: job %0d reverse map %0d changed after it was published", index, m);
+      end else if (bank[b].g != g_copy[b][m]) begin
+        $display("xfm: job %0d g changed after reverse results %0d were published", index, m);
         errors++;
       end
     end
@@ -254,38 +333,176 @@ module fdb_xfm_tb;
         errors++;
       end
     end
-    for (int m = 0; m < 4; m++) begin
-      for (int k = 0; k < 9; k++) begin
-        xfm_put_entry(0, m, k, longint'(bank[b].fwd[m].h0[k]));
-        xfm_put_entry(1, m, k, longint'(bank[b].fwd[m].h1[k]));
-        xfm_put_entry(2, m, k, longint'(bank[b].rev[m].h0[k]));
-        xfm_put_entry(3, m, k, longint'(bank[b].rev[m].h1[k]));
-      end
-      xfm_put_entry(4, m, 0, longint'(bank[b].qc[m].c0));
-      xfm_put_entry(5, m, 0, longint'(bank[b].qc[m].c1));
-    end
-    dir = int'(bank[b].dir_left);
-    xfm_put_misc(longint'(bank[b].g), int'(bank[b].weight[0]), int'(bank[b].weight[1]), dir,
-                 int'(bank[b].bound[0]), int'(bank[b].bound[1]), int'(bank[b].bound[2]),
-                 int'(bank[b].bound[3]), int'(bank[b].pose_flag));
-    errors += xfm_check(index);
-    if (bank[b].pose_flag) begin
-      pose_banks++;
-      if (!(pose_event && (pose_bank == 1'(b)))) begin
-        $display("xfm: job %0d flagged without a pose event", index);
-        errors++;
-      end
-    end else if (pose_event && (pose_bank == 1'(b))) begin
-      $display("xfm: job %0d pose event without the flag", index);
-      errors++;
-    end
+    put_frame(b);
+    errors += xfm_check_frame(index);
     if (errors == 0) begin
       passed++;
     end else begin
       failed++;
     end
     note_span(latency, b);
-    outstanding--;
+  endtask
+
+  task automatic put_frame(input int b);
+    xfm_put_misc(longint'(bank[b].g), int'(bank[b].weight[0]), int'(bank[b].weight[1]),
+                 int'(bank[b].dir_left), 0, 0, 0, 0, 0);
+  endtask
+
+  // ==========================================================================
+  // Strip check
+  // ==========================================================================
+  // Forward map 2r + e sits in slot fwd[e] of reference r, reverse map
+  // 2e + r and its qc in rev[e] and qc[e] of reference r.
+  task automatic put_strip(input strip_t [1:0] slots, input logic [3:0][15:0] bound,
+                           input logic flag, input int b);
+    for (int r = 0; r < 2; r++) begin
+      for (int e = 0; e < 2; e++) begin
+        for (int k = 0; k < 9; k++) begin
+          xfm_put_entry(0, 2 * r + e, k, longint'(slots[r].fwd[e].h0[k]));
+          xfm_put_entry(1, 2 * r + e, k, longint'(slots[r].fwd[e].h1[k]));
+          xfm_put_entry(2, 2 * e + r, k, longint'(slots[r].rev[e].h0[k]));
+          xfm_put_entry(3, 2 * e + r, k, longint'(slots[r].rev[e].h1[k]));
+        end
+        xfm_put_entry(4, 2 * e + r, 0, longint'(slots[r].qc[e].c0));
+        xfm_put_entry(5, 2 * e + r, 0, longint'(slots[r].qc[e].c1));
+      end
+    end
+    xfm_put_misc(longint'(bank[b].g), int'(bank[b].weight[0]), int'(bank[b].weight[1]),
+                 int'(bank[b].dir_left), int'(bound[0]), int'(bound[1]), int'(bound[2]),
+                 int'(bound[3]), int'(flag));
+  endtask
+
+  function automatic logic slot_holds(input int run, input logic need_reverse);
+    int slot;
+    slot = run % STRIP_SLOTS;
+    for (int r = 0; r < 2; r++) begin
+      if (!strip[r][slot].fwd_valid || (int'(strip[r][slot].run) != run % (1 << STRIP_RUN_BITS))
+          || (need_reverse && !strip[r][slot].rev_valid)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_strips();
+    strip_rec_t       rec;
+    strip_t     [1:0] slots;
+    int               errors;
+    int               b;
+    logic             flag;
+    if (expected.size() == 0) begin
+      return;
+    end
+    rec = expected[0];
+    b   = rec.seq & 1;
+    if (!strip_fwd_seen && slot_holds(checked, 1'b0)) begin
+      strip_fwd_seen = 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        strip_fwd_copy[r] = strip[r][checked%STRIP_SLOTS];
+      end
+      if (rec.number == 0) begin
+        note_seq_span(first_forward[sent_of_seq[rec.seq].strip_en], rec.seq);
+      end
+    end
+    if (strip_fwd_seen && !strip_rev_seen && slot_holds(checked, 1'b1)) begin
+      strip_rev_seen = 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        strip_rev_copy[r] = strip[r][checked%STRIP_SLOTS];
+      end
+      if (rec.number == 0) begin
+        note_seq_span(first_reverse[sent_of_seq[rec.seq].strip_en], rec.seq);
+      end
+    end
+    if (!strip_rev_seen || !slot_holds(checked, 1'b1) || (formed <= checked)) begin
+      return;
+    end
+    errors = 0;
+    for (int r = 0; r < 2; r++) begin
+      slots[r] = strip[r][checked%STRIP_SLOTS];
+      if (slots[r].fwd != strip_fwd_copy[r].fwd) begin
+        $display("xfm: job %0d strip %0d forward maps changed after they were published",
+                 rec.index, rec.number);
+        errors++;
+      end
+      if ((slots[r].rev != strip_rev_copy[r].rev) || (slots[r].qc != strip_rev_copy[r].qc)) begin
+        $display("xfm: job %0d strip %0d reverse maps changed after they were published",
+                 rec.index, rec.number);
+        errors++;
+      end
+    end
+    if (!bank[b].valid || (int'(bank[b].job.seq) != rec.seq)) begin
+      $display("xfm: job %0d strip %0d formed without its valid bank", rec.index, rec.number);
+      errors++;
+    end
+    flag = 1'b0;
+    for (int m = 0; m < 4; m++) begin
+      flag |= (int'(bounds[checked][m]) > BAND);
+    end
+    put_strip(slots, bounds[checked], flag, b);
+    errors += xfm_check_strip(rec.index, rec.number);
+    if (!sent_of_seq[rec.seq].strip_en) begin
+      errors += xfm_check(rec.index);
+    end
+    if (errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+    strips_checked++;
+    strip_flags[rec.seq] = strip_flags[rec.seq] | flag;
+    flagged_strips += int'(flag);
+    releases.push_back('{due: cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(1500, 4000) :
+                                       $urandom_range(0, 300)), seq: rec.seq,
+                         row: rec.last_row + 1'b1});
+    void'(expected.pop_front());
+    bounds.delete(checked);
+    checked++;
+    strip_fwd_seen = 1'b0;
+    strip_rev_seen = 1'b0;
+  endtask
+
+  // Releases in running order, both eyes and both references at once
+  task automatic drive_releases();
+    if ((releases.size() != 0) && (cycle >= releases[0].due)) begin
+      for (int k = 0; k < 4; k++) begin
+        fwd_rows[k] = releases[0].row;
+        rev_need[k] = releases[0].row;
+      end
+      strips_done[releases[0].seq] = strips_done[releases[0].seq] + 1;
+      void'(releases.pop_front());
+    end
+  endtask
+
+  // Bounds of the strip formed, and its pose event one cycle later
+  task automatic watch_forming();
+    if (event_due >= 0) begin
+      if (pose_event != event_due[0] || (pose_event && (pose_bank != event_due[1]))) begin
+        $display("xfm: pose event %0d bank %0d after a strip with flag %0d bank %0d", pose_event,
+                 pose_bank, event_due[0], event_due[1]);
+        failed++;
+      end
+      event_due = -1;
+    end else if (pose_event) begin
+      $display("xfm: pose event outside the end of a strip");
+      failed++;
+    end
+    if (u_dut.form_start) begin
+      form_cycle = cycle;
+    end
+    if (u_dut.pub_fwd) begin
+      add_span(strip_forward, cycle - form_cycle);
+    end
+    if (u_dut.form_done) begin
+      logic any;
+      any = 1'b0;
+      for (int m = 0; m < 4; m++) begin
+        any |= (int'(u_dut.bound_r[m]) > BAND);
+      end
+      bounds[formed] = u_dut.bound_r;
+      event_due      = {30'd0, u_dut.bank_sel_r, any};
+      formed++;
+      add_span(strip_span, cycle - form_cycle);
+    end
   endtask
 
   // ==========================================================================
@@ -316,7 +533,7 @@ module fdb_xfm_tb;
   task automatic record_blend_stores();
     logic b;
     int   index;
-    if (!u_dut.wb_store) begin
+    if (!u_dut.wb_store || u_dut.strip_item_r) begin
       return;
     end
     b     = u_dut.bank_sel_r;
@@ -332,6 +549,29 @@ module fdb_xfm_tb;
   // ==========================================================================
   // Consumer with random release delays
   // ==========================================================================
+  task automatic clear_consumer();
+    seen           = '0;
+    forward_seen   = '0;
+    reverse_seen   = '{'0, '0};
+    release_wait   = '{0, 0};
+    blend_seen     = '{'0, '0};
+    blend_stored   = '{'{'0, '0}, '{'0, '0}};
+    expected.delete();
+    releases.delete();
+    bounds.delete();
+    strips_done.delete();
+    strip_flags.delete();
+    row_base       = '0;
+    run_count      = 0;
+    formed         = 0;
+    checked        = 0;
+    strip_fwd_seen = 1'b0;
+    strip_rev_seen = 1'b0;
+    event_due      = -1;
+    fwd_rows       = '0;
+    rev_need       = '0;
+  endtask
+
   initial
     forever begin
       @(negedge clk);
@@ -342,26 +582,20 @@ module fdb_xfm_tb;
         pose_events++;
       end
       if (!rst_n) begin
-        seen         = '0;
-        forward_seen = '0;
-        reverse_seen = '{'0, '0};
-        release_wait = '{0, 0};
-        blend_seen   = '{'0, '0};
-        blend_stored = '{'{'0, '0}, '{'0, '0}};
+        clear_consumer();
       end else begin
+        watch_forming();
         check_blend_publish();
         record_blend_stores();
+        check_strips();
+        drive_releases();
         for (int b = 0; b < 2; b++) begin
           if (bank_forward[b] && !forward_seen[b]) begin
             forward_seen[b] = 1'b1;
-            forward_copy[b] = bank[b].fwd;
-            note_span(forward, b);
           end
           for (int m = 0; m < 4; m++) begin
             if (bank_reverse[b][m] && !reverse_seen[b][m]) begin
               reverse_seen[b][m] = 1'b1;
-              reverse_copy[b][m] = bank[b].rev[m];
-              qc_copy[b][m]      = bank[b].qc[m];
               g_copy[b][m]       = bank[b].g;
               note_span(reverse[m], b);
             end
@@ -370,16 +604,24 @@ module fdb_xfm_tb;
             seen[b] = 1'b1;
             check_bank(b);
             idle_cycles = 0;
-            release_wait[b] = ($urandom_range(0, 3) == 0) ? $urandom_range(3000, 6000) :
+            release_wait[b] = ($urandom_range(0, 3) == 0) ? $urandom_range(1000, 3000) :
                 $urandom_range(0, 200);
-          end else if (bank[b].valid && seen[b]) begin
+          end else if (bank[b].valid && seen[b]
+                       && (strips_done[int'(bank[b].job.seq)] == int'(bank[b].job.strips))) begin
             if (release_wait[b] == 0) begin
+              if (bank[b].pose_flag != strip_flags[int'(bank[b].job.seq)]) begin
+                $display("xfm: bank %0d pose flag %0d, its strips %0d", b, bank[b].pose_flag,
+                         strip_flags[int'(bank[b].job.seq)]);
+                failed++;
+              end
               bank_release[b] = 1'b1;
               seen[b]         = 1'b0;
               forward_seen[b] = 1'b0;
               reverse_seen[b] = '0;
               blend_seen[b]   = '0;
               blend_stored[b] = '{'0, '0};
+              outstanding--;
+              idle_cycles = 0;
             end else begin
               release_wait[b] = release_wait[b] - 1;
             end
@@ -393,8 +635,147 @@ module fdb_xfm_tb;
     end
 
   // ==========================================================================
+  // Pose stream
+  // ==========================================================================
+  typedef struct {
+    int index;
+    int strips;
+  } pose_job_t;
+
+  pose_job_t pose_jobs [$];
+  int        granted   [2];
+  int        returned  [2];
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        returned = '{0, 0};
+      end else begin
+        for (int r = 0; r < 2; r++) begin
+          if (pose_free[r]) begin
+            returned[r]++;
+          end
+        end
+      end
+    end
+
+  function automatic int credits(input logic r);
+    return POSE_BUF_ENTRIES - granted[r] + returned[r];
+  endfunction
+
+  task automatic send_burst(input int index, input int r, input int first, input int count);
+    logic error;
+    error = xfm_pose_failed(index, r, first / BURST) != 0;
+    for (int k = first; k < first + count; k++) begin
+      for (int beat = 0; beat < POSE_ENTRY_BEATS; beat++) begin
+        if (!rst_n) begin
+          return;
+        end
+        pose_valid = 1'b1;
+        pose_ref   = 1'(r);
+        pose_beat  = 1'(beat);
+        pose_err   = error;
+        for (int w = 0; w < 8; w++) begin
+          pose_data[32*w+:32] = xfm_pose_word(index, r, k, 8 * beat + w);
+        end
+        if (error) begin
+          pose_data = {AXI_DATA_BITS / 32{32'hdead_beef}};
+        end
+        @(negedge clk);
+        pose_valid = 1'b0;
+        repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0) @(negedge clk);
+      end
+    end
+    failed_entries += error ? count : 0;
+  endtask
+
+  initial begin
+    int sent [2];
+    int turn;
+    int size;
+    pose_valid = 1'b0;
+    pose_ref   = 1'b0;
+    pose_beat  = 1'b0;
+    pose_err   = 1'b0;
+    pose_data  = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        pose_jobs.delete();
+        granted = '{0, 0};
+        continue;
+      end
+      if (pose_jobs.size() == 0) begin
+        continue;
+      end
+      sent = '{0, 0};
+      turn = 0;
+      repeat ($urandom_range(50, 600)) @(negedge clk);
+      while (rst_n && ((sent[0] < pose_jobs[0].strips) || (sent[1] < pose_jobs[0].strips))) begin
+        if (sent[turn] >= pose_jobs[0].strips) begin
+          turn = 1 - turn;
+        end
+        size = pose_jobs[0].strips - sent[turn];
+        size = (size > BURST) ? BURST : size;
+        while (rst_n && (credits(1'(turn)) < size)) begin
+          @(negedge clk);
+        end
+        if (!rst_n) begin
+          break;
+        end
+        granted[turn] += size;
+        send_burst(pose_jobs[0].index, turn, sent[turn], size);
+        sent[turn] += size;
+        turn = 1 - turn;
+
+        // Late second bursts leave the generator idle between two strips of
+        // a frame, where it takes the next job.
+        if ((sent[0] == BURST) && (sent[1] == BURST) && (pose_jobs[0].strips > BURST)) begin
+          repeat (12000) @(negedge clk);
+        end
+      end
+      if (rst_n) begin
+        void'(pose_jobs.pop_front());
+      end
+    end
+  end
+
+  // ==========================================================================
   // Job driver
   // ==========================================================================
+  task automatic note_take(input int index, input int seq);
+    int rows;
+    int count;
+    if (expected.size() > formed - checked) begin
+      interleaved++;
+    end
+    take_cycle[seq] = cycle;
+    take_run[seq]   = run_count;
+    rows            = int'(job.height);
+    count           = int'(job.strips);
+    strips_done[seq] = 0;
+    strip_flags[seq] = 1'b0;
+    for (int k = 0; k < count; k++) begin
+      strip_rec_t rec;
+      rec.index  = index;
+      rec.seq    = seq;
+      rec.number = k;
+      rec.strips = count;
+      if (k == count - 1) begin
+        rec.last_row = row_base + ROW_BITS'(rows - 1);
+      end else begin
+        rec.last_row = row_base + ROW_BITS'(((k + 1) << job.strip_log2) - 1);
+      end
+      expected.push_back(rec);
+    end
+    row_base  = row_base + ROW_BITS'(rows);
+    run_count = run_count + count;
+    if (job.strip_en) begin
+      pose_jobs.push_back('{index: index, strips: count});
+    end
+  endtask
+
   task automatic send(input int index, input int seq);
     repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 40)) @(negedge clk);
     job_valid        = 1'b1;
@@ -405,28 +786,35 @@ module fdb_xfm_tb;
     do begin
       @(posedge clk);
     end while (!job_take);
-    take_cycle[seq] = cycle;
+    note_take(index, seq);
     @(negedge clk);
     job_valid = 1'b0;
     job       = make_job(0, '1);
   endtask
 
   initial begin
-    cycle         = 0;
-    passed        = 0;
-    failed        = 0;
-    outstanding   = 0;
-    latency       = empty_span();
-    forward       = empty_span();
-    reverse       = '{default: empty_span()};
-    blend         = '{default: empty_span()};
-    pose_events   = 0;
-    pose_banks    = 0;
-    job_valid     = 1'b0;
-    bank_release  = '0;
-    rst_n         = 1'b0;
-    num_jobs      = xfm_setup(DEPTH_BITS, BAND);
-    job           = make_job(0, '0);
+    cycle          = 0;
+    passed         = 0;
+    failed         = 0;
+    outstanding    = 0;
+    latency        = empty_span();
+    reverse        = '{default: empty_span()};
+    blend          = '{default: empty_span()};
+    first_forward  = '{default: empty_span()};
+    first_reverse  = '{default: empty_span()};
+    strip_span     = empty_span();
+    strip_forward  = empty_span();
+    pose_events    = 0;
+    flagged_strips = 0;
+    strips_checked = 0;
+    failed_entries = 0;
+    interleaved    = 0;
+    job_valid      = 1'b0;
+    bank_release   = '0;
+    rst_n          = 1'b0;
+    num_jobs       = xfm_setup(DEPTH_BITS, BAND);
+    job            = make_job(0, '0);
+    clear_consumer();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -447,6 +835,7 @@ module fdb_xfm_tb;
     job_of_seq.delete();
     sent_of_seq.delete();
     take_cycle.delete();
+    take_run.delete();
     job_of_seq[0]  = RESET_JOB;
     sent_of_seq[0] = job;
     outstanding    = 1;
@@ -458,9 +847,17 @@ module fdb_xfm_tb;
       end
       @(negedge clk);
       if (bank[0].valid || bank[1].valid || (bank_loaded != '0) || (bank_forward != '0) ||
-          (bank_reverse != '0) || (bank_blend != '0)) begin
+          (bank_reverse != '0) || (bank_blend != '0) || (pose_free != '0)) begin
         $display("xfm: bank still valid, loaded or published during reset");
         failed++;
+      end
+      for (int r = 0; r < 2; r++) begin
+        for (int s = 0; s < STRIP_SLOTS; s++) begin
+          if (strip[r][s].fwd_valid || strip[r][s].rev_valid) begin
+            $display("xfm: strip slot still valid during reset");
+            failed++;
+          end
+        end
       end
     end
     rst_n = 1'b1;
@@ -469,7 +866,7 @@ module fdb_xfm_tb;
       $display("xfm: job not taken in the first cycle after reset");
       failed++;
     end
-    take_cycle[0] = cycle;
+    note_take(RESET_JOB, 0);
     @(negedge clk);
     job_valid = 1'b0;
 
@@ -481,18 +878,33 @@ module fdb_xfm_tb;
     end
     repeat (20) @(negedge clk);
 
-    if (pose_events != pose_banks) begin
-      $display("xfm: %0d pose events for %0d flagged banks", pose_events, pose_banks);
+    if (pose_events != flagged_strips) begin
+      $display("xfm: %0d pose events for %0d flagged strips", pose_events, flagged_strips);
+      failed++;
+    end
+    if (failed_entries == 0) begin
+      $display("xfm: no failed pose entry was sent");
+      failed++;
+    end
+    if (interleaved == 0) begin
+      $display("xfm: no job was taken between two strips of the job before");
       failed++;
     end
     xfm_report();
-    report_span(latency, "valid");
-    report_span(forward, "forward maps");
+    $display("xfm: %0d strips checked, %0d flagged, %0d failed entries sent, %0d takes between strips",
+             strips_checked, flagged_strips, failed_entries, interleaved);
+    report_span(latency, "cycles from take to bank valid");
+    report_span(first_forward[0], "cycles from take to first strip forward maps, strips off");
+    report_span(first_reverse[0], "cycles from take to first strip reverse maps, strips off");
+    report_span(first_forward[1], "cycles from take to first strip forward maps, strips on");
+    report_span(first_reverse[1], "cycles from take to first strip reverse maps, strips on");
+    report_span(strip_forward, "cycles from strip start to its forward maps");
+    report_span(strip_span, "cycles per strip");
     for (int m = 0; m < 4; m++) begin
-      report_span(reverse[m], $sformatf("reverse map %0d", m));
+      report_span(reverse[m], $sformatf("cycles from take to g for reverse warper %0d", m));
     end
     for (int e = 0; e < 2; e++) begin
-      report_span(blend[e], $sformatf("blend items of eye %0d", e));
+      report_span(blend[e], $sformatf("cycles from take to blend items of eye %0d", e));
     end
     if (xfm_failures() != 0 && failed == 0) begin
       failed++;

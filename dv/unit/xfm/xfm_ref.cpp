@@ -9,6 +9,7 @@
 #include <random>
 #include <vector>
 
+#include "fdb_model.h"
 #include "xfm_nr.h"
 
 using xfm::rcp;
@@ -25,6 +26,12 @@ struct Job {
   int32_t trans[4][3];
   uint32_t near_mm, far_mm;
   uint32_t width, height;
+
+  // Strips: log2 of STRIP_ROWS (0 when off), the table of each reference and
+  // the bursts of four entries that are answered with an error
+  int strip_log2;
+  std::vector<std::vector<int32_t>> poses[2];
+  std::vector<int> failed[2];
 };
 
 struct Map {
@@ -424,28 +431,40 @@ void check_bound(int index, const Job &job, const Bank &bank) {
   if (flag != bank.pose_flag) fail("pose_flag", index, 0, bank.pose_flag, flag);
 }
 
-void compare(int index, const Bank &want) {
+void check_field(const char *name, int index, int i, long long got, long long want) {
+  ++g_checks;
+  if (got != want) fail(name, index, i, got, want);
+}
+
+// Maps, depth constants and bounds of one strip
+void compare_strip(int index, const Bank &want) {
   const Bank &got = g_dut;
-  auto check = [&](const char *name, int i, long long a, long long b) {
-    ++g_checks;
-    if (a != b) fail(name, index, i, a, b);
-  };
   for (int m = 0; m < 4; ++m) {
     for (int k = 0; k < 9; ++k) {
-      check("fwd.h0", 9 * m + k, got.fwd[m].h0[k], want.fwd[m].h0[k]);
-      check("fwd.h1", 9 * m + k, got.fwd[m].h1[k], want.fwd[m].h1[k]);
-      check("rev.h0", 9 * m + k, got.rev[m].h0[k], want.rev[m].h0[k]);
-      check("rev.h1", 9 * m + k, got.rev[m].h1[k], want.rev[m].h1[k]);
+      check_field("fwd.h0", index, 9 * m + k, got.fwd[m].h0[k], want.fwd[m].h0[k]);
+      check_field("fwd.h1", index, 9 * m + k, got.fwd[m].h1[k], want.fwd[m].h1[k]);
+      check_field("rev.h0", index, 9 * m + k, got.rev[m].h0[k], want.rev[m].h0[k]);
+      check_field("rev.h1", index, 9 * m + k, got.rev[m].h1[k], want.rev[m].h1[k]);
     }
-    check("c0", m, got.c0[m], want.c0[m]);
-    check("c1", m, got.c1[m], want.c1[m]);
-    check("dir_left", m, got.dir_left[m], want.dir_left[m]);
-    check("bound", m, got.bound[m], want.bound[m]);
+    check_field("c0", index, m, got.c0[m], want.c0[m]);
+    check_field("c1", index, m, got.c1[m], want.c1[m]);
+    check_field("bound", index, m, got.bound[m], want.bound[m]);
   }
-  check("g", 0, got.g, want.g);
-  check("weight", 0, got.weight[0], want.weight[0]);
-  check("weight", 1, got.weight[1], want.weight[1]);
-  check("pose_flag", 0, got.pose_flag, want.pose_flag);
+  check_field("pose_flag", index, 0, got.pose_flag, want.pose_flag);
+}
+
+// Frame-level results
+void compare_frame(int index, const Bank &want) {
+  const Bank &got = g_dut;
+  for (int m = 0; m < 4; ++m) check_field("dir_left", index, m, got.dir_left[m], want.dir_left[m]);
+  check_field("g", index, 0, got.g, want.g);
+  check_field("weight", index, 0, got.weight[0], want.weight[0]);
+  check_field("weight", index, 1, got.weight[1], want.weight[1]);
+}
+
+void compare(int index, const Bank &want) {
+  compare_strip(index, want);
+  compare_frame(index, want);
 }
 
 // ============================================================================
@@ -516,6 +535,89 @@ Job random_job(std::mt19937 &rng, uint32_t w, uint32_t h, double near_mm, double
   return job;
 }
 
+// ============================================================================
+// Jobs with per-strip poses
+// ============================================================================
+int strip_count(const Job &job) {
+  if (job.strip_log2 == 0) return 1;
+  return std::max(1, static_cast<int>(job.height >> job.strip_log2));
+}
+
+// Pose of a reference turned by yaw and pitch about its own centre and moved,
+// as a rolling-shutter camera sees it partway through the readout
+std::vector<int32_t> turned_pose(const Job &job, int r, double yaw, double pitch, double dx,
+                                 double dy) {
+  const Rot turn = rotation(pitch, yaw, 0.0);
+  std::vector<int32_t> words(12);
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) {
+      double sum = 0.0;
+      for (int k = 0; k < 3; ++k) sum += fixed_s(job.rot[r][3 * i + k], 30) * turn.m[k][j];
+      words[3 * i + j] = static_cast<int32_t>(std::llround(sum * 1073741824.0));
+    }
+  words[9] = job.trans[r][0] + static_cast<int32_t>(std::llround(dx * 1048576.0));
+  words[10] = job.trans[r][1] + static_cast<int32_t>(std::llround(dy * 1048576.0));
+  words[11] = job.trans[r][2];
+  return words;
+}
+
+// STRIP_ROWS is raised to STRIP_MIN of the build where it lies below
+void set_strips(Job &job, int strip_log2, double yaw_step, double pitch_step, double shift_step) {
+  fdb::BuildParams build;
+  build.band = g_band;
+  build.depth_bits = g_depth_bits;
+  job.strip_log2 = std::max(strip_log2, static_cast<int>(std::log2(fdb::strip_min(build))));
+  for (int r = 0; r < 2; ++r) {
+    job.poses[r].clear();
+    for (int k = 0; k < strip_count(job); ++k)
+      job.poses[r].push_back(turned_pose(job, r, yaw_step * k, pitch_step * k, shift_step * k,
+                                         -0.5 * shift_step * k));
+  }
+}
+
+void add_strip_jobs(std::mt19937 &rng) {
+  const double degree = kPi / 180.0;
+
+  // table equal to the job's poses, two strips
+  {
+    Job job = g_jobs.at(3);
+    set_strips(job, 7, 0.0, 0.0, 0.0);
+    g_jobs.push_back(job);
+  }
+  // rolling yaw and pitch, several strips per frame
+  for (int n = 0; n < 3; ++n) {
+    Job job = random_job(rng, 256, 256, 100.0, 8000.0);
+    set_strips(job, 6, 0.4 * degree, -0.2 * degree, 0.3);
+    g_jobs.push_back(job);
+  }
+  // a failed burst in the second table, strips 4 to 7 of reference 1
+  {
+    Job job = random_job(rng, 256, 1024, 150.0, 9000.0);
+    set_strips(job, 7, -0.3 * degree, 0.25 * degree, -0.4);
+    job.failed[1].push_back(1);
+    g_jobs.push_back(job);
+  }
+  // first burst of reference 0 failed, and a last strip longer than STRIP_ROWS
+  {
+    Job job = random_job(rng, 256, 224, 90.0, 6000.0);
+    set_strips(job, 6, 0.5 * degree, 0.0, 0.2);
+    job.failed[0].push_back(0);
+    g_jobs.push_back(job);
+  }
+  // fast pitch that pushes the later strips beyond the band
+  {
+    Job job = g_jobs.at(4);
+    set_strips(job, 6, 0.0, 0.6 * degree, 0.0);
+    g_jobs.push_back(job);
+  }
+  // one strip covering the whole frame
+  {
+    Job job = random_job(rng, 256, 192, 120.0, 5000.0);
+    set_strips(job, 8, 0.2 * degree, 0.1 * degree, 0.1);
+    g_jobs.push_back(job);
+  }
+}
+
 void build_jobs() {
   std::mt19937 rng(20261220);
   const Rot id = rotation(0, 0, 0);
@@ -580,6 +682,7 @@ void build_jobs() {
     const double near_mm = near_pick(rng);
     g_jobs.push_back(random_job(rng, 256, 192, near_mm, near_mm * 40.0));
   }
+  add_strip_jobs(rng);
 }
 
 std::mt19937 g_pos_rng(7);
@@ -675,6 +778,128 @@ extern "C" int xfm_check(int index) {
       if (g_dut.c1[m] != 0) fail("rotation c1", index, m, g_dut.c1[m], 0);
     }
   }
+  return g_failures - before;
+}
+
+// ============================================================================
+// DPI, strips
+// ============================================================================
+namespace {
+
+// Model job with the strip fields and pose tables of job index
+fdb::Job model_job(const Job &job) {
+  fdb::Job out;
+  for (int c = 0; c < 4; ++c) {
+    out.cam[c].fx = job.fx[c];
+    out.cam[c].fy = job.fy[c];
+    out.cam[c].cx = job.cx[c];
+    out.cam[c].cy = job.cy[c];
+    for (int k = 0; k < 9; ++k) out.cam[c].rot[k] = static_cast<uint32_t>(job.rot[c][k]);
+    for (int k = 0; k < 3; ++k) out.cam[c].trans[k] = static_cast<uint32_t>(job.trans[c][k]);
+  }
+  out.near_mm = job.near_mm;
+  out.far_mm = job.far_mm;
+  out.width = job.width;
+  out.height = job.height;
+  if (job.strip_log2 != 0) {
+    out.strip_en = 1;
+    out.strip_rows = 1u << job.strip_log2;
+    for (int r = 0; r < 2; ++r) {
+      std::vector<fdb::PoseRegs> poses;
+      for (const auto &words : job.poses[r]) {
+        fdb::PoseRegs pose;
+        for (int k = 0; k < 9; ++k) pose.rot[k] = static_cast<uint32_t>(words[k]);
+        for (int k = 0; k < 3; ++k) pose.trans[k] = static_cast<uint32_t>(words[9 + k]);
+        poses.push_back(pose);
+      }
+      out.pose_table[r] = fdb::pose_table_of(poses);
+      out.pose_errors[r] = job.failed[r];
+    }
+  }
+  return out;
+}
+
+bool entry_failed(const Job &job, int r, int strip) {
+  const int burst = strip / 4;
+  return std::find(job.failed[r].begin(), job.failed[r].end(), burst) != job.failed[r].end();
+}
+
+// The job as the strip sees it: the reference poses of the strip's entries
+Job strip_view(const Job &job, int strip) {
+  Job out = job;
+  if (job.strip_log2 == 0) return out;
+  for (int r = 0; r < 2; ++r) {
+    if (entry_failed(job, r, strip)) continue;
+    const std::vector<int32_t> &words = job.poses[r].at(static_cast<size_t>(strip));
+    for (int k = 0; k < 9; ++k) out.rot[r][k] = words[k];
+    for (int k = 0; k < 3; ++k) out.trans[r][k] = words[9 + k];
+  }
+  return out;
+}
+
+}  // namespace
+
+extern "C" int xfm_job_strip_log2(int index) {
+  return g_jobs.at(static_cast<size_t>(index)).strip_log2;
+}
+
+extern "C" int xfm_pose_word(int index, int ref, int strip, int word) {
+  const Job &job = g_jobs.at(static_cast<size_t>(index));
+  if (word >= 12) return 0;
+  return job.poses[ref].at(static_cast<size_t>(strip))[static_cast<size_t>(word)];
+}
+
+extern "C" int xfm_pose_failed(int index, int ref, int burst) {
+  const Job &job = g_jobs.at(static_cast<size_t>(index));
+  return entry_failed(job, ref, 4 * burst) ? 1 : 0;
+}
+
+// Compares the frame-level results just put with the reference of the job
+extern "C" int xfm_check_frame(int index) {
+  const int before = g_failures;
+  Bank want;
+  Exact exact;
+  reference(g_jobs.at(static_cast<size_t>(index)), want, exact);
+  compare_frame(index, want);
+  return g_failures - before;
+}
+
+// Compares the strip just put with the model's transform generator and with
+// the reference of this testbench, and runs the position and bound checks
+extern "C" int xfm_check_strip(int index, int strip) {
+  const int before = g_failures;
+  const Job &job = g_jobs.at(static_cast<size_t>(index));
+  fdb::BuildParams build;
+  build.band = g_band;
+  build.depth_bits = g_depth_bits;
+  const std::vector<fdb::Bank> model = fdb::generate_strips(model_job(job), build);
+  if (strip >= static_cast<int>(model.size())) {
+    fail("strip beyond the model's strips", index, strip, strip, static_cast<long long>(model.size()));
+    return g_failures - before;
+  }
+  const fdb::Bank &m = model[static_cast<size_t>(strip)];
+  Bank want{};
+  for (int k = 0; k < 4; ++k) {
+    for (int e = 0; e < 9; ++e) {
+      want.fwd[k].h0[e] = m.fwd[k].h0[e];
+      want.fwd[k].h1[e] = m.fwd[k].h1[e];
+      want.rev[k].h0[e] = m.rev[k].h0[e];
+      want.rev[k].h1[e] = m.rev[k].h1[e];
+    }
+    want.c0[k] = m.c0[k];
+    want.c1[k] = m.c1[k];
+    want.bound[k] = static_cast<int>(m.bound[k]);
+  }
+  want.pose_flag = m.pose_flag ? 1 : 0;
+  compare_strip(index, want);
+
+  const Job view = strip_view(job, strip);
+  Bank own;
+  Exact exact;
+  reference(view, own, exact);
+  compare_strip(index, own);
+  check_positions(index, view, g_dut, g_pos_rng);
+  check_bound(index, view, g_dut);
   return g_failures - before;
 }
 
