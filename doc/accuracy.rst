@@ -890,8 +890,10 @@ formats of section 3.1 and are rounded from binary64 values formed by the
 operations of section 7 from a pose in the operating range. The running sums
 of each strip are exact, and the per-pixel products, the reciprocal and the
 final rounding apply to one strip's map per pixel. The generator figures of
-section 7.9 were measured on release 1.1's program. The strip program uses the
-same operations and has not been built or measured yet.
+section 7.9 were measured on release 1.1's program. The strip part uses the
+same operations, and ``make test-xfm`` finds every map entry, c0, c1 and bound
+of each strip equal to the model's, for strips whose entries differ from the
+job's pose and for failed entries.
 
 9.5 Double-precision path
 -------------------------

@@ -771,8 +771,9 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
-The microcode program has 2637 instructions and issues at most one per clock,
-in order, with a scoreboard on the 256 registers. Every unit returns its
+The microcode table holds a frame part of 379 words and a strip part of 2,299
+words (section 7.6). It issues at most one instruction per clock, in order,
+with a scoreboard on the 256 registers of the bank being formed. Every unit returns its
 result nine cycles after its operands are registered, and a dependent
 instruction can issue twelve cycles after its producer. The multiplier spends
 six of those cycles on the mantissa product, whose final add is split into
@@ -790,59 +791,29 @@ exponent range is checked in the eighth and it is packed in the ninth. The
 maximum of the helper unit likewise compares in 16-bit chunks in its first
 cycle and selects in its second. The table conversion takes five.
 
-The program runs in seven phases, in this order of priority: the 654
-operations that feed the forward maps, those that feed each of the four
-reverse maps in turn (with its eye inverse-depth constants and g), the blend
-items, and the bounds. The blend items of eye e are its weight and the
-expansion directions of reverse maps 2e and 2e + 1. Each of the first five
-phases ends with a PUBLISH instruction that names its tables and, when it
-writes back, sets the bank's forward bit or the reverse bit of that map. The
-blend phase ends with one PUBLISH per eye, which sets that eye's blend bit.
-The microcode
-generator issues in every cycle the ready operation of the earliest phase,
-and within a phase the one with the longest dependent path to the end of the
-program, so later phases fill the issue slots in which no earlier operation
-is ready and the long reciprocal and bound chains start early. The schedule
-never waits on data longer than planned, so every job takes the same number
-of cycles from the take to each step, as listed below (``make test-xfm``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Cycles after the take
-   * - Forward maps final
-     - 667
-   * - Reverse map 0 (eye 0, reference 0) final
-     - 877
-   * - Reverse map 1 (eye 0, reference 1) final
-     - 966
-   * - Reverse map 2 (eye 1, reference 0) final
-     - 1163
-   * - Reverse map 3 (eye 1, reference 1) final
-     - 1242
-   * - Blend items of eye 0 final
-     - 1691
-   * - Blend items of eye 1 final
-     - 1695
-   * - Bank valid
-     - 2669 (5.9 µs at 450 MHz)
+Each part runs in phases, in this order of priority. The frame part forms g
+first and then the blend items. The blend items of eye e are its weight and
+the expansion directions of reverse maps 2e and 2e + 1. The strip part forms
+the forward maps of both references, then the reverse maps with their eye
+inverse-depth constants, then the bounds. Each phase ends with a PUBLISH
+instruction that names its tables. The microcode generator issues in every
+cycle the ready operation of the earliest phase, and within a phase the one
+with the longest dependent path to the end of the part, so later phases fill
+the issue slots in which no earlier operation is ready and the long
+reciprocal and bound chains start early. The schedule never waits on data
+longer than planned, so every job and every strip takes the same number of
+cycles to each step. Section 7.6 lists them.
 
 The reverse path does not need its map before reference row BAND + 5 has
-been warped. The blend items follow the reverse maps because no issue slot is
-free before reverse map 3 is published, so any earlier place would delay a
-map. From there the reciprocal square root and reciprocal of the weight take
-about 450 cycles. The bounds, which only the pose flag reads, come last and
-add 14 cycles to the bank.
+been warped. The bounds, which only the pose event reads, come last in a
+strip.
 
-The generator works on one job at a time. At the take it copies the job into
-the bank, sets the bank's loaded bit and clears every derived field, and it
-raises the bank's valid bit only when every field is final. The pose event is
-raised in that same cycle when the pose flag is set. A release clears the
-loaded, forward, reverse, blend and valid bits at the next clock edge and
-leaves the other fields as they are. Reset clears these bits of both banks
-and abandons a job in progress, whose bank stays invalid with partly written
-fields.
+The generator shadows the job into the bank at the take, sets the bank's
+loaded bit and clears every derived field, and it raises the bank's valid bit
+when the frame part is final. A release clears the loaded, forward, reverse,
+blend and valid bits at the next clock edge and leaves the other fields as
+they are. Reset clears these bits of both banks and abandons an item in
+progress, whose bank stays invalid with partly written fields.
 
 A bound candidate whose point lies behind the eye (W ≤ 0 at a frame corner)
 saturates the bound at 65535 and so sets the pose flag. Skipping such a point
@@ -1448,8 +1419,8 @@ of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
 9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
+units the depth path carries the tag and the transform generator's core forms
+strips so far (section 7.2, section 7.6 and the known issues). The feature changes the transform generator, the read
 engine and the path of the depth codes, and leaves texture, blending, hole
 filling and writing as they are.
 
@@ -1705,8 +1676,10 @@ operation of release 1.1's program belongs to the strip part of reference r
 when it depends on a rotation or translation register of r and feeds a map,
 an inverse-depth constant or a bound of r. The operations that feed only the
 blend weights and expansion directions from the job's poses stay in the frame
-part. Counted on the program that ``fdb_xfm_ucode.py`` builds, without its
-PUBLISH markers, the parts are listed below.
+part. ``fdb_xfm_ucode.py`` builds both parts and places them one after the
+other in the microcode table, the frame part from word 0 and the strip part
+from word 379. Their sizes, without the PUBLISH and END words, are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1730,46 +1703,98 @@ PUBLISH markers, the parts are listed below.
    * - Strip part of both references
      - 2,296
 
-The generator issues one instruction per clock. Scheduled by the list rule of
-the microcode generator, the strip part of both references issues without a gap,
-because its longest chain of dependent instructions takes 480 cycles, so a
-strip takes about 2,308 cycles with the twelve cycles of the last result. The
-frame part alone takes 480 cycles, set by its reciprocal chains. Within a
-strip the forward maps of both references issue first, then the reverse maps
-and the bounds, as the phases of release 1.1 do. A frame's first strip is
-formed right after its frame part, with its instructions free to issue in the
-frame part's gaps. With strips disabled its pose is the job's, so its forward
-maps are final about as early as release 1.1's, 667 cycles after the take.
-With strips enabled it also waits for its entries, which the pose stream
-requests at the take, and then issues 528 instructions for the forward maps of
-both references. With reads of 600 cycles its forward maps are final about
-1,200 cycles after the take. These cycle figures come from the schedule of
-the program and the read latency, not from a simulation of a generator with
-strips, which is not built.
+The strip part reads the twelve rotation and translation words of reference
+r through job operand codes 96 + 16r + 4 to 96 + 16r + 15, which select the
+head entry of that reference's pose buffer, or the job's pose of r where the
+ring reports strips disabled or a failed entry. Every other input of the strip
+part is a value that the frame part leaves in a register: the converted
+intrinsics, the reciprocals and principal-point products of all four cameras,
+the eye rotations and translations, w_far, Δw and the frame's last column and
+row, 60 values in all. The microcode generator keeps these registers out of
+the allocation of the strip part. Within a part it schedules as before, by
+phase and then by the longest dependent path, and it holds back an operation
+whose result would need more than the 256 registers. Within a strip the
+forward maps of both references come first, then the reverse maps with c0
+and c1, then the four bounds. The same operations in the same grouping
+give a strip whose pose equals the job's exactly the maps, constants and
+bounds of release 1.1.
+
+The frame part of job n + 1 can run between two strips of job n, and it
+rewrites the registers that the strips of job n still read. The register file
+therefore holds two sets of 256 registers, selected by the bank of the item
+being formed, so each bank's frame values stay in place until its next take.
+The two copies that give the two read ports are 512 words deep each.
+
+The generator works on one item at a time: the frame part of a job at its
+take, or one strip of both references. It starts an item only when idle, and
+a strip that the ring offers goes before a take, so the next strip of a
+running frame always goes first. It takes a job only when no strip is offered
+and the job's bank is not valid, which lets it take the next job while a
+running frame waits for a slot or for its entries. Each item runs to its END
+word and drains the pipeline before the next one starts. The first word of
+an item is a constant of the microcode table. While the generator is idle,
+the table banks that hold the second words of both parts look them up, so
+either part can start without a lost cycle.
+
+The frame part stores g, the blend weights and the expansion directions into
+the bank. Its PUBLISH words set the bank's forward bit and the four reverse
+bits once g is stored, and each eye's blend bit once that eye's items are
+stored, and its END word makes the bank valid. The strip part writes the map
+entries and c0 and c1 into the slots of the strip being formed through the
+ring, and its two PUBLISH words make the ring set the forward valid bits and
+then the reverse valid bits of both references. The four bounds of the strip
+are kept in the core. At the strip's END write back the generator tells the
+ring that the strip is complete, and in the next cycle it raises one pose
+event with the strip's bank if any bound exceeds BAND. The bank's pose flag is
+the OR of the events of its strips. The strip ring of section 7.3 holds the
+pose buffers, the slots and their releases, and it chooses the next strip.
+
+Every item takes the same number of cycles, because the schedule never waits
+on data longer than planned. The figures below were measured by
+``make test-xfm`` at both of its builds, on an idle generator, with a behavioural model of the strip ring in the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Take to g, forward and reverse bits of the bank
+     - 376 to 379
+   * - Take to blend items of eye 0 and of eye 1
+     - 493 and 501
+   * - Take to bank valid (frame part complete)
+     - 502
+   * - Strip start to forward maps of both references valid
+     - 540
+   * - Strip start to strip complete
+     - 2,330
+   * - Take to first strip's forward maps, strips disabled (667 in release 1.1)
+     - 1,043
+   * - Take to first strip's reverse maps, strips disabled
+     - 1,544
+
+A frame's first strip starts after its frame part, so with strips disabled
+the forward maps of a frame that starts on an idle generator are final 376
+cycles later than in release 1.1 (see the known issues). With strips enabled
+the first strip also waits for its entries, which the pose stream requests at
+the take, and starts at once when they are present by the end of the frame
+part.
 
 The forward path spends at least STRIP_ROWS · W cycles in a strip, at one
 pixel per clock. Section 7.4 gives the generator that whole time to form the
 next strip, and in it the generator may also have to form the frame part of
-the next job, about 2,788 cycles in all, or 3,070 with a margin of 10%.
-STRIP_ROWS · W is a multiple of 2,048, because STRIP_ROWS is a power of two of
-at least 32 and W a multiple of 64, so STRIP_PIX_MIN is set to 4,096. The push
-check then refuses exactly the jobs whose strips hold 2,048 pixels, which at
-STRIP_MIN occur only at the layout build on 64-pixel frames (interface
-document, section 6.6.1).
+the next job, 2,330 + 502 = 2,832 cycles measured, or 3,115 with a margin of
+10%. STRIP_ROWS · W is a multiple of 2,048, because STRIP_ROWS is a power of
+two of at least 32 and W a multiple of 64, so STRIP_PIX_MIN is set to 4,096.
+The push check then refuses exactly the jobs whose strips hold 2,048 pixels,
+which at STRIP_MIN occur only at the layout build on 64-pixel frames
+(interface document, section 6.6.1).
 
-The generator works on one item at a time: the frame part of a job at its
-take, or one strip of both references. It forms strips in running order as
-their slots free, and it takes the next job between two strips when that
-job's bank is free. When the next strip of a running frame can be formed, it
-goes before a take. The pose buffer holds eight entries per reference in
-running strip order, each with its twelve words and a failed bit, and an
-entry is freed once the generator has read it. A failed entry makes the
-generator read the job's pose of the reference instead. The generator sets a
-slot's forward valid bit once the strip's forward maps are written, and its
-reverse valid bit once the reverse maps with c0 and c1 are, as the PUBLISH
-steps of release 1.1 do for a bank. When the four bounds of the strip are
-final, it raises one pose event with the strip's bank if any of them exceeds
-BAND. The bank becomes valid once the frame part is final.
+The pose buffer holds eight entries per reference in running strip order,
+each with its twelve words and a failed bit, and an entry is freed once the
+generator has formed its strip. A failed entry makes the generator read the
+job's pose of the reference instead.
 
 7.7 Read engine
 ---------------

@@ -891,12 +891,14 @@ accuracy document (section 2), which the checks do not enforce. A near plane of
 document describes in sections 8.2 and 8.3, with depths in units of Δw.
 
 The transform generator takes the oldest job when it is not computing another
-one and the table bank that the job will fill is not valid. The job with
-sequence number n fills bank n mod 2. A job pushed into an empty queue can be
-taken three cycles after its push takes effect at the earliest. At the take the
-job's parameters are shadowed into the bank, and 2669 cycles later the bank
-becomes valid with its tables, bounds and pose flag final. The generator can
-take the next job in the cycle after that if its bank is free. The queue level
+one, no strip of a taken job can be formed, and the table bank that the job
+will fill is not valid. The job with sequence number n fills bank n mod 2. A
+job pushed into an empty queue can be taken three cycles after its push takes
+effect at the earliest. At the take the job's parameters are shadowed into the
+bank, and 502 cycles later the bank becomes valid with g, the blend weights
+and the expansion directions final. The generator then forms the strips of
+the job (section 6.6.5), 2,330 cycles each, and can take the next job between
+two of them if its bank is free. The queue level
 in STATUS counts the job offered to the generator until it is taken.
 
 4.3 Completion and interrupts
@@ -1159,11 +1161,11 @@ Rows are processed once, in order. Two frames may be in flight, one in each
 table bank, and the forward warpers start frame n + 1 while the later stages
 drain frame n. The read engine may fetch rows of frame n from the take of job
 n, and the write engine may take its pixels from the take as well. The
-forward warpers start frame n once its forward maps are final, 667 cycles
-after the take. Each reverse warper starts once its own reverse map is final,
-877 to 1242 cycles after the take, and the blender and hole filler of eye e
-once the blend items of eye e are final, 1691 cycles after the take for eye 0
-and 1695 for eye 1. The read engine fetches a mesh and the pose tables from
+forward warpers start frame n once the forward maps of its first strip are
+final, 1,043 cycles after the take on an idle generator. The reverse warpers
+start once the reverse maps of the first strip are final, 1,544 cycles after
+the take, and the blender and hole filler of eye e once the blend items of
+eye e are final, 493 cycles after the take for eye 0 and 501 for eye 1. The read engine fetches a mesh and the pose tables from
 the take as well. With strips enabled a forward warper starts each strip once
 the forward maps of the strip are final, and a reverse warper starts each
 output row once the reverse maps of the row's strips are final (section 6.6).
@@ -1593,15 +1595,15 @@ reference (architecture document, section 7.3). It takes the entries from a
 pose buffer that the read engine fills ahead of it from the take on. A
 frame's first strip follows its frame part with its forward maps issued
 first. With strips disabled a frame that starts on an idle block therefore
-waits about as long for its first rows as in release 1.1. With strips enabled
-it also waits for the first entries of its pose tables, about one read
-latency. Every later strip is formed while the forward path works on the
+waits 1,043 cycles for the forward maps of its first rows, 376 more than in
+release 1.1. With strips enabled it also waits for the first entries of its
+pose tables when they arrive after the frame part. Every later strip is formed while the forward path works on the
 strip before it. The generator takes a job only between two strips, and the
 next strip of a running frame goes before a take. The bank becomes valid once
 the frame part is final, and STATUS.idle also requires that no strip is being
 formed and that both pose buffers are empty. The cycle figures of sections
-4.2 and 6.1 are those of release 1.1's program, and they are restated when
-the generator with strips is built and measured (``make test-xfm``).
+4.2 and 6.1 are those of the generator with strips, measured by ``make
+test-xfm``.
 
 When the generator has formed the maps of a strip for both references, it
 raises one pose event if any of the four forward bounds of that strip

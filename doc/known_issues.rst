@@ -10,7 +10,7 @@ top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
 listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing
+units the depth path carries the strip tag and the transform generator's core forms strips (section 4). A listed failing
 test stays in the suite and is reported by it, and it does not fail the
 per-change suite.
 
@@ -110,8 +110,12 @@ verification.
      - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The port timing of ``i_strip_tag`` (architecture document, section 4.3) is chosen ahead of the strip ring, which must meet it.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
-   * - First strip waits for its pose entries
-     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
+   * - First strip's forward maps later than in release 1.1
+     - A frame's first strip starts only when its frame part is complete, so on an idle generator its forward maps are final 1,043 cycles after the take, against 667 in release 1.1 (``make test-xfm``), with strips disabled as well. With strips enabled they also wait for the pose entries when these arrive after the frame part. A frame pushed as its ISP frame starts then writes its rows up to about 1.5 row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). The top-level effect has not been measured. Scheduling the first strip into the gaps of the frame part would recover most of it, at the cost of a third program in the microcode table.
+   * - Generator tested with a stand-in strip ring
+     - ``make test-xfm`` runs the generator core with a behavioural model of ``fdb_xfm_ring`` from its testbench folder, which it uses only while ``rtl/xfm/fdb_xfm_ring.sv`` does not exist. The core has not been run with the ring itself, at the top level, in synthesis or in the layout.
+   * - Generator register file doubled
+     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1. Area and timing of the larger file have not been measured.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells
@@ -142,4 +146,4 @@ The specified features that the RTL does not yet contain are listed below.
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
        which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
        Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator's core forms the frame part and the strips, with their slot writes, releases through the ring and a pose event per strip (``make test-xfm``), but the strip ring itself and its wiring in ``fdb_top`` are not yet in the tree. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.

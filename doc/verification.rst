@@ -1198,10 +1198,22 @@ target.
      - A fast head turn of several degrees across one frame's readout. The Y-PSNR against the true view is reported with strip poses and with the job's pose alone, and the strip run must be the closer (P4)
 
 The unit tests will gain the cases below: the control unit test the new
-registers and every strip refusal (``test-ctrl``), the generator test the strip
-maps against a double-precision reference, the slot releases, the pose event
-per strip and the failed entry (``test-xfm``), the read engine test the pose
-stream's order, burst lengths, gate and error marking (``test-rd``).
+registers and every strip refusal (``test-ctrl``), the read engine test the
+pose stream's order, burst lengths, gate and error marking (``test-rd``).
+
+The generator test (``make test-xfm``, at both of its builds and in the
+simulator) feeds pose entries on the pose ports, with random gaps between
+beats and one failed burst in each of two jobs, and drives the releases of
+the fwd_rows and rev_need inputs from the testbench, some of them thousands of
+cycles late. Its jobs have one to eight strips, and one pose stream holds back
+its second bursts, so the generator takes the next job between two strips of
+a frame. The test fails if no failed entry is sent or no such take occurs.
+Every strip's maps, c0, c1 and bounds are compared with the model's transform
+generator and with the testbench's own operation list for the strip's pose,
+whose positions are checked within 1/32 pixel. Each pose event must follow the
+strip whose bound exceeds BAND, and a bank's pose flag must be the OR of its
+strips'. The ring is a behavioural stand-in in the testbench folder until
+``fdb_xfm_ring`` is in the tree.
 
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, session "strip tags" at the three builds of
