@@ -48,7 +48,10 @@ module fdb_xfm
   localparam logic [PC_BITS-1:0] PC_FRAME = '0;
   localparam logic [PC_BITS-1:0] PC_STRIP = PC_BITS'(UCODE_STRIP_START);
   localparam logic [PC_BITS-1:0] PC_STRIP_NEXT = PC_STRIP + 1'b1;
+  localparam logic [PC_BITS-1:0] PC_FIRST = PC_BITS'(UCODE_FIRST_START);
+  localparam logic [PC_BITS-1:0] PC_FIRST_NEXT = PC_FIRST + 1'b1;
   localparam int STRIP_BANK = int'(PC_STRIP_NEXT[PC_BITS-1:ROM_INDEX]);
+  localparam int FIRST_BANK = int'(PC_FIRST_NEXT[PC_BITS-1:ROM_INDEX]);
 
   // Two register sets, one per bank, because the frame part of the next job
   // can run between two strips of a job and must not overwrite the values
@@ -69,6 +72,10 @@ module fdb_xfm
 
   state_e                               state_r;
   logic                                 strip_item_r;
+  logic                                 first_item_r;
+  logic                                 started_r;
+  logic                                 last_r;
+  logic    [                  1:0]      open_frames_r;
   logic                                 bank_sel_r;
   logic    [          PC_BITS-1:0]      pc_r;
   logic    [        ROM_INDEX-1:0]      rom_index_r  [ ROM_BANKS];
@@ -106,6 +113,10 @@ module fdb_xfm
 
   function automatic logic is_reg(input logic [SRC_BITS-1:0] src);
     return !src[SRC_BITS-1];
+  endfunction
+
+  function automatic logic is_pose(input logic [SRC_BITS-1:0] src);
+    return src[SRC_BITS-1] && src[SRC_JOB_BIT] && (src[SRC_IDX_BITS-1:0] >= SRC_IDX_BITS'(JOB_POSE));
   endfunction
 
   // ==========================================================================
@@ -168,13 +179,23 @@ module fdb_xfm
   // ==========================================================================
   // Item start
   // ==========================================================================
-  // A strip of a taken frame goes before the take of the next job.
+  // A strip of a taken frame goes before the take of the next job. A job
+  // taken while no frame has strips left to form runs the program of its
+  // frame part and first strip, which starts the strip once the ring offers
+  // it. Otherwise the job runs the frame part alone, because the strips of
+  // the frame before must go first.
   bank_t fresh;
+  logic  strip_start;
+  logic  first_start;
+  logic  use_first;
 
-  assign form_start = i_rst_n && (state_r == ST_IDLE) && next_valid;
-  assign take       = i_rst_n && (state_r == ST_IDLE) && !next_valid && i_job_valid
+  assign strip_start = i_rst_n && (state_r == ST_IDLE) && next_valid;
+  assign first_start = i_rst_n && (state_r != ST_IDLE) && first_item_r && !started_r && next_valid;
+  assign form_start  = strip_start || first_start;
+  assign take        = i_rst_n && (state_r == ST_IDLE) && !next_valid && i_job_valid
       && !bank_r[i_job.seq[0]].valid;
-  assign o_job_take = take;
+  assign use_first   = (open_frames_r == '0);
+  assign o_job_take  = take;
 
   always_comb begin
     fresh            = bank_t'(0);
@@ -190,6 +211,12 @@ module fdb_xfm
   logic hazard;
   logic issue;
 
+  // In the program of a frame and its first strip, a read of a pose word
+  // also waits until the strip has started.
+  logic pose_wait;
+
+  assign pose_wait = first_item_r && !started_r && (is_pose(word_r.src_a)
+      || (reads_b(word_r.op) && is_pose(word_r.src_b)));
   assign hazard = (word_r.op != XOP_END) && ((is_reg(
       word_r.src_a
   ) && pending_r[word_r.src_a[REG_BITS-1:0]]) || (reads_b(
@@ -198,7 +225,7 @@ module fdb_xfm
       word_r.src_b
   ) && pending_r[word_r.src_b[REG_BITS-1:0]]) || (writes_reg(
       word_r.op
-  ) && pending_r[word_r.dst[REG_BITS-1:0]]));
+  ) && pending_r[word_r.dst[REG_BITS-1:0]]) || pose_wait);
   assign issue = (state_r == ST_RUN) && (count_r != '0) && !hazard;
 
   // ==========================================================================
@@ -430,14 +457,39 @@ module fdb_xfm
   end
 
   // ==========================================================================
+  // Strips in progress
+  // ==========================================================================
+  // open_frames_r counts the taken frames whose last strip is not formed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r     <= 1'b0;
+      last_r        <= 1'b0;
+      open_frames_r <= '0;
+    end else begin
+      if (form_start) begin
+        started_r <= 1'b1;
+        last_r    <= next_last;
+      end
+      if (form_done) begin
+        started_r <= 1'b0;
+      end
+      if (take) begin
+        open_frames_r <= open_frames_r + 1'b1;
+      end else if (form_done && last_r) begin
+        open_frames_r <= open_frames_r - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Slot writes
   // ==========================================================================
   // Forward maps are indexed 2*ref + eye, reverse maps and qc 2*eye + ref.
   logic forward_store;
 
   assign forward_store = (wb_class == TGT_FWD_H0) || (wb_class == TGT_FWD_H1);
-  assign wr_en = wb_store && strip_item_r && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1,
-      TGT_REV_H0, TGT_REV_H1, TGT_QC});
+  assign wr_en = wb_store && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1, TGT_REV_H0, TGT_REV_H1,
+      TGT_QC});
   assign wr_ref = forward_store ? wb_index[1] : wb_index[0];
   assign wr_eye = forward_store ? wb_index[0] : wb_index[1];
   assign wr_entry = (wb_class == TGT_QC) ? '0 : wb_entry;
@@ -473,12 +525,13 @@ module fdb_xfm
 
   logic rest;
 
-  assign rest = ((state_r == ST_IDLE) && !form_start && !take) || ((state_r == ST_DRAIN) && wb_end);
+  assign rest = ((state_r == ST_IDLE) && !strip_start && !take)
+      || ((state_r == ST_DRAIN) && wb_end);
 
   always_comb begin
     fetch = 1'b0;
     if (state_r == ST_IDLE) begin
-      fetch = take || form_start;
+      fetch = take || strip_start;
     end else if (state_r == ST_RUN) begin
       fetch = ({1'b0, count_r} + fetched_r) < 3'(QUEUE);
     end
@@ -488,10 +541,10 @@ module fdb_xfm
     pc_nxt = pc_r;
     case (state_r)
       ST_IDLE: begin
-        if (form_start) begin
+        if (strip_start) begin
           pc_nxt = PC_STRIP_NEXT + 1'b1;
         end else if (take) begin
-          pc_nxt = PC_IDLE + 1'b1;
+          pc_nxt = use_first ? PC_FIRST_NEXT + 1'b1 : PC_IDLE + 1'b1;
         end
       end
       ST_RUN: begin
@@ -517,6 +570,7 @@ module fdb_xfm
       end
       rom_index_r[PC_IDLE[PC_BITS-1:ROM_INDEX]] <= PC_IDLE[ROM_INDEX-1:0];
       rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
+      rom_index_r[FIRST_BANK] <= PC_FIRST_NEXT[ROM_INDEX-1:0];
     end else begin
       for (int b = 0; b < ROM_BANKS; b++) begin
         if (pc_nxt[PC_BITS-1:ROM_INDEX] == (PC_BITS - ROM_INDEX)'(b)) begin
@@ -525,6 +579,7 @@ module fdb_xfm
       end
       if (rest) begin
         rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
+        rom_index_r[FIRST_BANK] <= PC_FIRST_NEXT[ROM_INDEX-1:0];
       end
     end
   end
@@ -533,7 +588,13 @@ module fdb_xfm
     for (int b = 0; b < ROM_BANKS; b++) begin
       rom_r[b] <= ucode_word({(PC_BITS - ROM_INDEX)'(b), rom_index_r[b]});
     end
-    rom_sel_r <= form_start ? (PC_BITS - ROM_INDEX)'(STRIP_BANK) : pc_r[PC_BITS-1:ROM_INDEX];
+    if (strip_start) begin
+      rom_sel_r <= (PC_BITS - ROM_INDEX)'(STRIP_BANK);
+    end else if (take && use_first) begin
+      rom_sel_r <= (PC_BITS - ROM_INDEX)'(FIRST_BANK);
+    end else begin
+      rom_sel_r <= pc_r[PC_BITS-1:ROM_INDEX];
+    end
   end
 
   // ==========================================================================
@@ -571,6 +632,7 @@ module fdb_xfm
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
       strip_item_r <= 1'b0;
+      first_item_r <= 1'b0;
       bank_sel_r   <= 1'b0;
       pc_r       <= PC_IDLE;
       fetched_r  <= 1'b0;
@@ -582,13 +644,20 @@ module fdb_xfm
       fetched_r <= fetch;
       case (state_r)
         ST_IDLE: begin
-          if (form_start || take) begin
+          if (strip_start || take) begin
             state_r      <= ST_RUN;
             busy_r       <= 1'b1;
-            strip_item_r <= form_start;
-            bank_sel_r   <= form_start ? next_bank : i_job.seq[0];
+            strip_item_r <= strip_start;
+            first_item_r <= take && use_first;
+            bank_sel_r   <= strip_start ? next_bank : i_job.seq[0];
             count_r      <= 2'd1;
-            word_r       <= form_start ? ucode_word(PC_STRIP) : ucode_word(PC_FRAME);
+            if (strip_start) begin
+              word_r <= ucode_word(PC_STRIP);
+            end else if (use_first) begin
+              word_r <= ucode_word(PC_FIRST);
+            end else begin
+              word_r <= ucode_word(PC_FRAME);
+            end
           end
         end
         ST_RUN: begin
@@ -644,18 +713,18 @@ module fdb_xfm
   // A bank is loaded from the take, shows the frame-level results for the
   // forward and reverse warpers and each eye's blend items from the PUBLISH
   // write back of the frame part that names them, and is valid from its END
-  // write back. All its bits fall together at the release. The same PUBLISH
-  // words of the strip part mark the slots of the strip being formed.
+  // write back. All its bits fall together at the release. A PUBLISH word
+  // with entry 1 names the maps of the strip being formed and marks its slots.
   logic publish_forward;
   logic publish_reverse;
   logic publish_blend;
 
-  assign publish_forward = wb_publish && !strip_item_r && (wb_class == TGT_FWD_H0);
-  assign publish_reverse = wb_publish && !strip_item_r && (wb_class == TGT_REV_H0);
-  assign publish_blend   = wb_publish && !strip_item_r && (wb_class == TGT_WEIGHT);
-  assign pub_fwd         = wb_publish && strip_item_r && (wb_class == TGT_FWD_H0);
-  assign pub_rev         = wb_publish && strip_item_r && (wb_class == TGT_REV_H0);
-  assign form_done       = wb_end && strip_item_r;
+  assign publish_forward = wb_publish && !wb_entry[0] && (wb_class == TGT_FWD_H0);
+  assign publish_reverse = wb_publish && !wb_entry[0] && (wb_class == TGT_REV_H0);
+  assign publish_blend   = wb_publish && (wb_class == TGT_WEIGHT);
+  assign pub_fwd         = wb_publish && wb_entry[0] && (wb_class == TGT_FWD_H0);
+  assign pub_rev         = wb_publish && wb_entry[0] && (wb_class == TGT_REV_H0);
+  assign form_done       = wb_end && (strip_item_r || first_item_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -703,7 +772,7 @@ module fdb_xfm
       if (take) begin
         bank_r[i_job.seq[0]] <= fresh;
       end
-      if (wb_store && !strip_item_r) begin
+      if (wb_store) begin
         case (wb_class)
           TGT_G: bank_r[bank_sel_r].g <= G_BITS'(clamp(cvt_value, G_MAX));
           TGT_WEIGHT: begin
@@ -748,8 +817,9 @@ module fdb_xfm
     else $error("microcode was scheduled for another pipeline depth");
     assert (UCODE_REGS <= NUM_REGS && UCODE_LEN + 2 <= (1 << PC_BITS))
     else $error("microcode does not fit the register file or the program counter");
-    assert (STRIP_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX]))
-    else $error("both parts start in one table bank");
+    assert (STRIP_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX])
+            && FIRST_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX]) && FIRST_BANK != STRIP_BANK)
+    else $error("two programs start in one table bank");
   end
 
   a_take_needs_valid :
@@ -794,10 +864,11 @@ module fdb_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_end |-> (state_r == ST_DRAIN))
   else $error("end of program outside the drain state");
 
-  a_strip_word :
+  a_second_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_IDLE) |-> (rom_index_r[STRIP_BANK] == PC_STRIP_NEXT[ROM_INDEX-1:0]))
-  else $error("strip part's second word not held while idle");
+    (state_r == ST_IDLE) |-> ((rom_index_r[STRIP_BANK] == PC_STRIP_NEXT[ROM_INDEX-1:0])
+                              && (rom_index_r[FIRST_BANK] == PC_FIRST_NEXT[ROM_INDEX-1:0])))
+  else $error("second words of the programs not held while idle");
 
   a_issue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (int'(pc_r) <= UCODE_LEN + 2))
@@ -913,18 +984,34 @@ module fdb_xfm
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    form_start |-> ((state_r == ST_IDLE) && next_valid))
+    form_start |-> (((state_r == ST_IDLE) || (first_item_r && !started_r)) && next_valid))
   else $error("strip started while busy or not offered");
 
   a_slot_store_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_en |-> ((state_r != ST_IDLE) && strip_item_r))
+    wr_en |-> ((state_r != ST_IDLE) && started_r && (strip_item_r || first_item_r)))
   else $error("slot written outside the strip being formed");
 
   a_bank_store_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wb_store && !strip_item_r) |-> (wb_class inside {TGT_G, TGT_WEIGHT, TGT_MISC}))
+    (wb_store && !strip_item_r && !first_item_r) |-> (wb_class inside {TGT_G, TGT_WEIGHT,
+                                                                        TGT_MISC}))
   else $error("map stored by the frame part");
+
+  a_first_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_start |-> (next_first && (next_bank == bank_sel_r)))
+  else $error("program of a frame and its first strip was offered another strip");
+
+  a_pose_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (is_pose(word_r.src_a) || (reads_b(word_r.op) && is_pose(word_r.src_b))))
+      |-> (started_r && (strip_item_r || first_item_r)))
+  else $error("pose word read before its strip started");
+
+  a_one_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_frames_r <= 2'd2)
+  else $error("more than two frames with strips left");
 
   a_strip_store_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -967,23 +1054,23 @@ module fdb_xfm
 
   a_offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r != ST_IDLE) && strip_item_r) |-> (next_valid && (next_bank == bank_sel_r)))
+    ((state_r != ST_IDLE) && started_r) |-> (next_valid && (next_bank == bank_sel_r)))
   else $error("ring withdrew the strip being formed");
 
   // A frame's strips are formed in order, from its first to its last
-  logic [1:0] open_r;
+  logic [1:0] frame_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r <= '0;
+      frame_open_r <= '0;
     end else if (form_start) begin
-      open_r[next_bank] <= !next_last;
+      frame_open_r[next_bank] <= !next_last;
     end
   end
 
   a_strip_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    form_start |-> (next_first == !open_r[next_bank]))
+    form_start |-> (next_first == !frame_open_r[next_bank]))
   else $error("strip out of order within its frame");
 
   a_drain_progress :

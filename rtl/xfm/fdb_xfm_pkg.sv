@@ -35,7 +35,7 @@ package fdb_xfm_pkg;
   localparam int REG_BITS = $clog2(NUM_REGS);
   localparam int SRC_BITS = REG_BITS + 1;
   localparam int DST_BITS = REG_BITS + 1;
-  localparam int PC_BITS = 12;
+  localparam int PC_BITS = 13;
 
   // ==========================================================================
   // Microcode word

@@ -10,7 +10,7 @@ import sys
 
 ISSUE_LAT = 12
 NUM_REGS = 256
-PC_BITS = 12
+PC_BITS = 13
 SRC_CONST = 256
 SRC_JOB = 384
 
@@ -24,8 +24,11 @@ TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
 MISC_DIR, MISC_BOUND = 0, 1
 
 # Issue priority within a part: published tables in order, then the rest
-LAST_PHASE = 2
-PARTS = ("frame", "strip")
+LAST_PHASE = 3
+PARTS = ("frame", "strip", "first")
+
+# PUBLISH entry of the strip's maps, which mark slots and not the bank
+STRIP_PUBLISH = 1
 
 
 # ============================================================================
@@ -175,14 +178,20 @@ def dot3(p, col_a, col_b):
                  p.mul(col_a[2], col_b[2]))
 
 
-def build():
+def build(first=False):
     """Frame part, then the strip part. The strip part reads the pose words
     of reference r from source SRC_JOB + JOB_POSE + 16r, and every other
-    input from values that the frame part leaves in registers."""
+    input from values that the frame part leaves in registers. With first
+    set, both parts form one program for a frame and its first strip, in
+    which the forward maps go first, as in a program without strips."""
     p = Program()
+    frame_part = "first" if first else "frame"
+    strip_part = "first" if first else "strip"
+    depth_phase = 1 if first else 0
+    blend_phase = 2 if first else 1
 
     # frame part: intrinsics and depth
-    p.part = "frame"
+    p.part = frame_part
     cams = [camera(p, 16 * c, with_pose=(c >= 2)) for c in range(4)]
     for r in range(2):
         cams[r]["t"] = [p.job(16 * r + 13 + i, "MTRANS") for i in range(3)]
@@ -228,17 +237,17 @@ def build():
         p.store(w, "WEIGHT", e, 0, "RHA10")
 
     # The forward and reverse warpers of a frame read only g from the bank
-    p.publish(p.stores_of(["G"]), 0, (TGT["FWD_H0"], 0, 0))
+    p.publish(p.stores_of(["G"]), depth_phase, (TGT["FWD_H0"], 0, 0))
     for k in range(4):
-        p.publish(p.stores_of(["G"]), 0, (TGT["REV_H0"], k, 0))
+        p.publish(p.stores_of(["G"]), depth_phase, (TGT["REV_H0"], k, 0))
     for e in range(2):
         stores = p.stores_of(["WEIGHT"], e) + [
             op for op in p.stores_of(["MISC"])
             if op.target[1] in (2 * e, 2 * e + 1) and op.target[2] == MISC_DIR]
-        p.publish(stores, 1, (TGT["WEIGHT"], e, 0))
+        p.publish(stores, blend_phase, (TGT["WEIGHT"], e, 0))
 
     # strip part: entry words, relative poses and maps of each reference
-    p.part = "strip"
+    p.part = strip_part
     for r in range(2):
         ref = dict(cams[r])
         ref["R"] = [[p.job(JOB_POSE + 16 * r + 4 + 3 * i + j, "MROT") for j in range(3)]
@@ -255,8 +264,8 @@ def build():
             reverse_map(p, 2 * e + r, ref, eye, rel, u, wf, dw)
             bound(p, 2 * r + e, h0, h1, xw, sh)
 
-    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), 0, (TGT["FWD_H0"], 0, 0))
-    p.publish(p.stores_of(["REV_H0", "REV_H1", "QC"]), 1, (TGT["REV_H0"], 0, 0))
+    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), 0, (TGT["FWD_H0"], 0, STRIP_PUBLISH))
+    p.publish(p.stores_of(["REV_H0", "REV_H1", "QC"]), 1, (TGT["REV_H0"], 0, STRIP_PUBLISH))
     return p
 
 
@@ -356,7 +365,7 @@ def bound(p, fk, h0, h1, xw, sh):
 # ============================================================================
 # List scheduling
 # ============================================================================
-def schedule(p, part, budget):
+def schedule(p, part, budget, kept=None):
     """Schedules the operations of one part. Values of the frame part are
     final before a strip starts, so the strip part sees them as inputs. An
     operation is held back while its result would need more than budget
@@ -378,7 +387,8 @@ def schedule(p, part, budget):
         op.height = max((lat + s.height for s, lat in op.succs), default=0)
 
     # registers in use
-    kept = kept_values(p)
+    if kept is None:
+        kept = kept_values(p)
     readers = {}
     for op in ops:
         for s in set(v for v in op.srcs if isinstance(v, Value)):
@@ -388,9 +398,10 @@ def schedule(p, part, budget):
     def growth(op):
         freed = sum(1 for s in set(v for v in op.srcs if isinstance(v, Value))
                     if readers.get(id(s)) == 1)
-        return (op.dst is not None) - freed
+        made = op.dst is not None and not (part == "first" and id(op.dst) in kept)
+        return made - freed
 
-    live = len(kept) if part == "strip" else 0
+    live = len(kept) if part != "frame" else 0
     order = []
     pending = {id(op): len(op.preds) for op in ops}
     ready = [op for op in ops if not op.preds]
@@ -428,30 +439,51 @@ def kept_values(p):
 # ============================================================================
 # Register allocation
 # ============================================================================
+def allocate_order(order, free, kept, fixed):
+    """Gives each result the lowest free register, or its register in fixed,
+    and frees a register after the last reader of its value. Values in kept
+    are never freed. Returns the peak of registers in use and the registers
+    of the kept values."""
+    position = {id(op): n for n, op in enumerate(order)}
+    taken = NUM_REGS - len(free)
+    peak = taken
+    held = []
+    for op in order:
+        for s in set(v for v in op.srcs if isinstance(v, Value)):
+            if id(s) in kept:
+                continue
+            if max(position[id(r)] for r in s.readers) == position[id(op)]:
+                free.append(s.reg)
+        if op.dst is not None:
+            if not op.dst.readers:
+                raise SystemExit("value without readers in %s" % op.kind)
+            if op.index in fixed:
+                op.dst.reg = fixed[op.index]
+            else:
+                free.sort()
+                op.dst.reg = free.pop(0)
+            if id(op.dst) in kept:
+                held.append(op.dst.reg)
+        peak = max(peak, NUM_REGS - len(free))
+    return peak, held
+
+
 def allocate(program, frame, strip):
     """Values of the frame part that the strip part reads stay in their
     registers to the end of the frame part and through every strip."""
     kept = kept_values(program)
-    peak = 0
-    held = []
-    for order in (frame, strip):
-        position = {id(op): n for n, op in enumerate(order)}
-        free = [r for r in range(NUM_REGS) if r not in held]
-        for op in order:
-            for s in set(v for v in op.srcs if isinstance(v, Value)):
-                if id(s) in kept:
-                    continue
-                if max(position[id(r)] for r in s.readers) == position[id(op)]:
-                    free.append(s.reg)
-            if op.dst is not None:
-                if not op.dst.readers:
-                    raise SystemExit("value without readers in %s" % op.kind)
-                free.sort()
-                op.dst.reg = free.pop(0)
-                if id(op.dst) in kept:
-                    held.append(op.dst.reg)
-            peak = max(peak, NUM_REGS - len(free))
-    return peak, len(held)
+    peak, held = allocate_order(frame, list(range(NUM_REGS)), kept, {})
+    free = [r for r in range(NUM_REGS) if r not in held]
+    strip_peak, _ = allocate_order(strip, free, kept, {})
+    return max(peak, strip_peak), len(held)
+
+
+def allocate_first(order, fixed, kept):
+    """The program of a frame and its first strip leaves every value that
+    later strips read in the register the frame part gives it."""
+    free = [r for r in range(NUM_REGS) if r not in fixed.values()]
+    peak, _ = allocate_order(order, free, kept, fixed)
+    return peak
 
 
 # ============================================================================
@@ -498,7 +530,7 @@ def publish_cycles(order):
     cycles = {}
     for op in order:
         if op.kind == "PUBLISH":
-            cycles[op.target[:2]] = op.issue
+            cycles[op.target] = op.issue
     return cycles
 
 
@@ -506,10 +538,12 @@ def instructions(order):
     return sum(1 for op in order if op.kind != "PUBLISH")
 
 
-def write(path, frame, strip, peak, held):
+def write(path, frame, first, strip, peak, held):
     end = Op("END", [])
-    program = frame[0] + [end] + strip[0] + [end]
-    strip_start = len(frame[0]) + 1
+    program = frame[0] + [end] + first[0] + [end] + strip[0] + [end]
+    first_start = len(frame[0]) + 1
+    strip_start = first_start + len(first[0]) + 1
+    first_publish = publish_cycles(first[0])
     frame_publish = publish_cycles(frame[0])
     strip_publish = publish_cycles(strip[0])
     lines = []
@@ -526,14 +560,18 @@ def write(path, frame, strip, peak, held):
     lines.append("  // The frame part issues %d instructions in %d cycles and publishes g" % (
         instructions(frame[0]), frame[1]))
     lines.append("  // at cycle %d and the blend items of eyes 0 and 1 at %d and %d. The" % (
-        frame_publish[(TGT["FWD_H0"], 0)], frame_publish[(TGT["WEIGHT"], 0)],
-        frame_publish[(TGT["WEIGHT"], 1)]))
+        frame_publish[(TGT["FWD_H0"], 0, 0)], frame_publish[(TGT["WEIGHT"], 0, 0)],
+        frame_publish[(TGT["WEIGHT"], 1, 0)]))
     lines.append("  // strip part issues %d instructions in %d cycles and publishes the" % (
         instructions(strip[0]), strip[1]))
-    lines.append("  // forward maps at cycle %d and the reverse maps at %d. Both counts" % (
-        strip_publish[(TGT["FWD_H0"], 0)], strip_publish[(TGT["REV_H0"], 0)]))
-    lines.append("  // assume that no instruction waits longer than the schedule plans.")
+    lines.append("  // forward maps at cycle %d and the reverse maps at %d. Both parts" % (
+        strip_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)], strip_publish[(TGT["REV_H0"], 0, STRIP_PUBLISH)]))
+    lines.append("  // together, for a frame and its first strip, issue in %d cycles and" % first[1])
+    lines.append("  // publish the strip's forward maps at cycle %d. The counts assume that" % (
+        first_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)]))
+    lines.append("  // no instruction waits longer than the schedule plans.")
     lines.append("  localparam int UCODE_LEN         = %d;" % len(program))
+    lines.append("  localparam int UCODE_FIRST_START = %d;" % first_start)
     lines.append("  localparam int UCODE_STRIP_START = %d;" % strip_start)
     lines.append("  localparam int UCODE_KEPT_REGS   = %d;" % held)
     lines.append("  localparam int UCODE_ISSUE_LAT   = %d;" % ISSUE_LAT)
@@ -573,7 +611,7 @@ def write(path, frame, strip, peak, held):
     lines.append("  function automatic uinstr_t ucode_word(input logic [PC_BITS-1:0] pc);")
     lines.append("    case (pc)")
     for n, op in enumerate(program):
-        lines.append("      12'd%d: return %s;" % (n, word(op)))
+        lines.append("      %d'd%d: return %s;" % (PC_BITS, n, word(op)))
     lines.append("      default: return %s;" % word(end))
     lines.append("    endcase")
     lines.append("  endfunction")
@@ -590,21 +628,36 @@ def main():
     frame = schedule(program, "frame", NUM_REGS)
     strip = schedule(program, "strip", NUM_REGS)
     peak, held = allocate(program, frame[0], strip[0])
+
+    # The combined program is the same list of operations in one part.
+    combined = build(first=True)
+    if [op.kind for op in combined.ops] != [op.kind for op in program.ops]:
+        raise SystemExit("combined program differs from the two parts")
+    kept = kept_values(program)
+    fixed = {op.index: op.dst.reg for op in program.ops
+             if op.dst is not None and id(op.dst) in kept}
+    kept_first = set(id(op.dst) for op in combined.ops if op.index in fixed)
+    first = schedule(combined, "first", NUM_REGS, kept_first)
+    peak = max(peak, allocate_first(first[0], fixed, kept_first))
+
     if min(rcp_seed(i) for i in range(128)) <= 256 or min(rsq_seed(i) for i in range(128)) <= 256:
         raise SystemExit("seed outside 257..511")
-    length = len(frame[0]) + len(strip[0]) + 2
+    length = len(frame[0]) + len(first[0]) + len(strip[0]) + 3
     if peak > NUM_REGS or length > (1 << PC_BITS):
         raise SystemExit("program does not fit: %d registers, %d words" % (peak, length))
-    write(out, frame, strip, peak, held)
+    write(out, frame, first, strip, peak, held)
     frame_publish = publish_cycles(frame[0])
     strip_publish = publish_cycles(strip[0])
+    first_publish = publish_cycles(first[0])
     print("frame part %d instructions in %d cycles, g at %d, blend items at %d %d; "
           "strip part %d instructions in %d cycles, forward maps at %d, reverse maps at %d; "
-          "%d registers, %d kept"
-          % (instructions(frame[0]), frame[1], frame_publish[(TGT["FWD_H0"], 0)],
-             frame_publish[(TGT["WEIGHT"], 0)], frame_publish[(TGT["WEIGHT"], 1)],
-             instructions(strip[0]), strip[1], strip_publish[(TGT["FWD_H0"], 0)],
-             strip_publish[(TGT["REV_H0"], 0)], peak, held))
+          "both parts %d cycles, forward maps at %d; %d registers, %d kept"
+          % (instructions(frame[0]), frame[1], frame_publish[(TGT["FWD_H0"], 0, 0)],
+             frame_publish[(TGT["WEIGHT"], 0, 0)], frame_publish[(TGT["WEIGHT"], 1, 0)],
+             instructions(strip[0]), strip[1],
+             strip_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)],
+             strip_publish[(TGT["REV_H0"], 0, STRIP_PUBLISH)], first[1],
+             first_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)], peak, held))
 
 
 if __name__ == "__main__":
