@@ -57,6 +57,10 @@ module fdb_xfm_tb;
   localparam int RESET_DELAY = 700;
   localparam int BURST       = 4;
 
+  // Programs a job is taken with
+  localparam string KIND_NAME[3] = '{"frame part alone", "with first strip, strips off",
+                                     "with first strip, strips on"};
+
   logic                                 clk;
   logic                                 rst_n;
   logic                                 job_valid;
@@ -171,7 +175,8 @@ module fdb_xfm_tb;
   int                  take_run      [int];
   int                  strips_done   [int];
   logic                strip_flags   [int];
-  span_t               latency;
+  span_t               latency       [3];
+  int                  kind_of_seq   [int];
   int                  pose_events;
   int                  flagged_strips;
   logic [1:0]          seen;
@@ -185,7 +190,7 @@ module fdb_xfm_tb;
   logic [2:0]          blend_stored  [2][2];
   weight_t             weight_copy   [2][2];
   logic [1:0]          dir_copy      [2][2];
-  span_t               blend         [2];
+  span_t               blend         [3][2];
   strip_rec_t          expected      [$];
   release_t            releases      [$];
   logic [ROW_BITS-1:0] row_base;
@@ -193,6 +198,7 @@ module fdb_xfm_tb;
   int                  formed;
   int                  checked;
   logic [3:0][15:0]    bounds        [int];
+  int                  formed_cycle  [int];
   logic                strip_fwd_seen;
   logic                strip_rev_seen;
   strip_t [1:0]        strip_fwd_copy;
@@ -206,6 +212,8 @@ module fdb_xfm_tb;
   int                  strips_checked;
   int                  failed_entries;
   int                  interleaved;
+  int                  with_first;
+  int                  frame_alone;
 
   // Adds the cycles since the take of sequence seq, when that take was seen
   task automatic note_seq_span(inout span_t span, input int seq);
@@ -340,7 +348,7 @@ module fdb_xfm_tb;
     end else begin
       failed++;
     end
-    note_span(latency, b);
+    note_span(latency[kind_of_seq[seq]], b);
   endtask
 
   task automatic put_frame(input int b);
@@ -413,7 +421,10 @@ module fdb_xfm_tb;
         note_seq_span(first_reverse[sent_of_seq[rec.seq].strip_en], rec.seq);
       end
     end
-    if (!strip_rev_seen || !slot_holds(checked, 1'b1) || (formed <= checked)) begin
+    // The bank becomes valid at the clock edge that completes the strip of
+    // a frame's combined program, so the check waits one cycle after it.
+    if (!strip_rev_seen || !slot_holds(checked, 1'b1) || (formed <= checked)
+        || (formed_cycle[checked] >= cycle)) begin
       return;
     end
     errors = 0;
@@ -456,6 +467,7 @@ module fdb_xfm_tb;
                          row: rec.last_row + 1'b1});
     void'(expected.pop_front());
     bounds.delete(checked);
+    formed_cycle.delete(checked);
     checked++;
     strip_fwd_seen = 1'b0;
     strip_rev_seen = 1'b0;
@@ -486,10 +498,17 @@ module fdb_xfm_tb;
       $display("xfm: pose event outside the end of a strip");
       failed++;
     end
-    if (u_dut.form_start) begin
+    if (u_dut.take) begin
+      if (u_dut.use_first) begin
+        with_first++;
+      end else begin
+        frame_alone++;
+      end
+    end
+    if (u_dut.strip_start) begin
       form_cycle = cycle;
     end
-    if (u_dut.pub_fwd) begin
+    if (u_dut.pub_fwd && u_dut.strip_item_r) begin
       add_span(strip_forward, cycle - form_cycle);
     end
     if (u_dut.form_done) begin
@@ -498,10 +517,13 @@ module fdb_xfm_tb;
       for (int m = 0; m < 4; m++) begin
         any |= (int'(u_dut.bound_r[m]) > BAND);
       end
-      bounds[formed] = u_dut.bound_r;
+      bounds[formed]       = u_dut.bound_r;
+      formed_cycle[formed] = cycle;
       event_due      = {30'd0, u_dut.bank_sel_r, any};
       formed++;
-      add_span(strip_span, cycle - form_cycle);
+      if (u_dut.strip_item_r) begin
+        add_span(strip_span, cycle - form_cycle);
+      end
     end
   endtask
 
@@ -524,7 +546,7 @@ module fdb_xfm_tb;
                      e, b);
             failed++;
           end
-          note_span(blend[e], b);
+          note_span(blend[kind_of_seq[int'(bank[b].job.seq)]][e], b);
         end
       end
     end
@@ -533,7 +555,7 @@ module fdb_xfm_tb;
   task automatic record_blend_stores();
     logic b;
     int   index;
-    if (!u_dut.wb_store || u_dut.strip_item_r) begin
+    if (!u_dut.wb_store) begin
       return;
     end
     b     = u_dut.bank_sel_r;
@@ -559,6 +581,7 @@ module fdb_xfm_tb;
     expected.delete();
     releases.delete();
     bounds.delete();
+    formed_cycle.delete();
     strips_done.delete();
     strip_flags.delete();
     row_base       = '0;
@@ -750,8 +773,9 @@ module fdb_xfm_tb;
     if (expected.size() > formed - checked) begin
       interleaved++;
     end
-    take_cycle[seq] = cycle;
-    take_run[seq]   = run_count;
+    take_cycle[seq]  = cycle;
+    take_run[seq]    = run_count;
+    kind_of_seq[seq] = !u_dut.use_first ? 0 : (job.strip_en ? 2 : 1);
     rows            = int'(job.height);
     count           = int'(job.strips);
     strips_done[seq] = 0;
@@ -797,9 +821,9 @@ module fdb_xfm_tb;
     passed         = 0;
     failed         = 0;
     outstanding    = 0;
-    latency        = empty_span();
+    latency        = '{default: empty_span()};
     reverse        = '{default: empty_span()};
-    blend          = '{default: empty_span()};
+    blend          = '{default: '{default: empty_span()}};
     first_forward  = '{default: empty_span()};
     first_reverse  = '{default: empty_span()};
     strip_span     = empty_span();
@@ -809,6 +833,8 @@ module fdb_xfm_tb;
     strips_checked = 0;
     failed_entries = 0;
     interleaved    = 0;
+    with_first     = 0;
+    frame_alone    = 0;
     job_valid      = 1'b0;
     bank_release   = '0;
     rst_n          = 1'b0;
@@ -886,14 +912,22 @@ module fdb_xfm_tb;
       $display("xfm: no failed pose entry was sent");
       failed++;
     end
-    if (interleaved == 0) begin
+    if (interleaved == 0 || frame_alone == 0 || with_first == 0) begin
       $display("xfm: no job was taken between two strips of the job before");
       failed++;
     end
     xfm_report();
     $display("xfm: %0d strips checked, %0d flagged, %0d failed entries sent, %0d takes between strips",
              strips_checked, flagged_strips, failed_entries, interleaved);
-    report_span(latency, "cycles from take to bank valid");
+    $display("xfm: %0d jobs taken with their first strip, %0d with the frame part alone",
+             with_first, frame_alone);
+    for (int k = 0; k < 3; k++) begin
+      report_span(latency[k], $sformatf("cycles from take to bank valid, %s", KIND_NAME[k]));
+      for (int e = 0; e < 2; e++) begin
+        report_span(blend[k][e], $sformatf("cycles from take to blend items of eye %0d, %s", e,
+                                           KIND_NAME[k]));
+      end
+    end
     report_span(first_forward[0], "cycles from take to first strip forward maps, strips off");
     report_span(first_reverse[0], "cycles from take to first strip reverse maps, strips off");
     report_span(first_forward[1], "cycles from take to first strip forward maps, strips on");
@@ -902,9 +936,6 @@ module fdb_xfm_tb;
     report_span(strip_span, "cycles per strip");
     for (int m = 0; m < 4; m++) begin
       report_span(reverse[m], $sformatf("cycles from take to g for reverse warper %0d", m));
-    end
-    for (int e = 0; e < 2; e++) begin
-      report_span(blend[e], $sformatf("cycles from take to blend items of eye %0d", e));
     end
     if (xfm_failures() != 0 && failed == 0) begin
       failed++;
