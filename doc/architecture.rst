@@ -771,9 +771,10 @@ datapath. Per frame it also computes:
 The arithmetic formats and the operation order are given in the accuracy
 document.
 
-The microcode table holds a frame part of 379 words and a strip part of 2,299
-words (section 7.6). It issues at most one instruction per clock, in order,
-with a scoreboard on the 256 registers of the bank being formed. Every unit returns its
+The microcode table holds three programs: the frame part, the frame part with
+its first strip, and the strip part (section 7.6). The generator issues at
+most one instruction per clock, in order, with a scoreboard on the 256
+registers of the bank being formed. Every unit returns its
 result nine cycles after its operands are registered, and a dependent
 instruction can issue twelve cycles after its producer. The multiplier spends
 six of those cycles on the mantissa product, whose final add is split into
@@ -791,18 +792,19 @@ exponent range is checked in the eighth and it is packed in the ninth. The
 maximum of the helper unit likewise compares in 16-bit chunks in its first
 cycle and selects in its second. The table conversion takes five.
 
-Each part runs in phases, in this order of priority. The frame part forms g
-first and then the blend items. The blend items of eye e are its weight and
-the expansion directions of reverse maps 2e and 2e + 1. The strip part forms
-the forward maps of both references, then the reverse maps with their eye
-inverse-depth constants, then the bounds. Each phase ends with a PUBLISH
+Each program runs in phases, in this order of priority: the forward maps of
+both references, g and the reverse maps with their eye inverse-depth
+constants, the blend items, and the bounds. A program has only the phases of
+its part. The blend items of eye e are its weight and the expansion directions
+of reverse maps 2e and 2e + 1. Each phase ends with a PUBLISH
 instruction that names its tables. The microcode generator issues in every
 cycle the ready operation of the earliest phase, and within a phase the one
 with the longest dependent path to the end of the part, so later phases fill
 the issue slots in which no earlier operation is ready and the long
 reciprocal and bound chains start early. The schedule never waits on data
 longer than planned, so every job and every strip takes the same number of
-cycles to each step. Section 7.6 lists them.
+cycles to each step, except where a pose word waits for its entry. Section
+7.6 lists them.
 
 The reverse path does not need its map before reference row BAND + 5 has
 been warped. The bounds, which only the pose event reads, come last in a
@@ -810,7 +812,7 @@ strip.
 
 The generator shadows the job into the bank at the take, sets the bank's
 loaded bit and clears every derived field, and it raises the bank's valid bit
-when the frame part is final. A release clears the loaded, forward, reverse,
+when the program of the take ends. A release clears the loaded, forward, reverse,
 blend and valid bits at the next clock edge and leaves the other fields as
 they are. Reset clears these bits of both banks and abandons an item in
 progress, whose bank stays invalid with partly written fields.
@@ -1676,10 +1678,7 @@ operation of release 1.1's program belongs to the strip part of reference r
 when it depends on a rotation or translation register of r and feeds a map,
 an inverse-depth constant or a bound of r. The operations that feed only the
 blend weights and expansion directions from the job's poses stay in the frame
-part. ``fdb_xfm_ucode.py`` builds both parts and places them one after the
-other in the microcode table, the frame part from word 0 and the strip part
-from word 379. Their sizes, without the PUBLISH and END words, are listed
-below.
+part. Their sizes, without the PUBLISH and END words, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1719,67 +1718,112 @@ and c1, then the four bounds. The same operations in the same grouping
 give a strip whose pose equals the job's exactly the maps, constants and
 bounds of release 1.1.
 
+``fdb_xfm_ucode.py`` places three programs in the microcode table, which has
+5,355 words and a 13-bit program counter. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - First word
+     - Words
+     - Runs
+   * - Frame part alone
+     - 0
+     - 379
+     - At a take while an earlier frame has strips left to form
+   * - Frame part with the first strip
+     - 379
+     - 2,677
+     - At any other take
+   * - Strip part
+     - 3,056
+     - 2,299
+     - For every later strip
+
+The second program holds the operations of both parts scheduled together,
+with the forward maps of the first strip as the first phase, then g and the
+reverse maps, then the blend items, then the bounds, as release 1.1 orders
+them. It leaves the 60 values that later strips read in the same registers as
+the frame part alone does. Its reads of pose words wait in the issue stage
+until the ring offers the frame's first strip, which then starts, so with
+strips enabled the operations that need no pose entry go ahead while the
+entries are read.
+
 The frame part of job n + 1 can run between two strips of job n, and it
 rewrites the registers that the strips of job n still read. The register file
 therefore holds two sets of 256 registers, selected by the bank of the item
 being formed, so each bank's frame values stay in place until its next take.
 The two copies that give the two read ports are 512 words deep each.
 
-The generator works on one item at a time: the frame part of a job at its
-take, or one strip of both references. It starts an item only when idle, and
-a strip that the ring offers goes before a take, so the next strip of a
-running frame always goes first. It takes a job only when no strip is offered
-and the job's bank is not valid, which lets it take the next job while a
-running frame waits for a slot or for its entries. Each item runs to its END
-word and drains the pipeline before the next one starts. The first word of
-an item is a constant of the microcode table. While the generator is idle,
-the table banks that hold the second words of both parts look them up, so
-either part can start without a lost cycle.
+The generator works on one item at a time: a job at its take, or one strip
+of both references. It starts an item only when idle, and a strip that the
+ring offers goes before a take, so the next strip of a running frame always
+goes first. It takes a job only when no strip is offered and the job's bank
+is not valid, which lets it take the next job while a running frame waits
+for a slot or for its entries. Such a job runs the frame part alone, because
+its first strip cannot start before the strips of the frame before it. The
+generator counts the taken frames whose last strip is not yet formed to
+choose the program. Each item runs to its END word and drains the pipeline
+before the next one starts. The first word of an item is a constant of the
+microcode table. While the generator is idle, the table banks that hold the
+second words of the three programs look them up, so any program can start
+without a lost cycle.
 
 The frame part stores g, the blend weights and the expansion directions into
 the bank. Its PUBLISH words set the bank's forward bit and the four reverse
 bits once g is stored, and each eye's blend bit once that eye's items are
 stored, and its END word makes the bank valid. The strip part writes the map
 entries and c0 and c1 into the slots of the strip being formed through the
-ring, and its two PUBLISH words make the ring set the forward valid bits and
-then the reverse valid bits of both references. The four bounds of the strip
+ring, and its two PUBLISH words, marked by entry 1, make the ring set the
+forward valid bits and then the reverse valid bits of both references. The four bounds of the strip
 are kept in the core. At the strip's END write back the generator tells the
 ring that the strip is complete, and in the next cycle it raises one pose
 event with the strip's bank if any bound exceeds BAND. The bank's pose flag is
 the OR of the events of its strips. The strip ring of section 7.3 holds the
 pose buffers, the slots and their releases, and it chooses the next strip.
 
-Every item takes the same number of cycles, because the schedule never waits
-on data longer than planned. The figures below were measured by
-``make test-xfm`` at both of its builds, on an idle generator, with a behavioural model of the strip ring in the
-testbench.
+Every item takes the same number of cycles unless a pose word waits for its
+entry, because the schedule never waits on data longer than planned. The
+figures below were measured by ``make test-xfm`` at both of its builds, on an
+idle generator with strips disabled, with a behavioural model of the strip
+ring in the testbench. Release 1.1 is given for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles
-   * - Take to g, forward and reverse bits of the bank
-     - 376 to 379
+     - Release 1.1
+   * - Take to first strip's forward maps valid
+     - 667
+     - 667
+   * - Take to first strip's reverse maps valid
+     - 1,244
+     - 877 to 1,242
    * - Take to blend items of eye 0 and of eye 1
-     - 493 and 501
-   * - Take to bank valid (frame part complete)
+     - 1,719 and 1,721
+     - 1,691 and 1,695
+   * - Take to bank valid and first strip complete
+     - 2,709
+     - 2,669
+   * - Take to bank valid, frame part alone
      - 502
-   * - Strip start to forward maps of both references valid
+     -
+   * - Take to blend items of eye 0 and of eye 1, frame part alone
+     - 493 and 501
+     -
+   * - Strip start to forward maps valid
      - 540
+     -
    * - Strip start to strip complete
      - 2,330
-   * - Take to first strip's forward maps, strips disabled (667 in release 1.1)
-     - 1,043
-   * - Take to first strip's reverse maps, strips disabled
-     - 1,544
+     -
 
-A frame's first strip starts after its frame part, so with strips disabled
-the forward maps of a frame that starts on an idle generator are final 376
-cycles later than in release 1.1 (see the known issues). With strips enabled
-the first strip also waits for its entries, which the pose stream requests at
-the take, and starts at once when they are present by the end of the frame
-part.
+With strips enabled the first strip's maps come later by the time that its
+entries arrive after the take, less the operations that need none. In the
+test, with the first bursts 50 to 600 cycles after the take, its forward maps
+were valid 810 cycles after the take at the earliest.
 
 The forward path spends at least STRIP_ROWS · W cycles in a strip, at one
 pixel per clock. Section 7.4 gives the generator that whole time to form the
@@ -1789,7 +1833,10 @@ the next job, 2,330 + 502 = 2,832 cycles measured, or 3,115 with a margin of
 two of at least 32 and W a multiple of 64, so STRIP_PIX_MIN is set to 4,096.
 The push check then refuses exactly the jobs whose strips hold 2,048 pixels,
 which at STRIP_MIN occur only at the layout build on 64-pixel frames
-(interface document, section 6.6.1).
+(interface document, section 6.6.1). The first strip boundary of a frame is
+the exception, because strip 1 starts only when the combined program ends,
+2,709 + 2,330 = 5,039 cycles after the take, while the forward path may
+reach it 667 + 4,096 = 4,763 cycles after the take (see the known issues).
 
 The pose buffer holds eight entries per reference in running strip order,
 each with its twelve words and a failed bit, and an entry is freed once the

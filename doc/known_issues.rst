@@ -110,12 +110,14 @@ verification.
      - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The port timing of ``i_strip_tag`` (architecture document, section 4.3) is chosen ahead of the strip ring, which must meet it.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
-   * - First strip's forward maps later than in release 1.1
-     - A frame's first strip starts only when its frame part is complete, so on an idle generator its forward maps are final 1,043 cycles after the take, against 667 in release 1.1 (``make test-xfm``), with strips disabled as well. With strips enabled they also wait for the pose entries when these arrive after the frame part. A frame pushed as its ISP frame starts then writes its rows up to about 1.5 row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). The top-level effect has not been measured. Scheduling the first strip into the gaps of the frame part would recover most of it, at the cost of a third program in the microcode table.
+   * - Second strip of a frame at STRIP_PIX_MIN
+     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,709 + 2,330 = 5,039 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,763 cycles after the take, so it may wait up to about 280 cycles at that boundary. Not measured at the top level.
+   * - Frame taken between two strips starts later
+     - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 667 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
    * - Generator tested with a stand-in strip ring
      - ``make test-xfm`` runs the generator core with a behavioural model of ``fdb_xfm_ring`` from its testbench folder, which it uses only while ``rtl/xfm/fdb_xfm_ring.sv`` does not exist. The core has not been run with the ring itself, at the top level, in synthesis or in the layout.
-   * - Generator register file doubled
-     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1. Area and timing of the larger file have not been measured.
+   * - Generator register file and microcode table doubled
+     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1, and its microcode table holds 5,355 words against 2,637. Area and timing of the generator with them have not been measured by a target of the project, because the strip ring it instantiates is not yet in the tree.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Four units laid out whole above 40,000 cells

@@ -1207,7 +1207,8 @@ beats and one failed burst in each of two jobs, and drives the releases of
 the fwd_rows and rev_need inputs from the testbench, some of them thousands of
 cycles late. Its jobs have one to eight strips, and one pose stream holds back
 its second bursts, so the generator takes the next job between two strips of
-a frame. The test fails if no failed entry is sent or no such take occurs.
+a frame and runs its frame part alone. The test fails if no failed entry is
+sent, no such take occurs or no job runs its frame part with its first strip.
 Every strip's maps, c0, c1 and bounds are compared with the model's transform
 generator and with the testbench's own operation list for the strip's pose,
 whose positions are checked within 1/32 pixel. Each pose event must follow the

@@ -46,9 +46,11 @@ views with full projective warping, at one pixel per clock per warper on one
   and tested across their wrap.
 
 Per-strip poses for rolling-shutter cameras are specified (interface document,
-section 6.6) and not yet built. Of that feature only the depth path carries
-the strip tag, which is 0 for every row, and the block runs every job with
-the job's single pose per reference (`doc/known_issues.rst`, section 4).
+section 6.6) and not yet built as a whole. Of that feature the depth path
+carries the strip tag, which is 0 for every row, and the transform
+generator's core forms frame parts and strips, tested in its unit test with a
+stand-in for the strip ring. The block runs every job with the job's single
+pose per reference (`doc/known_issues.rst`, section 4).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
 memory formats), `architecture.rst`, `accuracy.rst` (arithmetic and error
@@ -103,8 +105,9 @@ has changed since in these ways:
 - A table bank is released only once the read engine and the post-filters
   have finished its frame, which removes a hang after frames whose output rows
   are all unlit.
-- The depth path carries the strip tag of per-strip poses (specified, not yet
-  built otherwise).
+- The depth path carries the strip tag of per-strip poses, and the transform
+  generator's core forms a frame part per job and the maps of each strip
+  (specified, not yet built otherwise).
 
 The changed RTL passes `.ci/run` (lint, every unit and top-level test,
 elaboration checks, proofs, coverage and the mutation campaign), with the
@@ -154,7 +157,8 @@ release 1.1.
 | Running row numbers across two wraps, reset in mid-frame between them, jobs with and without a mesh | equal to the model | 1,041 frames equal at the narrow build, 1,032 at the default build | `test-top-wrap8`, `test-top-wrap-default` |
 | Two frames with every output row unlit queued ahead of ordinary ones, ISP late | complete, equal to the model | equal, frame done after the forward path | `test-top-mesh-unlit` |
 | Read engine, bursts in flight with IDs returned at the last beat | up to 64 short bursts, 32 IDs | 63 bursts and 32 IDs at peak (responses reversed) | `test-rd` |
-| Transform generator, take to forward maps, reverse maps, blend items and whole bank | | 667, 877 to 1242, 1691 and 1695, and 2669 cycles | `test-xfm` |
+| Transform generator, strips disabled, take to first strip's forward maps, reverse maps, blend items and whole bank | | 667, 1244, 1719 and 1721, and 2709 cycles | `test-xfm` |
+| Transform generator, cycles per later strip, and to its forward maps | | 2330 and 540 cycles | `test-xfm` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
