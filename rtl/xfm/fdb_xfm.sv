@@ -73,9 +73,6 @@ module fdb_xfm
   state_e                               state_r;
   logic                                 strip_item_r;
   logic                                 first_item_r;
-  logic                                 started_r;
-  logic                                 last_r;
-  logic    [                  1:0]      open_frames_r;
   logic                                 bank_sel_r;
   logic    [          PC_BITS-1:0]      pc_r;
   logic    [        ROM_INDEX-1:0]      rom_index_r  [ ROM_BANKS];
@@ -92,9 +89,6 @@ module fdb_xfm
   logic    [                  1:0]      forward_r;
   logic    [                  1:0][3:0] reverse_r;
   logic    [                  1:0][1:0] blend_r;
-  logic    [                  3:0][15:0] bound_r;
-  logic                                 fwd_done_r;
-  logic                                 rev_done_r;
   logic                                 pose_event_r;
   logic                                 pose_bank_r;
   logic                                 busy_r;
@@ -141,6 +135,9 @@ module fdb_xfm
   logic                      pub_fwd;
   logic                      pub_rev;
   logic                      ring_busy;
+  logic                      started;
+  logic [3:0][15:0]          bound;
+  logic                      pose_flag;
 
   fdb_xfm_ring u_ring (
       .i_clk         (i_clk),
@@ -190,11 +187,10 @@ module fdb_xfm
   logic  use_first;
 
   assign strip_start = i_rst_n && (state_r == ST_IDLE) && next_valid;
-  assign first_start = i_rst_n && (state_r != ST_IDLE) && first_item_r && !started_r && next_valid;
+  assign first_start = i_rst_n && (state_r != ST_IDLE) && first_item_r && !started && next_valid;
   assign form_start  = strip_start || first_start;
   assign take        = i_rst_n && (state_r == ST_IDLE) && !next_valid && i_job_valid
       && !bank_r[i_job.seq[0]].valid;
-  assign use_first   = (open_frames_r == '0);
   assign o_job_take  = take;
 
   always_comb begin
@@ -215,7 +211,7 @@ module fdb_xfm
   // also waits until the strip has started.
   logic pose_wait;
 
-  assign pose_wait = first_item_r && !started_r && (is_pose(word_r.src_a)
+  assign pose_wait = first_item_r && !started && (is_pose(word_r.src_a)
       || (reads_b(word_r.op) && is_pose(word_r.src_b)));
   assign hazard = (word_r.op != XOP_END) && ((is_reg(
       word_r.src_a
@@ -324,7 +320,6 @@ module fdb_xfm
     return const_value(src[SRC_IDX_BITS-1:0]);
   endfunction
 
-
   always_ff @(posedge i_clk) begin
     op_a_r <= operand(ctl_r[0].word.src_a, rdata_a, job_raw[ctl_r[0].word.src_a[SRC_IDX_BITS-1:0]]);
     op_b_r <= operand(ctl_r[0].word.src_b, rdata_b, job_raw[ctl_r[0].word.src_b[SRC_IDX_BITS-1:0]]);
@@ -409,101 +404,34 @@ module fdb_xfm
     endcase
   end
 
-  function automatic logic [MAP_BITS-1:0] clamp(input logic signed [MAP_BITS-1:0] value,
-                                                input int unsigned high);
-    if (value < 0) begin
-      return '0;
-    end else if (value > MAP_BITS'(high)) begin
-      return MAP_BITS'(high);
-    end
-    return value;
-  endfunction
-
   // ==========================================================================
-  // Strip bounds and pose flag
+  // Strip bounds and slot writes
   // ==========================================================================
-  logic pose_flag;
-
-  always_comb begin
-    pose_flag = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      if (int'(bound_r[k]) > BAND) begin
-        pose_flag = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bound_r    <= '0;
-      fwd_done_r <= 1'b0;
-      rev_done_r <= 1'b0;
-    end else begin
-      if (form_start) begin
-        bound_r    <= '0;
-        fwd_done_r <= 1'b0;
-        rev_done_r <= 1'b0;
-      end
-      if (wb_store && (wb_class == TGT_MISC) && (int'(wb_entry) == MISC_BOUND)) begin
-        bound_r[wb_index] <= 16'(clamp(cvt_value, BOUND_MAX));
-      end
-      if (pub_fwd) begin
-        fwd_done_r <= 1'b1;
-      end
-      if (pub_rev) begin
-        rev_done_r <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Strips in progress
-  // ==========================================================================
-  // open_frames_r counts the taken frames whose last strip is not formed.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r     <= 1'b0;
-      last_r        <= 1'b0;
-      open_frames_r <= '0;
-    end else begin
-      if (form_start) begin
-        started_r <= 1'b1;
-        last_r    <= next_last;
-      end
-      if (form_done) begin
-        started_r <= 1'b0;
-      end
-      if (take) begin
-        open_frames_r <= open_frames_r + 1'b1;
-      end else if (form_done && last_r) begin
-        open_frames_r <= open_frames_r - 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Slot writes
-  // ==========================================================================
-  // Forward maps are indexed 2*ref + eye, reverse maps and qc 2*eye + ref.
-  logic forward_store;
-
-  assign forward_store = (wb_class == TGT_FWD_H0) || (wb_class == TGT_FWD_H1);
-  assign wr_en = wb_store && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1, TGT_REV_H0, TGT_REV_H1,
-      TGT_QC});
-  assign wr_ref = forward_store ? wb_index[1] : wb_index[0];
-  assign wr_eye = forward_store ? wb_index[0] : wb_index[1];
-  assign wr_entry = (wb_class == TGT_QC) ? '0 : wb_entry;
-  assign wr_data = cvt_value;
-
-  always_comb begin
-    case (wb_class)
-      TGT_FWD_H0: wr_field = FIELD_FWD_H0;
-      TGT_FWD_H1: wr_field = FIELD_FWD_H1;
-      TGT_REV_H0: wr_field = FIELD_REV_H0;
-      TGT_REV_H1: wr_field = FIELD_REV_H1;
-      default:    wr_field = wb_entry[0] ? FIELD_QC1 : FIELD_QC0;
-    endcase
-  end
+  fdb_xfm_strip u_strip (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (take),
+      .i_form_start(form_start),
+      .i_form_done (form_done),
+      .i_next_last (next_last),
+      .i_store     (wb_store),
+      .i_class     (wb_class),
+      .i_index     (wb_index),
+      .i_entry     (wb_entry),
+      .i_value     (cvt_value),
+      .i_pub_fwd   (pub_fwd),
+      .i_pub_rev   (pub_rev),
+      .o_wr_en     (wr_en),
+      .o_wr_ref    (wr_ref),
+      .o_wr_eye    (wr_eye),
+      .o_wr_field  (wr_field),
+      .o_wr_entry  (wr_entry),
+      .o_wr_data   (wr_data),
+      .o_started   (started),
+      .o_use_first (use_first),
+      .o_bound     (bound),
+      .o_pose_flag (pose_flag)
+  );
 
   // ==========================================================================
   // Microcode fetch
@@ -984,12 +912,12 @@ module fdb_xfm
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    form_start |-> (((state_r == ST_IDLE) || (first_item_r && !started_r)) && next_valid))
+    form_start |-> (((state_r == ST_IDLE) || (first_item_r && !started)) && next_valid))
   else $error("strip started while busy or not offered");
 
   a_slot_store_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_en |-> ((state_r != ST_IDLE) && started_r && (strip_item_r || first_item_r)))
+    wr_en |-> ((state_r != ST_IDLE) && started && (strip_item_r || first_item_r)))
   else $error("slot written outside the strip being formed");
 
   a_bank_store_frame :
@@ -1006,12 +934,8 @@ module fdb_xfm
   a_pose_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && (is_pose(word_r.src_a) || (reads_b(word_r.op) && is_pose(word_r.src_b))))
-      |-> (started_r && (strip_item_r || first_item_r)))
+      |-> (started && (strip_item_r || first_item_r)))
   else $error("pose word read before its strip started");
-
-  a_one_open_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_frames_r <= 2'd2)
-  else $error("more than two frames with strips left");
 
   a_strip_store_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1019,32 +943,10 @@ module fdb_xfm
                                               && (int'(wb_entry) == MISC_BOUND))))
   else $error("strip part stored a frame-level result");
 
-  a_publish_forward_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_fwd |-> !fwd_done_r)
-  else $error("forward maps of a strip published twice");
-
-  a_publish_reverse_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_rev |-> (fwd_done_r && !rev_done_r))
-  else $error("reverse maps of a strip published twice or before its forward maps");
-
-  a_forward_stored_before_publish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_en && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1})) |-> !fwd_done_r)
-  else $error("forward map stored after it was published");
-
-  a_reverse_stored_before_publish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_en && (wb_class inside {TGT_REV_H0, TGT_REV_H1, TGT_QC})) |-> !rev_done_r)
-  else $error("reverse map or qc stored after it was published");
-
-  a_form_done_published :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    form_done |-> (fwd_done_r && rev_done_r))
-  else $error("strip finished without publishing its maps");
-
   a_pose_event_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pose_event |-> pose_flag)
+    o_pose_event |-> ((int'(bound[0]) > BAND) || (int'(bound[1]) > BAND) || (int'(bound[2]) > BAND)
+                      || (int'(bound[3]) > BAND)))
   else $error("pose event without a strip bound above BAND");
 
   a_pose_event_strip :
@@ -1054,7 +956,7 @@ module fdb_xfm
 
   a_offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r != ST_IDLE) && started_r) |-> (next_valid && (next_bank == bank_sel_r)))
+    ((state_r != ST_IDLE) && started) |-> (next_valid && (next_bank == bank_sel_r)))
   else $error("ring withdrew the strip being formed");
 
   // A frame's strips are formed in order, from its first to its last

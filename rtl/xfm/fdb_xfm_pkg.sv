@@ -201,6 +201,19 @@ package fdb_xfm_pkg;
   endfunction
 
   // ==========================================================================
+  // Saturation of a converted table value
+  // ==========================================================================
+  function automatic logic [MAP_BITS-1:0] clamp(input logic signed [MAP_BITS-1:0] value,
+                                                input int unsigned high);
+    if (value < 0) begin
+      return '0;
+    end else if (value > MAP_BITS'(high)) begin
+      return MAP_BITS'(high);
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
   // Magnitude compare in registered chunks
   // ==========================================================================
   function automatic mag_cmp_t mag_compare(input logic [FP_BITS-2:0] mag_a,

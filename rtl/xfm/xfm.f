@@ -4,4 +4,5 @@ rtl/xfm/fdb_xfm_fmul.sv
 rtl/xfm/fdb_xfm_fadd.sv
 rtl/xfm/fdb_xfm_aux.sv
 rtl/xfm/fdb_xfm_cvt.sv
+rtl/xfm/fdb_xfm_strip.sv
 rtl/xfm/fdb_xfm.sv

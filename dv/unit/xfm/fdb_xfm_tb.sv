@@ -515,9 +515,9 @@ module fdb_xfm_tb;
       logic any;
       any = 1'b0;
       for (int m = 0; m < 4; m++) begin
-        any |= (int'(u_dut.bound_r[m]) > BAND);
+        any |= (int'(u_dut.bound[m]) > BAND);
       end
-      bounds[formed]       = u_dut.bound_r;
+      bounds[formed]       = u_dut.bound;
       formed_cycle[formed] = cycle;
       event_due      = {30'd0, u_dut.bank_sel_r, any};
       formed++;
