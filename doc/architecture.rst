@@ -1776,9 +1776,9 @@ bits once g is stored, and each eye's blend bit once that eye's items are
 stored, and its END word makes the bank valid. The strip part writes the map
 entries and c0 and c1 into the slots of the strip being formed through the
 ring, and its two PUBLISH words, marked by entry 1, make the ring set the
-forward valid bits and then the reverse valid bits of both references. The four bounds of the strip
-are kept in the core. At the strip's END write back the generator tells the
-ring that the strip is complete, and in the next cycle it raises one pose
+forward valid bits and then the reverse valid bits of both references. The
+four bounds of the strip are kept in the core. At the strip's END write back
+the generator tells the ring that the strip is complete, and in the next cycle it raises one pose
 event with the strip's bank if any bound exceeds BAND. The bank's pose flag is
 the OR of the events of its strips. The strip ring of section 7.3 holds the
 pose buffers, the slots and their releases, and it chooses the next strip.
