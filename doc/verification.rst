@@ -1323,6 +1323,21 @@ releases, the pose event per strip and the failed entry (``test-xfm``), and
 the read engine test the pose stream's order, burst lengths, gate and error
 marking (``test-rd``).
 
+The generator test (``make test-xfm``, at both of its builds and in the
+simulator) feeds pose entries on the pose ports, with random gaps between
+beats and one failed burst in each of two jobs, and drives the releases of
+the fwd_rows and rev_need inputs from the testbench, some of them thousands of
+cycles late. Its jobs have one to eight strips, and one pose stream holds back
+its second bursts, so the generator takes the next job between two strips of
+a frame and runs its frame part alone. The test fails if no failed entry is
+sent, no such take occurs or no job runs its frame part with its first strip.
+Every strip's maps, c0, c1 and bounds are compared with the model's transform
+generator and with the testbench's own operation list for the strip's pose,
+whose positions are checked within 1/32 pixel. Each pose event must follow the
+strip whose bound exceeds BAND, and a bank's pose flag must be the OR of its
+strips'. The ring is a behavioural stand-in in the testbench folder until
+``fdb_xfm_ring`` is in the tree.
+
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, at the three builds of ``test-fwd-band``) stands in for
 the transform generator with a strip ring of its own. It forms the strips of

@@ -20,7 +20,20 @@ module fdb_xfm
     input  logic  [1:0]      i_bank_release,
     output logic             o_pose_event,
     output logic             o_pose_bank,
-    output logic             o_busy
+    output logic             o_busy,
+
+    // Pose stream
+    input  logic                     i_pose_valid,
+    input  logic                     i_pose_ref,
+    input  logic                     i_pose_beat,
+    input  logic [AXI_DATA_BITS-1:0] i_pose_data,
+    input  logic                     i_pose_err,
+    output logic [              1:0] o_pose_free,
+
+    // Strip ring
+    output strip_t [1:0][STRIP_SLOTS-1:0] o_strip,
+    input  logic   [3:0][   ROW_BITS-1:0] i_fwd_rows,
+    input  logic   [3:0][   ROW_BITS-1:0] i_rev_need
 );
 
   localparam int CTL_STAGES = EXEC_LAT + 2;
@@ -32,6 +45,19 @@ module fdb_xfm
   localparam int QUEUE = 3;
 
   localparam logic [PC_BITS-1:0] PC_IDLE = PC_BITS'(1);
+  localparam logic [PC_BITS-1:0] PC_FRAME = '0;
+  localparam logic [PC_BITS-1:0] PC_STRIP = PC_BITS'(UCODE_STRIP_START);
+  localparam logic [PC_BITS-1:0] PC_STRIP_NEXT = PC_STRIP + 1'b1;
+  localparam logic [PC_BITS-1:0] PC_FIRST = PC_BITS'(UCODE_FIRST_START);
+  localparam logic [PC_BITS-1:0] PC_FIRST_NEXT = PC_FIRST + 1'b1;
+  localparam int STRIP_BANK = int'(PC_STRIP_NEXT[PC_BITS-1:ROM_INDEX]);
+  localparam int FIRST_BANK = int'(PC_FIRST_NEXT[PC_BITS-1:ROM_INDEX]);
+
+  // Two register sets, one per bank, because the frame part of the next job
+  // can run between two strips of a job and must not overwrite the values
+  // that the strip part reads from the frame part of its own job.
+  localparam int SETS      = 2;
+  localparam int SET_DEPTH = SETS * NUM_REGS;
 
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
@@ -45,6 +71,8 @@ module fdb_xfm
   } ctl_t;
 
   state_e                               state_r;
+  logic                                 strip_item_r;
+  logic                                 first_item_r;
   logic                                 bank_sel_r;
   logic    [          PC_BITS-1:0]      pc_r;
   logic    [        ROM_INDEX-1:0]      rom_index_r  [ ROM_BANKS];
@@ -81,18 +109,94 @@ module fdb_xfm
     return !src[SRC_BITS-1];
   endfunction
 
-  // ==========================================================================
-  // Job take
-  // ==========================================================================
-  logic  take;
-  bank_t fresh;
+  function automatic logic is_pose(input logic [SRC_BITS-1:0] src);
+    return src[SRC_BITS-1] && src[SRC_JOB_BIT] && (src[SRC_IDX_BITS-1:0] >= SRC_IDX_BITS'(JOB_POSE));
+  endfunction
 
-  assign take       = i_rst_n && (state_r == ST_IDLE) && i_job_valid && !bank_r[i_job.seq[0]].valid;
-  assign o_job_take = take;
+  // ==========================================================================
+  // Strip ring
+  // ==========================================================================
+  logic                      take;
+  logic [STRIP_RUN_BITS-1:0] take_base;
+  logic                      next_valid;
+  logic                      next_bank;
+  logic                      next_first;
+  logic                      next_last;
+  pose_t [1:0]               next_pose;
+  logic  [1:0]               next_use_job;
+  logic                      form_start;
+  logic                      form_done;
+  logic                      wr_en;
+  logic                      wr_ref;
+  logic                      wr_eye;
+  strip_field_e              wr_field;
+  logic [3:0]                wr_entry;
+  map_entry_t                wr_data;
+  logic                      pub_fwd;
+  logic                      pub_rev;
+  logic                      ring_busy;
+  logic                      started;
+  logic [3:0][15:0]          bound;
+  logic                      pose_flag;
+
+  fdb_xfm_ring u_ring (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_take        (take),
+      .i_take_job    (i_job),
+      .o_take_base   (take_base),
+      .o_next_valid  (next_valid),
+      .o_next_bank   (next_bank),
+      .o_next_first  (next_first),
+      .o_next_last   (next_last),
+      .o_next_pose   (next_pose),
+      .o_next_use_job(next_use_job),
+      .i_form_start  (form_start),
+      .i_form_done   (form_done),
+      .i_wr_en       (wr_en),
+      .i_wr_ref      (wr_ref),
+      .i_wr_eye      (wr_eye),
+      .i_wr_field    (wr_field),
+      .i_wr_entry    (wr_entry),
+      .i_wr_data     (wr_data),
+      .i_pub_fwd     (pub_fwd),
+      .i_pub_rev     (pub_rev),
+      .i_pose_valid  (i_pose_valid),
+      .i_pose_ref    (i_pose_ref),
+      .i_pose_beat   (i_pose_beat),
+      .i_pose_err    (i_pose_err),
+      .i_pose_data   (i_pose_data),
+      .o_pose_free   (o_pose_free),
+      .o_strip       (o_strip),
+      .i_fwd_rows    (i_fwd_rows),
+      .i_rev_need    (i_rev_need),
+      .o_busy        (ring_busy)
+  );
+
+  // ==========================================================================
+  // Item start
+  // ==========================================================================
+  // A strip of a taken frame goes before the take of the next job. A job
+  // taken while no frame has strips left to form runs the program of its
+  // frame part and first strip, which starts the strip once the ring offers
+  // it. Otherwise the job runs the frame part alone, because the strips of
+  // the frame before must go first.
+  bank_t fresh;
+  logic  strip_start;
+  logic  first_start;
+  logic  use_first;
+
+  assign strip_start = i_rst_n && (state_r == ST_IDLE) && next_valid;
+  assign first_start = i_rst_n && (state_r != ST_IDLE) && first_item_r && !started && next_valid;
+  assign form_start  = strip_start || first_start;
+  assign take        = i_rst_n && (state_r == ST_IDLE) && !next_valid && i_job_valid
+      && !bank_r[i_job.seq[0]].valid;
+  assign o_job_take  = take;
 
   always_comb begin
-    fresh     = bank_t'(0);
-    fresh.job = i_job;
+    fresh            = bank_t'(0);
+    fresh.job        = i_job;
+    fresh.strip_base = take_base;
   end
 
   // ==========================================================================
@@ -103,6 +207,12 @@ module fdb_xfm
   logic hazard;
   logic issue;
 
+  // In the program of a frame and its first strip, a read of a pose word
+  // also waits until the strip has started.
+  logic pose_wait;
+
+  assign pose_wait = first_item_r && !started && (is_pose(word_r.src_a)
+      || (reads_b(word_r.op) && is_pose(word_r.src_b)));
   assign hazard = (word_r.op != XOP_END) && ((is_reg(
       word_r.src_a
   ) && pending_r[word_r.src_a[REG_BITS-1:0]]) || (reads_b(
@@ -111,7 +221,7 @@ module fdb_xfm
       word_r.src_b
   ) && pending_r[word_r.src_b[REG_BITS-1:0]]) || (writes_reg(
       word_r.op
-  ) && pending_r[word_r.dst[REG_BITS-1:0]]));
+  ) && pending_r[word_r.dst[REG_BITS-1:0]]) || pose_wait);
   assign issue = (state_r == ST_RUN) && (count_r != '0) && !hazard;
 
   // ==========================================================================
@@ -127,34 +237,35 @@ module fdb_xfm
 
   fdb_ram_1r1w #(
       .WIDTH(FP_BITS),
-      .DEPTH(NUM_REGS)
+      .DEPTH(SET_DEPTH)
   ) u_regs_a (
       .i_clk  (i_clk),
       .i_wen  (wb_wen),
-      .i_waddr(wb_addr),
+      .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr(word_r.src_a[REG_BITS-1:0]),
+      .i_raddr({bank_sel_r, word_r.src_a[REG_BITS-1:0]}),
       .o_rdata(rdata_a)
   );
 
   fdb_ram_1r1w #(
       .WIDTH(FP_BITS),
-      .DEPTH(NUM_REGS)
+      .DEPTH(SET_DEPTH)
   ) u_regs_b (
       .i_clk  (i_clk),
       .i_wen  (wb_wen),
-      .i_waddr(wb_addr),
+      .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr(word_r.src_b[REG_BITS-1:0]),
+      .i_raddr({bank_sel_r, word_r.src_b[REG_BITS-1:0]}),
       .o_rdata(rdata_b)
   );
 
   // ==========================================================================
   // Operand select
   // ==========================================================================
-  // Job registers are read from the shadow copy in the bank being filled.
+  // Job registers are read from the shadow copy in the bank of the item, and
+  // the pose words of a strip from the ring or, where it says so, the job.
   logic [31:0] job_raw[1<<SRC_IDX_BITS];
   fp_t         op_a_r;
   fp_t         op_b_r;
@@ -183,6 +294,16 @@ module fdb_xfm
         job_raw[16*c+JOB_TRANS+k] = bank_r[bank_sel_r].job.cam[c].trans[k];
       end
     end
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 9; k++) begin
+        job_raw[JOB_POSE+16*r+JOB_ROT+k] = next_use_job[r] ? bank_r[bank_sel_r].job.cam[r].rot[k]
+            : next_pose[r].rot[k];
+      end
+      for (int k = 0; k < 3; k++) begin
+        job_raw[JOB_POSE+16*r+JOB_TRANS+k] = next_use_job[r] ?
+            bank_r[bank_sel_r].job.cam[r].trans[k] : next_pose[r].trans[k];
+      end
+    end
     job_raw[JOB_NEAR]   = bank_r[bank_sel_r].job.near_mm;
     job_raw[JOB_FAR]    = bank_r[bank_sel_r].job.far_mm;
     job_raw[JOB_WIDTH]  = 32'(bank_r[bank_sel_r].job.width);
@@ -198,7 +319,6 @@ module fdb_xfm
     end
     return const_value(src[SRC_IDX_BITS-1:0]);
   endfunction
-
 
   always_ff @(posedge i_clk) begin
     op_a_r <= operand(ctl_r[0].word.src_a, rdata_a, job_raw[ctl_r[0].word.src_a[SRC_IDX_BITS-1:0]]);
@@ -284,29 +404,34 @@ module fdb_xfm
     endcase
   end
 
-  function automatic logic [MAP_BITS-1:0] clamp(input logic signed [MAP_BITS-1:0] value,
-                                                input int unsigned high);
-    if (value < 0) begin
-      return '0;
-    end else if (value > MAP_BITS'(high)) begin
-      return MAP_BITS'(high);
-    end
-    return value;
-  endfunction
-
   // ==========================================================================
-  // Pose flag
+  // Strip bounds and slot writes
   // ==========================================================================
-  logic pose_flag;
-
-  always_comb begin
-    pose_flag = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      if (int'(bank_r[bank_sel_r].bound[k]) > BAND) begin
-        pose_flag = 1'b1;
-      end
-    end
-  end
+  fdb_xfm_strip u_strip (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (take),
+      .i_form_start(form_start),
+      .i_form_done (form_done),
+      .i_next_last (next_last),
+      .i_store     (wb_store),
+      .i_class     (wb_class),
+      .i_index     (wb_index),
+      .i_entry     (wb_entry),
+      .i_value     (cvt_value),
+      .i_pub_fwd   (pub_fwd),
+      .i_pub_rev   (pub_rev),
+      .o_wr_en     (wr_en),
+      .o_wr_ref    (wr_ref),
+      .o_wr_eye    (wr_eye),
+      .o_wr_field  (wr_field),
+      .o_wr_entry  (wr_entry),
+      .o_wr_data   (wr_data),
+      .o_started   (started),
+      .o_use_first (use_first),
+      .o_bound     (bound),
+      .o_pose_flag (pose_flag)
+  );
 
   // ==========================================================================
   // Microcode fetch
@@ -315,8 +440,9 @@ module fdb_xfm
   // looked up and registered, and the next cycle selects one into a queue of
   // QUEUE words whose head is word_r. The fetch runs ahead of the issue and is
   // held back only by a full queue, counted from registers, so that the issue
-  // decision drives no enable of the banks. While idle, pc_r rests at PC_IDLE
-  // and the banks hold word 1 for the take.
+  // decision drives no enable of the banks. An item starts with its first
+  // word taken from a constant. While idle, pc_r rests at PC_IDLE, and the
+  // banks of both second words hold them for the start of either part.
   logic    [PC_BITS-1:0] pc_nxt;
   logic                  fetch;
   uinstr_t               arrival;
@@ -325,10 +451,15 @@ module fdb_xfm
   logic    [        1:0] kept;
   logic    [        1:0] count_nxt;
 
+  logic rest;
+
+  assign rest = ((state_r == ST_IDLE) && !strip_start && !take)
+      || ((state_r == ST_DRAIN) && wb_end);
+
   always_comb begin
     fetch = 1'b0;
     if (state_r == ST_IDLE) begin
-      fetch = take;
+      fetch = take || strip_start;
     end else if (state_r == ST_RUN) begin
       fetch = ({1'b0, count_r} + fetched_r) < 3'(QUEUE);
     end
@@ -338,8 +469,10 @@ module fdb_xfm
     pc_nxt = pc_r;
     case (state_r)
       ST_IDLE: begin
-        if (take) begin
-          pc_nxt = PC_IDLE + 1'b1;
+        if (strip_start) begin
+          pc_nxt = PC_STRIP_NEXT + 1'b1;
+        end else if (take) begin
+          pc_nxt = use_first ? PC_FIRST_NEXT + 1'b1 : PC_IDLE + 1'b1;
         end
       end
       ST_RUN: begin
@@ -364,11 +497,17 @@ module fdb_xfm
         rom_index_r[b] <= '0;
       end
       rom_index_r[PC_IDLE[PC_BITS-1:ROM_INDEX]] <= PC_IDLE[ROM_INDEX-1:0];
+      rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
+      rom_index_r[FIRST_BANK] <= PC_FIRST_NEXT[ROM_INDEX-1:0];
     end else begin
       for (int b = 0; b < ROM_BANKS; b++) begin
         if (pc_nxt[PC_BITS-1:ROM_INDEX] == (PC_BITS - ROM_INDEX)'(b)) begin
           rom_index_r[b] <= pc_nxt[ROM_INDEX-1:0];
         end
+      end
+      if (rest) begin
+        rom_index_r[STRIP_BANK] <= PC_STRIP_NEXT[ROM_INDEX-1:0];
+        rom_index_r[FIRST_BANK] <= PC_FIRST_NEXT[ROM_INDEX-1:0];
       end
     end
   end
@@ -377,7 +516,13 @@ module fdb_xfm
     for (int b = 0; b < ROM_BANKS; b++) begin
       rom_r[b] <= ucode_word({(PC_BITS - ROM_INDEX)'(b), rom_index_r[b]});
     end
-    rom_sel_r <= pc_r[PC_BITS-1:ROM_INDEX];
+    if (strip_start) begin
+      rom_sel_r <= (PC_BITS - ROM_INDEX)'(STRIP_BANK);
+    end else if (take && use_first) begin
+      rom_sel_r <= (PC_BITS - ROM_INDEX)'(FIRST_BANK);
+    end else begin
+      rom_sel_r <= pc_r[PC_BITS-1:ROM_INDEX];
+    end
   end
 
   // ==========================================================================
@@ -413,8 +558,10 @@ module fdb_xfm
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= ST_IDLE;
-      bank_sel_r <= 1'b0;
+      state_r      <= ST_IDLE;
+      strip_item_r <= 1'b0;
+      first_item_r <= 1'b0;
+      bank_sel_r   <= 1'b0;
       pc_r       <= PC_IDLE;
       fetched_r  <= 1'b0;
       count_r    <= '0;
@@ -425,12 +572,20 @@ module fdb_xfm
       fetched_r <= fetch;
       case (state_r)
         ST_IDLE: begin
-          if (take) begin
-            state_r    <= ST_RUN;
-            busy_r     <= 1'b1;
-            bank_sel_r <= i_job.seq[0];
-            count_r    <= 2'd1;
-            word_r     <= ucode_word('0);
+          if (strip_start || take) begin
+            state_r      <= ST_RUN;
+            busy_r       <= 1'b1;
+            strip_item_r <= strip_start;
+            first_item_r <= take && use_first;
+            bank_sel_r   <= strip_start ? next_bank : i_job.seq[0];
+            count_r      <= 2'd1;
+            if (strip_start) begin
+              word_r <= ucode_word(PC_STRIP);
+            end else if (use_first) begin
+              word_r <= ucode_word(PC_FIRST);
+            end else begin
+              word_r <= ucode_word(PC_FRAME);
+            end
           end
         end
         ST_RUN: begin
@@ -483,17 +638,21 @@ module fdb_xfm
   // ==========================================================================
   // Table banks
   // ==========================================================================
-  // A bank is loaded from the take, holds final forward maps, each final
-  // reverse map and each eye's final blend items from the PUBLISH write back
-  // that names them, and is valid from the END write back. All its bits fall
-  // together at the release.
+  // A bank is loaded from the take, shows the frame-level results for the
+  // forward and reverse warpers and each eye's blend items from the PUBLISH
+  // write back of the frame part that names them, and is valid from its END
+  // write back. All its bits fall together at the release. A PUBLISH word
+  // with entry 1 names the maps of the strip being formed and marks its slots.
   logic publish_forward;
   logic publish_reverse;
   logic publish_blend;
 
-  assign publish_forward = wb_publish && (wb_class == TGT_FWD_H0);
-  assign publish_reverse = wb_publish && (wb_class == TGT_REV_H0);
+  assign publish_forward = wb_publish && !wb_entry[0] && (wb_class == TGT_FWD_H0);
+  assign publish_reverse = wb_publish && !wb_entry[0] && (wb_class == TGT_REV_H0);
   assign publish_blend   = wb_publish && (wb_class == TGT_WEIGHT);
+  assign pub_fwd         = wb_publish && wb_entry[0] && (wb_class == TGT_FWD_H0);
+  assign pub_rev         = wb_publish && wb_entry[0] && (wb_class == TGT_REV_H0);
+  assign form_done       = wb_end && (strip_item_r || first_item_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -543,35 +702,27 @@ module fdb_xfm
       end
       if (wb_store) begin
         case (wb_class)
-          TGT_FWD_H0: bank_r[bank_sel_r].fwd[wb_index].h0[wb_entry] <= cvt_value;
-          TGT_FWD_H1: bank_r[bank_sel_r].fwd[wb_index].h1[wb_entry] <= cvt_value;
-          TGT_REV_H0: bank_r[bank_sel_r].rev[wb_index].h0[wb_entry] <= cvt_value;
-          TGT_REV_H1: bank_r[bank_sel_r].rev[wb_index].h1[wb_entry] <= cvt_value;
-          TGT_QC: begin
-            if (wb_entry[0]) begin
-              bank_r[bank_sel_r].qc[wb_index].c1 <= cvt_value;
-            end else begin
-              bank_r[bank_sel_r].qc[wb_index].c0 <= cvt_value;
-            end
-          end
           TGT_G: bank_r[bank_sel_r].g <= G_BITS'(clamp(cvt_value, G_MAX));
           TGT_WEIGHT: begin
             bank_r[bank_sel_r].weight[wb_index[0]] <= WEIGHT_BITS'(clamp(cvt_value, WEIGHT_ONE));
           end
-          default: begin
-            if (int'(wb_entry) == MISC_BOUND) begin
-              bank_r[bank_sel_r].bound[wb_index] <= 16'(clamp(cvt_value, BOUND_MAX));
-            end else begin
+          TGT_MISC: begin
+            if (int'(wb_entry) == MISC_DIR) begin
               bank_r[bank_sel_r].dir_left[wb_index] <= cvt_negative;
             end
           end
+          default: ;
         endcase
       end
-      if (wb_end) begin
-        bank_r[bank_sel_r].valid     <= 1'b1;
-        bank_r[bank_sel_r].pose_flag <= pose_flag;
-        pose_event_r                 <= pose_flag;
-        pose_bank_r                  <= bank_sel_r;
+      if (wb_end && !strip_item_r) begin
+        bank_r[bank_sel_r].valid <= 1'b1;
+      end
+      if (form_done) begin
+        if (pose_flag) begin
+          bank_r[bank_sel_r].pose_flag <= 1'b1;
+        end
+        pose_event_r <= pose_flag;
+        pose_bank_r  <= bank_sel_r;
       end
     end
   end
@@ -581,7 +732,7 @@ module fdb_xfm
   assign o_bank_forward = forward_r;
   assign o_bank_reverse = reverse_r;
   assign o_bank_blend   = blend_r;
-  assign o_busy         = busy_r;
+  assign o_busy         = busy_r || ring_busy;
   assign o_pose_event   = pose_event_r;
   assign o_pose_bank    = pose_bank_r;
 
@@ -594,6 +745,9 @@ module fdb_xfm
     else $error("microcode was scheduled for another pipeline depth");
     assert (UCODE_REGS <= NUM_REGS && UCODE_LEN + 2 <= (1 << PC_BITS))
     else $error("microcode does not fit the register file or the program counter");
+    assert (STRIP_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX])
+            && FIRST_BANK != int'(PC_IDLE[PC_BITS-1:ROM_INDEX]) && FIRST_BANK != STRIP_BANK)
+    else $error("two programs start in one table bank");
   end
 
   a_take_needs_valid :
@@ -622,8 +776,13 @@ module fdb_xfm
 
   a_fill_invalid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != ST_IDLE) |-> !bank_r[bank_sel_r].valid)
+    ((state_r != ST_IDLE) && !strip_item_r) |-> !bank_r[bank_sel_r].valid)
   else $error("bank in use became valid before its tables were complete");
+
+  a_strip_bank_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r != ST_IDLE) && strip_item_r) |-> bank_r[bank_sel_r].valid)
+  else $error("strip formed for a bank whose frame part is not final");
 
   a_wb_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_wen |-> pending_r[wb_addr])
@@ -632,6 +791,12 @@ module fdb_xfm
   a_end_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_end |-> (state_r == ST_DRAIN))
   else $error("end of program outside the drain state");
+
+  a_second_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_IDLE) |-> ((rom_index_r[STRIP_BANK] == PC_STRIP_NEXT[ROM_INDEX-1:0])
+                              && (rom_index_r[FIRST_BANK] == PC_FIRST_NEXT[ROM_INDEX-1:0])))
+  else $error("second words of the programs not held while idle");
 
   a_issue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (int'(pc_r) <= UCODE_LEN + 2))
@@ -677,7 +842,8 @@ module fdb_xfm
 
   a_publish_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))))
+    wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))
+                    || pub_fwd || pub_rev))
   else $error("publish of an unknown table");
 
   a_reverse_once :
@@ -685,14 +851,6 @@ module fdb_xfm
     publish_reverse |-> (loaded_r[bank_sel_r] && !reverse_r[bank_sel_r][wb_index]
                          && !bank_r[bank_sel_r].valid))
   else $error("reverse map published twice or into a bank not being filled");
-
-  // A reverse map is published after its last entry, its eye depth constants
-  // and g are written, and stays published until its bank is released.
-  a_reverse_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wb_store && (wb_class inside {TGT_REV_H0, TGT_REV_H1, TGT_QC}))
-      |-> !reverse_r[bank_sel_r][wb_index])
-  else $error("reverse map stored after it was published");
 
   a_reverse_g :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -735,11 +893,6 @@ module fdb_xfm
       |-> !blend_r[bank_sel_r][(wb_class == TGT_WEIGHT) ? wb_index[0] : wb_index[1]])
   else $error("blend item stored after it was published");
 
-  a_forward_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wb_store && (wb_class inside {TGT_FWD_H0, TGT_FWD_H1})) |-> !forward_r[bank_sel_r])
-  else $error("forward map stored after it was published");
-
   a_valid_forward0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!bank_r[0].valid || forward_r[0]) && (!forward_r[0] || loaded_r[0]))
@@ -749,6 +902,78 @@ module fdb_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!bank_r[1].valid || forward_r[1]) && (!forward_r[1] || loaded_r[1]))
   else $error("bank 1 valid without forward maps, or forward maps without a job");
+
+  // ==========================================================================
+  // Strips
+  // ==========================================================================
+  a_start_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(form_start && take))
+  else $error("strip started in the cycle of a take");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_start |-> (((state_r == ST_IDLE) || (first_item_r && !started)) && next_valid))
+  else $error("strip started while busy or not offered");
+
+  a_slot_store_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en |-> ((state_r != ST_IDLE) && started && (strip_item_r || first_item_r)))
+  else $error("slot written outside the strip being formed");
+
+  a_bank_store_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && !strip_item_r && !first_item_r) |-> (wb_class inside {TGT_G, TGT_WEIGHT,
+                                                                        TGT_MISC}))
+  else $error("map stored by the frame part");
+
+  a_first_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_start |-> (next_first && (next_bank == bank_sel_r)))
+  else $error("program of a frame and its first strip was offered another strip");
+
+  a_pose_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (is_pose(word_r.src_a) || (reads_b(word_r.op) && is_pose(word_r.src_b))))
+      |-> (started && (strip_item_r || first_item_r)))
+  else $error("pose word read before its strip started");
+
+  a_strip_store_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_store && strip_item_r) |-> (wr_en || ((wb_class == TGT_MISC)
+                                              && (int'(wb_entry) == MISC_BOUND))))
+  else $error("strip part stored a frame-level result");
+
+  a_pose_event_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pose_event |-> ((int'(bound[0]) > BAND) || (int'(bound[1]) > BAND) || (int'(bound[2]) > BAND)
+                      || (int'(bound[3]) > BAND)))
+  else $error("pose event without a strip bound above BAND");
+
+  a_pose_event_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pose_event |-> ($past(form_done) && (o_pose_bank == $past(bank_sel_r))))
+  else $error("pose event outside the end of a strip");
+
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r != ST_IDLE) && started) |-> (next_valid && (next_bank == bank_sel_r)))
+  else $error("ring withdrew the strip being formed");
+
+  // A frame's strips are formed in order, from its first to its last
+  logic [1:0] frame_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r <= '0;
+    end else if (form_start) begin
+      frame_open_r[next_bank] <= !next_last;
+    end
+  end
+
+  a_strip_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_start |-> (next_first == !frame_open_r[next_bank]))
+  else $error("strip out of order within its frame");
 
   a_drain_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
