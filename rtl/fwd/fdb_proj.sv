@@ -11,7 +11,7 @@ module fdb_proj
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    input  map_t                       i_map,
+    input  map_t        [      MESH:0] i_map,
     input  logic                       i_row_valid,
     input  logic        [  Y_BITS-1:0] i_row_y,
     input  logic                       i_valid,
@@ -79,62 +79,69 @@ module fdb_proj
   // ==========================================================================
   // Row announcement
   // ==========================================================================
-  // Term j is row j of H0 for j < 3 and row j-3 of H1 otherwise.
-  map_entry_t [ TERMS-1:0] col_next_r;
-  map_entry_t [ TERMS-1:0] row_next_r;
-  map_entry_t [ TERMS-1:0] const_next_r;
-  logic       [Y_BITS-1:0] y_next_r;
-  logic       [Y_BITS-1:0] y_r;
+  // Term j is row j of H0 for j < 3 and row j-3 of H1 otherwise. The mesh use
+  // takes the maps of the row's even and odd strip, the forward use one map.
+  localparam int MAPS = MESH + 1;
+
+  map_entry_t [  MAPS-1:0][TERMS-1:0] col_next_r;
+  map_entry_t [  MAPS-1:0][TERMS-1:0] row_next_r;
+  map_entry_t [  MAPS-1:0][TERMS-1:0] const_next_r;
+  logic       [Y_BITS-1:0]            y_next_r;
+  logic       [Y_BITS-1:0]            y_r;
 
   function automatic map_entry_t map_entry(input map_t map, input int term, input int column);
     return (term < 3) ? map.h0[3*term+column] : map.h1[3*(term-3)+column];
   endfunction
 
-  // The map is taken into map_r in every cycle, and the announced entries
+  // The maps are taken into map_r in every cycle, and the announced entries
   // are loaded from there a cycle later by copies of the announcement, one
   // per half entry, so that no net enables the whole map. The setup job reads
   // its first entry no earlier than that.
   localparam int HALF = MAP_BITS / 2;
   localparam int LOAD_COPIES = 6 * TERMS;
 
-  map_t                   map_r;
-  map_entry_t [TERMS-1:0] col_map;
-  map_entry_t [TERMS-1:0] row_map;
-  map_entry_t [TERMS-1:0] const_map;
+  map_t       [MAPS-1:0]            map_r;
+  map_entry_t [MAPS-1:0][TERMS-1:0] col_map;
+  map_entry_t [MAPS-1:0][TERMS-1:0] row_map;
+  map_entry_t [MAPS-1:0][TERMS-1:0] const_map;
 
   always_ff @(posedge i_clk) begin
     map_r <= i_map;
   end
 
   always_comb begin
-    for (int j = 0; j < TERMS; j++) begin
-      col_map[j]   = map_entry(map_r, j, 0);
-      row_map[j]   = map_entry(map_r, j, 1);
-      const_map[j] = map_entry(map_r, j, 2);
+    for (int m = 0; m < MAPS; m++) begin
+      for (int j = 0; j < TERMS; j++) begin
+        col_map[m][j]   = map_entry(map_r[m], j, 0);
+        row_map[m][j]   = map_entry(map_r[m], j, 1);
+        const_map[m][j] = map_entry(map_r[m], j, 2);
+      end
     end
   end
 
-  (* keep *) logic [LOAD_COPIES-1:0] row_load_r;
+  (* keep *) logic [MAPS-1:0][LOAD_COPIES-1:0] row_load_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_load_r <= '0;
     end else begin
-      row_load_r <= {LOAD_COPIES{i_row_valid}};
+      row_load_r <= {(MAPS * LOAD_COPIES) {i_row_valid}};
     end
   end
 
-  for (genvar j = 0; j < TERMS; j++) begin : g_row_load
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      always_ff @(posedge i_clk) begin
-        if (row_load_r[6*j+h]) begin
-          col_next_r[j][h*HALF+:HALF] <= col_map[j][h*HALF+:HALF];
-        end
-        if (row_load_r[6*j+2+h]) begin
-          row_next_r[j][h*HALF+:HALF] <= row_map[j][h*HALF+:HALF];
-        end
-        if (row_load_r[6*j+4+h]) begin
-          const_next_r[j][h*HALF+:HALF] <= const_map[j][h*HALF+:HALF];
+  for (genvar m = 0; m < MAPS; m++) begin : g_map_load
+    for (genvar j = 0; j < TERMS; j++) begin : g_row_load
+      for (genvar h = 0; h < 2; h++) begin : g_half
+        always_ff @(posedge i_clk) begin
+          if (row_load_r[m][6*j+h]) begin
+            col_next_r[m][j][h*HALF+:HALF] <= col_map[m][j][h*HALF+:HALF];
+          end
+          if (row_load_r[m][6*j+2+h]) begin
+            row_next_r[m][j][h*HALF+:HALF] <= row_map[m][j][h*HALF+:HALF];
+          end
+          if (row_load_r[m][6*j+4+h]) begin
+            const_next_r[m][j][h*HALF+:HALF] <= const_map[m][j][h*HALF+:HALF];
+          end
         end
       end
     end
@@ -238,8 +245,8 @@ module fdb_proj
       issue_op   = job_reseed_r ? reseed_x_r : OP_BITS'(y_next_r);
       for (int j = 0; j < TERMS; j++) begin
         if (int'(job_term_r) == j) begin
-          issue_coef = job_reseed_r ? col_r[j] : row_next_r[j];
-          issue_add  = job_reseed_r ? base_r[j] : acc_t'(const_next_r[j]);
+          issue_coef = job_reseed_r ? col_r[j] : row_next_r[0][j];
+          issue_add  = job_reseed_r ? base_r[j] : acc_t'(const_next_r[0][j]);
         end
       end
     end
@@ -308,7 +315,7 @@ module fdb_proj
 
     always_ff @(posedge i_clk) begin
       if (row_first) begin
-        col_r  <= col_next_r;
+        col_r  <= col_next_r[0];
         base_r <= base_next_r;
       end
       if (pixel_in) begin
@@ -331,6 +338,13 @@ module fdb_proj
     end
   end else begin : g_mesh
     // Terms of the reverse mesh use
+    // Bit 0 of the tag is the strip parity of the pixel's code. It picks the
+    // terms of that strip in the cycle the terms step, from one kept copy
+    // per term, so that no register drives the select of every term bit.
+    term_t [1:0][TERMS-1:0] strip_term;
+
+    (* keep *) logic [TERMS-1:0] strip_sel_r;
+
     fdb_proj_seed #(
         .INDEX   (INDEX),
         .OUT_BITS(TERM_BITS)
@@ -344,8 +358,18 @@ module fdb_proj
         .i_seed      (i_seed),
         .i_valid     (pixel_in),
         .i_cell_first(i_cell_first),
-        .o_term      (term)
+        .o_term      (strip_term)
     );
+
+    always_ff @(posedge i_clk) begin
+      strip_sel_r <= {TERMS{i_tag[0]}};
+    end
+
+    always_comb begin
+      for (int j = 0; j < TERMS; j++) begin
+        term[j] = strip_term[strip_sel_r[j]][j];
+      end
+    end
   end
 
   // ==========================================================================

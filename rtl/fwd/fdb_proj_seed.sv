@@ -8,16 +8,16 @@ module fdb_proj_seed
     parameter int INDEX    = 0,
     parameter int OUT_BITS = XT_BITS + XT_SHIFT + MAP_H1_XY_FRAC - MAP_XY_FRAC
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  map_entry_t [5:0]               i_col,
-    input  map_entry_t [5:0]               i_row,
-    input  map_entry_t [5:0]               i_const,
-    input  logic                           i_seed_valid,
-    input  mseed_t                         i_seed,
-    input  logic                           i_valid,
-    input  logic                           i_cell_first,
-    output logic       [5:0][OUT_BITS-1:0] o_term
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  map_entry_t [1:0][5:0]               i_col,
+    input  map_entry_t [1:0][5:0]               i_row,
+    input  map_entry_t [1:0][5:0]               i_const,
+    input  logic                                i_seed_valid,
+    input  mseed_t                              i_seed,
+    input  logic                                i_valid,
+    input  logic                                i_cell_first,
+    output logic       [1:0][5:0][OUT_BITS-1:0] o_term
 );
 
   // ==========================================================================
@@ -105,38 +105,9 @@ module fdb_proj_seed
   end
 
   // ==========================================================================
-  // Shared multiplier
+  // Job tags
   // ==========================================================================
-  map_entry_t             issue_coef;
-  mpos_t                  issue_op;
-  map_entry_t             coef_r;
-  mpos_t                  op_r;
-  job_tag_t               tag_r      [1:RESULT_AT];
-  wide_t                  job_prod;
-  wide_t                  job_sum;
-  wide_t                  addend_r;
-  wide_t      [TERMS-1:0] sum_part;
-  wide_t      [TERMS-1:0] step_part;
-
-  always_comb begin
-    issue_coef = '0;
-    for (int j = 0; j < TERMS; j++) begin
-      if (int'(job_term_r) == j) begin
-        issue_coef = job_phase_r[1] ? i_row[j] : i_col[j];
-      end
-    end
-    case (job_phase_r)
-      PH_COL_X:  issue_op = seed_r.x;
-      PH_COL_DX: issue_op = seed_r.dx;
-      PH_ROW_Y:  issue_op = seed_r.y;
-      default:   issue_op = seed_r.dy;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    coef_r <= issue_coef;
-    op_r   <= issue_op;
-  end
+  job_tag_t tag_r[1:RESULT_AT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,109 +131,152 @@ module fdb_proj_seed
     end
   end
 
-  fdb_mul #(
-      .A_BITS(MPOS_BITS),
-      .B_BITS(MAP_BITS),
-      .P_BITS(WIDE_BITS),
-      .LAT   (JOB_LAT)
-  ) u_mul_job (
-      .i_clk(i_clk),
-      .i_a  (op_r),
-      .i_b  (coef_r),
-      .o_p  (job_prod)
-  );
+  mpos_t issue_op;
+  mpos_t op_r;
 
-  // Addend, chosen a cycle ahead of the add
-  always_ff @(posedge i_clk) begin
-    addend_r <= '0;
-    for (int j = 0; j < TERMS; j++) begin
-      if (int'(tag_r[RESULT_AT-1].term) == j) begin
-        case (tag_r[RESULT_AT-1].phase)
-          PH_COL_X:  addend_r <= wide_t'(i_const[j]) <<< MESH_FRAC;
-          PH_ROW_Y:  addend_r <= sum_part[j];
-          PH_ROW_DY: addend_r <= step_part[j];
-          default:   addend_r <= '0;
-        endcase
-      end
-    end
+  always_comb begin
+    case (job_phase_r)
+      PH_COL_X:  issue_op = seed_r.x;
+      PH_COL_DX: issue_op = seed_r.dx;
+      PH_ROW_Y:  issue_op = seed_r.y;
+      default:   issue_op = seed_r.dy;
+    endcase
   end
 
-  fdb_add #(
-      .WIDTH(WIDE_BITS)
-  ) u_add_job (
-      .i_a  (job_prod),
-      .i_b  (addend_r),
-      .i_cin(1'b0),
-      .o_sum(job_sum)
-  );
+  always_ff @(posedge i_clk) begin
+    op_r <= issue_op;
+  end
 
   // ==========================================================================
-  // Cell sums and running terms
+  // Seed multipliers and cell sums, one set per strip parity
   // ==========================================================================
-  // Term j is row j of H0 for j < 3 and row j-3 of H1 otherwise. The running
-  // terms load the sums at a cell's first pixel and add the step otherwise.
-  wide_t [TERMS-1:0] term_acc;
+  // Both multipliers take the same seed in lockstep with the coefficients
+  // of their own strip, so two strips cost no more cycles than one. Term j
+  // is row j of H0 for j < 3 and row j-3 of H1 otherwise. The running terms
+  // load the sums at a cell's first pixel and add the step otherwise.
+  wide_t [1:0][TERMS-1:0] term_acc;
 
-  for (genvar j = 0; j < TERMS; j++) begin : g_term
-    localparam int BITS = term_bits(j);
+  for (genvar strip = 0; strip < 2; strip++) begin : g_strip
+    map_entry_t             issue_coef;
+    map_entry_t             coef_r;
+    wide_t                  job_prod;
+    wide_t                  job_sum;
+    wide_t                  addend_r;
+    wide_t      [TERMS-1:0] sum_part;
+    wide_t      [TERMS-1:0] step_part;
 
-    logic signed [BITS-1:0] sum_next_r;
-    logic signed [BITS-1:0] step_next_r;
-    logic signed [BITS-1:0] step_r;
-    logic signed [BITS-1:0] acc_r;
-    logic signed [BITS-1:0] acc_step;
+    always_comb begin
+      issue_coef = '0;
+      for (int j = 0; j < TERMS; j++) begin
+        if (int'(job_term_r) == j) begin
+          issue_coef = job_phase_r[1] ? i_row[strip][j] : i_col[strip][j];
+        end
+      end
+    end
 
     always_ff @(posedge i_clk) begin
-      if (tag_r[RESULT_AT].valid && int'(tag_r[RESULT_AT].term) == j) begin
-        if (to_step(tag_r[RESULT_AT].phase)) begin
-          step_next_r <= BITS'(job_sum);
-        end else begin
-          sum_next_r <= BITS'(job_sum);
+      coef_r <= issue_coef;
+    end
+
+    fdb_mul #(
+        .A_BITS(MPOS_BITS),
+        .B_BITS(MAP_BITS),
+        .P_BITS(WIDE_BITS),
+        .LAT   (JOB_LAT)
+    ) u_mul_job (
+        .i_clk(i_clk),
+        .i_a  (op_r),
+        .i_b  (coef_r),
+        .o_p  (job_prod)
+    );
+
+    // Addend, chosen a cycle ahead of the add
+    always_ff @(posedge i_clk) begin
+      addend_r <= '0;
+      for (int j = 0; j < TERMS; j++) begin
+        if (int'(tag_r[RESULT_AT-1].term) == j) begin
+          case (tag_r[RESULT_AT-1].phase)
+            PH_COL_X:  addend_r <= wide_t'(i_const[strip][j]) <<< MESH_FRAC;
+            PH_ROW_Y:  addend_r <= sum_part[j];
+            PH_ROW_DY: addend_r <= step_part[j];
+            default:   addend_r <= '0;
+          endcase
         end
       end
     end
 
     fdb_add #(
-        .WIDTH(BITS)
-    ) u_add_step (
-        .i_a  (acc_r),
-        .i_b  (step_r),
+        .WIDTH(WIDE_BITS)
+    ) u_add_job (
+        .i_a  (job_prod),
+        .i_b  (addend_r),
         .i_cin(1'b0),
-        .o_sum(acc_step)
+        .o_sum(job_sum)
     );
 
-    always_ff @(posedge i_clk) begin
-      if (i_valid) begin
-        acc_r <= i_cell_first ? sum_next_r : acc_step;
-        if (i_cell_first) begin
-          step_r <= step_next_r;
+    for (genvar j = 0; j < TERMS; j++) begin : g_term
+      localparam int BITS = term_bits(j);
+
+      logic signed [BITS-1:0] sum_next_r;
+      logic signed [BITS-1:0] step_next_r;
+      logic signed [BITS-1:0] step_r;
+      logic signed [BITS-1:0] acc_r;
+      logic signed [BITS-1:0] acc_step;
+
+      always_ff @(posedge i_clk) begin
+        if (tag_r[RESULT_AT].valid && int'(tag_r[RESULT_AT].term) == j) begin
+          if (to_step(tag_r[RESULT_AT].phase)) begin
+            step_next_r <= BITS'(job_sum);
+          end else begin
+            sum_next_r <= BITS'(job_sum);
+          end
         end
       end
-    end
 
-    assign sum_part[j]  = wide_t'(sum_next_r);
-    assign step_part[j] = wide_t'(step_next_r);
-    assign term_acc[j]  = wide_t'(acc_r);
+      fdb_add #(
+          .WIDTH(BITS)
+      ) u_add_step (
+          .i_a  (acc_r),
+          .i_b  (step_r),
+          .i_cin(1'b0),
+          .o_sum(acc_step)
+      );
+
+      always_ff @(posedge i_clk) begin
+        if (i_valid) begin
+          acc_r <= i_cell_first ? sum_next_r : acc_step;
+          if (i_cell_first) begin
+            step_r <= step_next_r;
+          end
+        end
+      end
+
+      assign sum_part[j]        = wide_t'(sum_next_r);
+      assign step_part[j]       = wide_t'(step_next_r);
+      assign term_acc[strip][j] = wide_t'(acc_r);
+    end
   end
 
   // ==========================================================================
   // Floored terms
   // ==========================================================================
-  for (genvar j = 0; j < TERMS; j++) begin : g_floor
-    assign o_term[j] = OUT_BITS'(term_acc[j] >>> MESH_FRAC);
+  for (genvar strip = 0; strip < 2; strip++) begin : g_floor
+    for (genvar j = 0; j < TERMS; j++) begin : g_term
+      assign o_term[strip][j] = OUT_BITS'(term_acc[strip][j] >>> MESH_FRAC);
+    end
   end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic                   seed_fresh_r;
-  logic                   job_active;
-  mseed_t                 check_seed_r;
-  map_entry_t [TERMS-1:0] check_col_r;
-  map_entry_t [TERMS-1:0] check_row_r;
-  map_entry_t [TERMS-1:0] check_const_r;
-  logic                   job_first;
+  logic                        seed_fresh_r;
+  logic                        job_active;
+  mseed_t                      check_seed_r;
+  map_entry_t [1:0][TERMS-1:0] check_col_r;
+  map_entry_t [1:0][TERMS-1:0] check_row_r;
+  map_entry_t [1:0][TERMS-1:0] check_const_r;
+  logic                        job_first;
 
   function automatic wide_t direct(input map_entry_t col, input map_entry_t row, input wide_t add,
                                    input mpos_t a, input mpos_t b);
@@ -316,22 +330,30 @@ module fdb_proj_seed
   ))
   else $error("evaluator %0d: row announced while a seed job reads the map", INDEX);
 
-  for (genvar j = 0; j < TERMS; j++) begin : g_check
-    localparam int BITS = term_bits(j);
+  for (genvar strip = 0; strip < 2; strip++) begin : g_check
+    for (genvar j = 0; j < TERMS; j++) begin : g_term
+      localparam int BITS = term_bits(j);
 
-    a_cell_sums :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_cell_first) |->
-        (g_term[j].sum_next_r == BITS'(direct(
-        check_col_r[j],
-        check_row_r[j],
-        wide_t'(check_const_r[j]) <<< MESH_FRAC,
-        check_seed_r.x,
-        check_seed_r.y
-    ))) && (g_term[j].step_next_r == BITS'(direct(
-        check_col_r[j], check_row_r[j], '0, check_seed_r.dx, check_seed_r.dy
-    ))))
-    else $error("evaluator %0d: cell sums of term %0d differ from the last seed", INDEX, j);
+      a_cell_sums :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_cell_first) |->
+          (g_strip[strip].g_term[j].sum_next_r == BITS'(direct(
+          check_col_r[strip][j],
+          check_row_r[strip][j],
+          wide_t'(check_const_r[strip][j]) <<< MESH_FRAC,
+          check_seed_r.x,
+          check_seed_r.y
+      ))) && (g_strip[strip].g_term[j].step_next_r == BITS'(direct(
+          check_col_r[strip][j], check_row_r[strip][j], '0, check_seed_r.dx, check_seed_r.dy
+      ))))
+      else
+        $error(
+            "evaluator %0d: strip %0d cell sums of term %0d differ from the last seed",
+            INDEX,
+            strip,
+            j
+        );
+    end
   end
 `endif
 

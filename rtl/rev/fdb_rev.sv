@@ -11,7 +11,8 @@ module fdb_rev
     input logic i_clk,
     input logic i_rst_n,
 
-    input bank_t [1:0] i_bank,
+    input bank_t  [            1:0] i_bank,
+    input strip_t [STRIP_SLOTS-1:0] i_strip,
 
     input  logic   i_seed_valid,
     output logic   o_seed_ready,
@@ -21,6 +22,7 @@ module fdb_rev
     output logic  [ZSLOT_BITS-1:0] o_zr_slot,
     output logic  [    X_BITS-1:0] o_zr_x,
     input  code_t                  i_zr_code,
+    input  logic                   i_zr_tag,
     input  logic  [  ROW_BITS-1:0] i_zr_rows,
     input  logic  [  DIM_BITS-1:0] i_zr_cols,
     output logic  [  ROW_BITS-1:0] o_zr_release,
@@ -44,6 +46,7 @@ module fdb_rev
   localparam int TEX_LAT = REV_ADDR_LAT + TBAND_LAT + REV_INTERP_LAT;
   localparam int ALIGN_LAT = REV_Q_LAT - TEX_LAT;
   localparam int SIDE_LAT = REV_Q_LAT - REV_ADDR_LAT;
+  localparam int EYE = INDEX / 2;
 
   logic                      pop;
 
@@ -52,7 +55,7 @@ module fdb_rev
   // ==========================================================================
   logic                      row_valid;
   logic     [    Y_BITS-1:0] row_y;
-  map_t                      row_map;
+  map_t     [           1:0] row_map;
   logic                      row_done;
   logic                      walk_take;
   logic     [    X_BITS-1:0] walk_x;
@@ -75,6 +78,7 @@ module fdb_rev
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_bank      (i_bank),
+      .i_strip     (i_strip),
       .i_seed_valid(i_seed_valid),
       .o_seed_ready(o_seed_ready),
       .i_seed      (i_seed),
@@ -140,6 +144,7 @@ module fdb_rev
       .o_zr_slot       (o_zr_slot),
       .o_zr_x          (o_zr_x),
       .i_zr_code       (i_zr_code),
+      .i_zr_tag        (i_zr_tag),
       .i_zr_rows       (i_zr_rows),
       .i_zr_cols       (i_zr_cols),
       .i_zr_release    (o_zr_release),
@@ -269,14 +274,23 @@ module fdb_rev
   // ==========================================================================
   // Eye inverse depth
   // ==========================================================================
-  logic                      q_valid;
-  logic                      q_hole;
-  qdepth_t                   q;
-  qconst_t [1:0]             bank_qc;
-  logic    [1:0][G_BITS-1:0] bank_g;
+  // The constants come from the slot of the strip that the pixel's tag
+  // selects among the strips of its row.
+  logic                                     q_valid;
+  logic                                     q_hole;
+  qdepth_t                                  q;
+  logic    [STRIP_RUN_BITS-1:0]             ev_run;
+  qconst_t [   STRIP_SLOTS-1:0]             slot_qc;
+  logic    [               1:0][G_BITS-1:0] bank_g;
 
-  assign bank_qc = {i_bank[1].qc[INDEX], i_bank[0].qc[INDEX]};
-  assign bank_g  = {i_bank[1].g, i_bank[0].g};
+  assign ev_run = win[ev_y[0]].run[ev_tag.strip];
+  assign bank_g = {i_bank[1].g, i_bank[0].g};
+
+  always_comb begin
+    for (int slot = 0; slot < STRIP_SLOTS; slot++) begin
+      slot_qc[slot] = i_strip[slot].qc[EYE];
+    end
+  end
 
   fdb_rev_q u_q (
       .i_clk  (i_clk),
@@ -285,7 +299,8 @@ module fdb_rev
       .i_code (ev_code),
       .i_w    (ev_w),
       .i_sel  (ev_tag.sel),
-      .i_qc   (bank_qc),
+      .i_slot (ev_run[STRIP_SLOT_BITS-1:0]),
+      .i_qc   (slot_qc),
       .i_g    (bank_g),
       .o_valid(q_valid),
       .o_hole (q_hole),
@@ -505,6 +520,54 @@ module fdb_rev
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_pix_valid && o_pix.outside) |-> !o_pix.valid)
   else $error("outside pixel marked valid");
+  // Strip of each coded pixel, and the texture need against that strip.
+  // Rows of a frame leave the evaluator before the frame retires, so the row
+  // control still holds the frame's strips here.
+  logic [STRIP_IDX_BITS-1:0] ev_index;
+  logic [      DIM_BITS-1:0] ev_strip_last;
+  logic [      ROW_BITS-1:0] need_rel;
+
+  assign ev_index = STRIP_IDX_BITS'(ev_run - u_row.strip_base_r);
+  assign ev_strip_last = (ev_index == u_row.strips_r - 1'b1) ? walk_height - 1'b1
+                         : DIM_BITS'((int'(ev_index) + 1) << u_row.strip_log2_r) - 1'b1;
+  assign need_rel = o_tex_need.lrow - walk_base;
+
+  // The constants are read in the cycle after the evaluator output
+  logic                      read_qc_r;
+  logic [STRIP_RUN_BITS-1:0] read_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_qc_r <= 1'b0;
+    end else begin
+      read_qc_r <= ev_valid && (ev_code != '0);
+    end
+    read_run_r <= ev_run;
+  end
+
+  a_strip_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_qc_r |-> i_strip[read_run_r[STRIP_SLOT_BITS-1:0]].rev_valid
+                  && (i_strip[read_run_r[STRIP_SLOT_BITS-1:0]].run == read_run_r))
+  else
+    $error(
+        "rev %0d: strip %0d not in its slot when a pixel reads its constants", INDEX, read_run_r
+    );
+  a_strip_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ev_valid && (ev_code != '0)) |-> win[ev_y[0]].tags[ev_tag.strip])
+  else $error("rev %0d: code tag %0d names no strip of row %0d", INDEX, ev_tag.strip, ev_y);
+  a_strip_need :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ev_valid && (ev_code != '0)) |-> !need_rel[ROW_BITS-1]
+                                      && (DIM_BITS'(need_rel) <= ev_strip_last))
+  else
+    $error(
+        "rev %0d: texture need %0d passed strip %0d while a pixel reads it",
+        INDEX,
+        need_rel,
+        ev_index
+    );
   a_frame_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ad_valid && ad_frame_last) |-> ad_row_last)

@@ -18,8 +18,11 @@ module fdb_rev_addr
     input code_t          i_code,
     input logic           i_x_odd,
     input logic           i_y_odd,
+    // The strip fields serve the eye inverse depth only
+    /* verilator lint_off UNUSEDSIGNAL */
     input rev_tag_t       i_tag,
     input rev_win_t [1:0] i_win,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output tex_req_t       o_req,
     output logic           o_valid,
@@ -172,7 +175,9 @@ module fdb_rev_addr
   typedef logic signed [REL-1:0] rel_t;
 
   side_t                         s3_r;
+  /* verilator lint_off UNUSEDSIGNAL */
   rev_win_t                      win;
+  /* verilator lint_on UNUSEDSIGNAL */
   rel_t                          ld0_r;
   rel_t                          ld1_r;
   rel_t                          cd0_r;

@@ -30,6 +30,7 @@ module fdb_rev_pix
     output logic  [ZSLOT_BITS-1:0] o_zr_slot,
     output logic  [    X_BITS-1:0] o_zr_x,
     input  code_t                  i_zr_code,
+    input  logic                   i_zr_tag,
     input  logic  [  ROW_BITS-1:0] i_zr_rows,
     input  logic  [  DIM_BITS-1:0] i_zr_cols,
     input  logic  [  ROW_BITS-1:0] i_zr_release,
@@ -261,6 +262,7 @@ module fdb_rev_pix
   always_comb begin
     o_tag         = meta_r[REV_PIX_LAT-1].tag;
     o_tag.outside = outside_r[REV_PIX_LAT];
+    o_tag.strip   = read_r[REV_PIX_LAT] && i_zr_tag;
   end
 
   assign o_valid      = valid_r[REV_PIX_LAT];

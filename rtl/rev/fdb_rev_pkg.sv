@@ -63,11 +63,13 @@ package fdb_rev_pkg;
   // ==========================================================================
   // Sideband carried through the evaluator
   // ==========================================================================
+  // The evaluator selects the strip of a pixel by bit 0, so strip stays last
   typedef struct packed {
     logic sel;         // table bank of the frame
     logic row_last;
     logic frame_last;
     logic outside;     // round(p) outside the eye view
+    logic strip;       // tag of the pixel's code, 0 for a hole
   } rev_tag_t;
 
   // ==========================================================================
@@ -81,12 +83,14 @@ package fdb_rev_pkg;
   typedef logic signed [WIN_BITS-1:0] win_off_t;
 
   typedef struct packed {
-    logic [Y_BITS-1:0]         lo;
-    logic [TEX_SLOT_BITS-1:0]  lslot;  // slot of luma row lo
-    logic [TEX_CSLOT_BITS-1:0] cslot;  // slot of CbCr row lo / 2
-    win_off_t                  lhi;    // last luma row
-    win_off_t                  clo;    // first CbCr row
-    win_off_t                  chi;    // last CbCr row
+    logic [Y_BITS-1:0]              lo;
+    logic [TEX_SLOT_BITS-1:0]       lslot;  // slot of luma row lo
+    logic [TEX_CSLOT_BITS-1:0]      cslot;  // slot of CbCr row lo / 2
+    win_off_t                       lhi;    // last luma row
+    win_off_t                       clo;    // first CbCr row
+    win_off_t                       chi;    // last CbCr row
+    logic [1:0][STRIP_RUN_BITS-1:0] run;    // running strip by tag
+    logic [1:0]                     tags;   // tags of the row's strips
   } rev_win_t;
 
   localparam int REV_TAG_BITS = $bits(rev_tag_t);

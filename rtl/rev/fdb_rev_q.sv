@@ -8,12 +8,13 @@ module fdb_rev_q
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                   i_valid,
-    input code_t                                  i_code,
-    input logic signed [MAP_BITS-1:0]             i_w,
-    input logic                                   i_sel,
-    input qconst_t     [         1:0]             i_qc,
-    input logic        [         1:0][G_BITS-1:0] i_g,
+    input logic                                          i_valid,
+    input code_t                                         i_code,
+    input logic signed [       MAP_BITS-1:0]             i_w,
+    input logic                                          i_sel,
+    input logic        [STRIP_SLOT_BITS-1:0]             i_slot,
+    input qconst_t     [    STRIP_SLOTS-1:0]             i_qc,
+    input logic        [                1:0][G_BITS-1:0] i_g,
 
     output logic    o_valid,
     output logic    o_hole,
@@ -56,10 +57,11 @@ module fdb_rev_q
   // ==========================================================================
   // Operands
   // ==========================================================================
-  // The bank bit is copied once per constant before the selects, so that no
-  // register drives the select of all 124 constant bits. The multipliers then
-  // start from registers and not from the table bank.
-  (* keep *) logic [2:0] sel_r;
+  // The slot and the bank bit are copied once per constant before the
+  // selects, so that no register drives the select of all 124 constant bits.
+  // The multipliers then start from registers and not from the strip slots.
+  (* keep *) logic [1:0][STRIP_SLOT_BITS-1:0] slot_r;
+  (* keep *) logic sel_r;
   code_t code_r[OPERAND_AT];
   logic signed [MAP_BITS-1:0] w_r;
   logic signed [MAP_BITS-1:0] c1_r;
@@ -68,13 +70,14 @@ module fdb_rev_q
   logic signed [WQ_BITS-1:0] wq_r;
 
   always_ff @(posedge i_clk) begin
-    sel_r     <= {3{i_sel}};
+    slot_r    <= {2{i_slot}};
+    sel_r     <= i_sel;
     code_r[0] <= i_code;
     code_r[1] <= code_r[0];
     w_r       <= i_w;
-    c1_r      <= i_qc[sel_r[0]].c1;
-    c0_r[0]   <= i_qc[sel_r[1]].c0;
-    gd_r      <= $signed(GD_BITS'(i_g[sel_r[2]]) + (GD_BITS'(code_r[0]) << 8));
+    c1_r      <= i_qc[slot_r[0]].c1;
+    c0_r[0]   <= i_qc[slot_r[1]].c0;
+    gd_r      <= $signed(GD_BITS'(i_g[sel_r]) + (GD_BITS'(code_r[0]) << 8));
     wq_r      <= WQ_BITS'(w_r >>> 24);
   end
 

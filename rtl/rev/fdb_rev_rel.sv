@@ -306,6 +306,10 @@ module fdb_rev_rel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_row_done |-> (running_r && (done_rows_r < out_height_r)))
   else $error("row reads finished outside a frame");
+  a_need_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ended_r |-> (lrel_r == height_r) && (zrel_r == height_r))
+  else $error("finished frame still holds rows");
   a_base_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire |-> (base_next_r == base_r + ROW_BITS'(height_r))

@@ -11,7 +11,8 @@ module fdb_rev_row
     input logic i_clk,
     input logic i_rst_n,
 
-    input bank_t [1:0] i_bank,
+    input bank_t  [            1:0] i_bank,
+    input strip_t [STRIP_SLOTS-1:0] i_strip,
 
     input  logic   i_seed_valid,
     output logic   o_seed_ready,
@@ -29,7 +30,7 @@ module fdb_rev_row
 
     output logic              o_row_valid,
     output logic [Y_BITS-1:0] o_row_y,
-    output map_t              o_map,
+    output map_t [1:0]        o_map,
 
     output logic                      o_take,
     output logic     [    X_BITS-1:0] o_x,
@@ -51,7 +52,8 @@ module fdb_rev_row
   localparam int SETUP_BITS = $clog2(PROJ_ROW_SETUP + 1);
   localparam int CSETUP_BITS = $clog2(PROJ_CELL_SETUP + 1);
   localparam int REL_BITS = DIM_BITS + 1;
-  localparam int HDR_STEPS = 4;
+  localparam int HDR_STEPS = 6;
+  localparam int EYE = INDEX / 2;
   localparam int SEED_GAP = 2;  // announcement to the row's first seed
 
   typedef enum logic [1:0] {
@@ -81,7 +83,7 @@ module fdb_rev_row
   // for each job field, to keep its load within the limit. While a frame
   // runs they hold the bank of the next frame, which is the bank of frame_r
   // by the time start can be asserted.
-  localparam int START_SELECTS = 5;
+  localparam int START_SELECTS = 8;
 
   (* keep *)logic [START_SELECTS-1:0] start_bank_r;
   logic                     start;
@@ -89,11 +91,17 @@ module fdb_rev_row
   logic [     DIM_BITS-1:0] start_height;
   logic [     DIM_BITS-1:0] start_out_width;
   logic [     DIM_BITS-1:0] start_out_height;
+  logic [STRIP_LOG2_BITS-1:0] start_strip_log2;
+  logic [ STRIP_IDX_BITS-1:0] start_strips;
+  logic [ STRIP_RUN_BITS-1:0] start_strip_base;
 
   assign start_width = i_bank[start_bank_r[1]].job.width;
   assign start_height = i_bank[start_bank_r[2]].job.height;
   assign start_out_width = i_bank[start_bank_r[3]].job.out_width;
   assign start_out_height = i_bank[start_bank_r[4]].job.out_height;
+  assign start_strip_log2 = i_bank[start_bank_r[5]].job.strip_log2;
+  assign start_strips = i_bank[start_bank_r[6]].job.strips;
+  assign start_strip_base = i_bank[start_bank_r[7]].strip_base;
   assign start            = (state_r == ST_IDLE) && i_bank[start_bank_r[0]].valid
                             && (i_bank[start_bank_r[0]].job.seq == frame_r);
 
@@ -236,10 +244,11 @@ module fdb_rev_row
   // ==========================================================================
   // Row headers
   // ==========================================================================
-  // A header is taken once the row before it has started and the seed job of
-  // that row's last cell has ended, because the header announces its row and
-  // the evaluator reloads the map there. Its steps run while the row before
-  // is walked: held range, window, then admission.
+  // A header is taken once the row before it has started. Its steps run
+  // while the row before is walked: held range, window, strips, then
+  // admission. The row is announced to the evaluator, which reloads its maps
+  // there, only once the seed job of the last cell before it has ended and
+  // the slots of the row's strips hold their reverse maps.
   logic                       hdr_valid_r;
   logic     [  HDR_STEPS-1:0] hdr_step_r;
   logic     [   DIM_BITS-1:0] hdr_count_r;
@@ -255,6 +264,8 @@ module fdb_rev_row
   logic                       hdr_ok_r;
   logic                       hdr_take;
   logic                       seed_take;
+  logic                       announce_pend_r;
+  logic                       announce;
   logic                       hdr_open;
   logic                       seed_open;
   logic                       row_seed_r;
@@ -269,10 +280,47 @@ module fdb_rev_row
   win_off_t                   lo_s;
   win_off_t                   top_s;
 
+  // ==========================================================================
+  // Strips of the held rows' window
+  // ==========================================================================
+  // The strips of rows lo - BAND - 1 to top + BAND + 1, clamped to the frame,
+  // are one strip or two consecutive ones, so they differ in tag. Each tag
+  // names the running strip of that parity, and both name the same strip
+  // when the window meets only one.
+  logic [STRIP_LOG2_BITS-1:0]           strip_log2_r;
+  logic [ STRIP_IDX_BITS-1:0]           strips_r;
+  logic [ STRIP_RUN_BITS-1:0]           strip_base_r;
+  logic                                 strip_need_r;
+  logic [         Y_BITS-1:0]           strip_first_r;
+  logic [         Y_BITS-1:0]           strip_last_r;
+  logic [ STRIP_IDX_BITS-1:0]           strip_lo_r;
+  logic [ STRIP_IDX_BITS-1:0]           strip_hi_r;
+  logic [                1:0][STRIP_RUN_BITS-1:0] strip_run_r;
+  logic [                1:0]           strip_tags_r;
+  logic                                 strips_ok_r;
+
+  function automatic logic [STRIP_IDX_BITS-1:0] frame_strip(input logic [Y_BITS-1:0] row);
+    logic [Y_BITS-1:0] index;
+    index = row >> strip_log2_r;
+    return (index >= Y_BITS'(strips_r)) ? strips_r - 1'b1 : STRIP_IDX_BITS'(index);
+  endfunction
+
+  function automatic logic slot_ready(input logic [STRIP_RUN_BITS-1:0] run);
+    return i_strip[run[STRIP_SLOT_BITS-1:0]].rev_valid && (i_strip[run[STRIP_SLOT_BITS-1:0]].run == run);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      strip_log2_r <= start_strip_log2;
+      strips_r     <= start_strips;
+      strip_base_r <= start_strip_base;
+    end
+  end
+
   assign hdr_open = (state_r == ST_RUN) && !hdr_valid_r && (hdr_count_r != out_rows_r)
-                    && push_ready && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
+                    && push_ready;
   assign seed_open = (state_r == ST_RUN) && !pend_valid_r
-                     && (!row_seed_r || (setup_r >= SETUP_BITS'(SEED_GAP)));
+                     && (!row_seed_r || (!announce_pend_r && (setup_r >= SETUP_BITS'(SEED_GAP))));
   assign o_seed_ready = i_rst_n && (i_seed.head ? hdr_open : seed_open);
   assign hdr_take = i_seed_valid && o_seed_ready && i_seed.head;
   assign seed_take = i_seed_valid && o_seed_ready && !i_seed.head;
@@ -297,11 +345,39 @@ module fdb_rev_row
                    ? hdr_range_r.y_hi : top_reach;
     end
     if (hdr_step_r[2]) begin
+      strip_need_r <= hdr_range_r.lit && (hdr_top_r >= hdr_lo_r);
+      strip_first_r <= (lo_s < win_off_t'(BAND + 1)) ? '0 : Y_BITS'(lo_s - win_off_t'(BAND + 1));
+      strip_last_r <= (top_s + win_off_t'(BAND + 1) > win_off_t'(height_r - 1'b1))
+                      ? Y_BITS'(height_r - 1'b1) : Y_BITS'(top_s + win_off_t'(BAND + 1));
       hdr_lneed_r <= luma_last(REL_BITS'(hdr_top_r), height_r);
       hdr_cneed_r <= chroma_last(REL_BITS'(hdr_top_r), height_r);
       hdr_lhi_r   <= top_s - lo_s + win_off_t'(BAND + 1);
       hdr_clo_r   <= ((lo_s - win_off_t'(BAND + 1)) >>> 1) - (lo_s >>> 1);
       hdr_chi_r   <= ((top_s + win_off_t'(BAND + 1)) >>> 1) + win_off_t'(1) - (lo_s >>> 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_step_r[3]) begin
+      strip_lo_r <= frame_strip(strip_first_r);
+      strip_hi_r <= frame_strip(strip_last_r);
+    end
+    if (hdr_step_r[4]) begin
+      for (int tag = 0; tag < 2; tag++) begin
+        strip_run_r[tag] <= strip_base_r + STRIP_RUN_BITS'(
+            (strip_lo_r[0] == tag[0]) ? strip_lo_r : strip_hi_r);
+        strip_tags_r[tag] <= (strip_lo_r[0] == tag[0]) || (strip_hi_r[0] == tag[0]);
+      end
+    end
+  end
+
+  // A slot is ready for the row when it holds the reverse maps of the strip.
+  // The test runs every cycle, because the generator fills slots at any time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strips_ok_r <= 1'b0;
+    end else begin
+      strips_ok_r <= !strip_need_r || (slot_ready(strip_run_r[0]) && slot_ready(strip_run_r[1]));
     end
   end
 
@@ -313,10 +389,16 @@ module fdb_rev_row
     if (!i_rst_n) begin
       hdr_valid_r <= 1'b0;
       hdr_step_r  <= '0;
+      announce_pend_r <= 1'b0;
       hdr_count_r <= '0;
       hdr_ok_r    <= 1'b0;
     end else begin
       hdr_step_r <= {hdr_step_r[HDR_STEPS-2:0], hdr_take};
+      if (hdr_take) begin
+        announce_pend_r <= 1'b1;
+      end else if (announce) begin
+        announce_pend_r <= 1'b0;
+      end
       if (start) begin
         hdr_count_r <= '0;
       end else if (hdr_take) begin
@@ -461,7 +543,10 @@ module fdb_rev_row
   // The first pixels of a row and of a cell are kept in registers beside
   // x_r, because they select the whole pixel stage.
   assign row_first = row_first_r;
-  assign row_go = hdr_valid_r && hdr_ok_r && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
+  assign announce = announce_pend_r && (hdr_step_r == '0) && strips_ok_r
+                    && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
+  assign row_go = hdr_valid_r && hdr_ok_r && !announce_pend_r
+                  && (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP));
   assign cell_go = pend_valid_r && (cell_setup_r >= CSETUP_BITS'(PROJ_CELL_SETUP));
   assign take = (state_r == ST_RUN) && (credit_r != '0) && (!row_first || row_go)
                 && (!cell_first_r || (cell_go && ring_ok));
@@ -485,7 +570,7 @@ module fdb_rev_row
       row_first_r  <= 1'b1;
       setup_r      <= '0;
     end else begin
-      if (hdr_take) begin
+      if (announce) begin
         setup_r <= '0;
       end else if (setup_r < SETUP_BITS'(PROJ_ROW_SETUP)) begin
         setup_r <= setup_r + 1'b1;
@@ -567,7 +652,9 @@ module fdb_rev_row
         cslot: ptr_cslot,
         lhi: hdr_lhi_r,
         clo: hdr_clo_r,
-        chi: hdr_chi_r
+        chi: hdr_chi_r,
+        run: strip_run_r,
+        tags: strip_tags_r
     };
     if (win_write_r) begin
       win_r[win_side_r] <= win_next_r;
@@ -638,14 +725,11 @@ module fdb_rev_row
   // ==========================================================================
   // Evaluator row announcement
   // ==========================================================================
-  // A row is announced when its header is taken, which falls between the
-  // last seed of the row before and its own first seed. The announcement
-  // leaves from its own register, because it enables every row register of
-  // the evaluator, and the setup count starts at zero to cover the extra
-  // cycle. Each half of a map entry
-  // is selected by its own kept copy of the frame bank bit, because the
-  // evaluator registers the map every cycle and a single select would drive
-  // all 864 map bits.
+  // The announcement leaves from its own register, because it enables every
+  // row register of the evaluator, and the setup count starts at zero to
+  // cover the extra cycle. Each half of a map entry is selected by its own
+  // kept copy of the slot, because the evaluator registers the maps every
+  // cycle and a single select would drive all 864 bits of a map.
   localparam int MAP_ENTRIES = 9;
   localparam int MAP_HALF = MAP_BITS / 2;
   localparam int MAP_SELECTS = 4 * MAP_ENTRIES;
@@ -653,30 +737,34 @@ module fdb_rev_row
   logic                   row_valid_r;
   logic [     Y_BITS-1:0] row_y_r;
 
-  (* keep *)logic [MAP_SELECTS-1:0] map_bank_r;
+  (* keep *)logic [1:0][MAP_SELECTS-1:0][STRIP_SLOT_BITS-1:0] map_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_valid_r <= 1'b0;
     end else begin
-      row_valid_r <= hdr_take;
+      row_valid_r <= announce;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (hdr_take) begin
-      row_y_r <= Y_BITS'(hdr_count_r);
+    if (announce) begin
+      row_y_r <= Y_BITS'(hdr_row_r);
     end
-    map_bank_r <= {MAP_SELECTS{frame_r[0]}};
+    for (int tag = 0; tag < 2; tag++) begin
+      map_slot_r[tag] <= {MAP_SELECTS{strip_run_r[tag][STRIP_SLOT_BITS-1:0]}};
+    end
   end
 
   always_comb begin
-    for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
-      for (int half = 0; half < 2; half++) begin
-        o_map.h0[entry][half*MAP_HALF+:MAP_HALF] =
-            i_bank[map_bank_r[2*entry+half]].rev[INDEX].h0[entry][half*MAP_HALF+:MAP_HALF];
-        o_map.h1[entry][half*MAP_HALF+:MAP_HALF] =
-            i_bank[map_bank_r[2*MAP_ENTRIES+2*entry+half]].rev[INDEX].h1[entry][half*MAP_HALF+:MAP_HALF];
+    for (int tag = 0; tag < 2; tag++) begin
+      for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
+        for (int half = 0; half < 2; half++) begin
+          o_map[tag].h0[entry][half*MAP_HALF+:MAP_HALF] =
+              i_strip[map_slot_r[tag][2*entry+half]].rev[EYE].h0[entry][half*MAP_HALF+:MAP_HALF];
+          o_map[tag].h1[entry][half*MAP_HALF+:MAP_HALF] =
+              i_strip[map_slot_r[tag][2*MAP_ENTRIES+2*entry+half]].rev[EYE].h1[entry][half*MAP_HALF+:MAP_HALF];
+        end
       end
     end
   end
@@ -784,10 +872,37 @@ module fdb_rev_row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_IDLE) |-> (start_bank_r == {START_SELECTS{frame_r[0]}}))
   else $error("rev %0d: frame start bank copy differs from the frame", INDEX);
-  a_map_bank :
+  a_map_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_valid_r |-> (map_bank_r == {MAP_SELECTS{frame_r[0]}}))
-  else $error("rev %0d: map bank changed before the evaluator took the row", INDEX);
+    row_valid_r |-> (map_slot_r[0] == {MAP_SELECTS{strip_run_r[0][STRIP_SLOT_BITS-1:0]}})
+                    && (map_slot_r[1] == {MAP_SELECTS{strip_run_r[1][STRIP_SLOT_BITS-1:0]}}))
+  else $error("rev %0d: map slot changed before the evaluator took the row", INDEX);
+  a_strip_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (announce_pend_r && (hdr_step_r == '0) && strip_need_r) |->
+      (strip_hi_r >= strip_lo_r) && (strip_hi_r - strip_lo_r <= 1) && (strip_hi_r < strips_r))
+  else $error("rev %0d: window of row %0d meets strips %0d to %0d, not one or two consecutive",
+              INDEX, hdr_row_r, strip_lo_r, strip_hi_r);
+  a_strip_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (announce && strip_need_r) |-> slot_ready(strip_run_r[0]) && slot_ready(strip_run_r[1]))
+  else $error("rev %0d: row %0d announced before its strips were formed", INDEX, hdr_row_r);
+  // The maps are read from the slots after the announcement, while the
+  // texture need still lies at or below the window's first row.
+  logic [ROW_BITS-1:0] map_need_rel;
+
+  assign map_need_rel = o_tex_need.lrow - base;
+
+  a_map_need :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (announce && strip_need_r) |-> !map_need_rel[ROW_BITS-1]
+                                   && (DIM_BITS'(map_need_rel) <= DIM_BITS'(strip_first_r)))
+  else $error("rev %0d: texture need %0d past row %0d whose strip the row's maps come from", INDEX,
+              map_need_rel, strip_first_r);
+  a_announce_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_take |-> !announce_pend_r)
+  else $error("rev %0d: header taken before the row before it was announced", INDEX);
   a_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && row_first) |-> (setup_r >= SETUP_BITS'(PROJ_ROW_SETUP)))

@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <deque>
 #include <memory>
+#include <array>
 #include <random>
 #include <vector>
 
@@ -39,6 +40,12 @@ constexpr long WATCHDOG  = 200000;
 constexpr int clog2(int n) { return n <= 1 ? 0 : 1 + clog2((n + 1) / 2); }
 constexpr int X_BITS     = clog2(MAX_WIDTH);
 constexpr int ZSLOT_BITS = clog2(ZROWS);
+
+// Strips: the smallest strip covers the source rows of one output row
+constexpr int STRIP_MIN_LOG2 = clog2(ZROWS + 2 * BAND + 2);
+constexpr int STRIP_SLOTS    = 4;
+constexpr int RUN_MASK       = 255;
+constexpr int SLOT_WORDS     = 128;
 
 // Running luma rows wrap at ROW_BITS and CbCr rows at CROW_BITS, which the
 // makefile reads from the package
@@ -211,6 +218,16 @@ struct Frame {
   std::vector<Item> items[2];
   long lbase = 0;
   long cbase = 0;
+  // Strips: constants per strip and eye, and the strip each code came from
+  int strip_log2 = Y_BITS;
+  int strips = 1;
+  std::vector<std::array<Params, 2>> sprm;
+  std::vector<uint8_t> code_strip[2];
+  long run_base = 0;
+  int strip_of_row(int y) const { return std::min(y >> strip_log2, strips - 1); }
+  const Params &code_params(int e, int row, int col) const {
+    return sprm[code_strip[e][size_t(row) * tex.width + col]][e];
+  }
 };
 
 static Map random_map(int width, int height) {
@@ -275,7 +292,38 @@ static Frame make_frame(int width, int height, double zero_rate, bool behind = f
   f.out_w = width;
   f.out_h = height;
   for (int e = 0; e < 2; ++e) f.items[e] = identity_items(width, height);
+  f.sprm.assign(1, {f.prm[0], f.prm[1]});
+  for (int e = 0; e < 2; ++e) f.code_strip[e].assign(f.code[e].size(), 0);
   return f;
+}
+
+// Splits a frame into strips of 2^log2 rows, each with maps and constants of
+// its own. A code comes from one of the strips that rows r - BAND - 1 to
+// r + BAND + 1 meet, as a code of the post-filter's window does, and a hole
+// carries tag 0.
+static void set_strips(Frame &f, int log2) {
+  const int width = f.tex.width, height = f.tex.height;
+  f.strip_log2 = log2;
+  f.strips = std::max(1, height >> log2);
+  f.sprm.assign(size_t(f.strips), {f.prm[0], f.prm[1]});
+  for (int k = 1; k < f.strips; ++k) {
+    for (int e = 0; e < 2; ++e) {
+      Params &p = f.sprm[size_t(k)][size_t(e)];
+      p.map = random_map(width, height);
+      p.c0 += fixed(uniform(-0.02, 0.02), MAP_W_FRAC);
+      p.c1 = int64_t(double(p.c1) * uniform(0.9, 1.1));
+    }
+  }
+  for (int e = 0; e < 2; ++e) {
+    for (int r = 0; r < height; ++r) {
+      int first = f.strip_of_row(std::max(0, r - BAND - 1));
+      int last = f.strip_of_row(std::min(height - 1, r + BAND + 1));
+      for (int x = 0; x < width; ++x) {
+        size_t at = size_t(r) * width + x;
+        f.code_strip[e][at] = f.code[e][at] == 0 ? uint8_t(0) : uint8_t(irand(first, last));
+      }
+    }
+  }
 }
 
 // Puts a mesh of one kind on eye e, on an output of out_w x out_h
@@ -296,6 +344,7 @@ struct Options {
   double tex_late      = 0.0;   // probability that a row arrives late
   double item_gap      = 0.0;   // idle probability on the mesh item stream
   double ring_late     = 0.0;   // probability that a filtered row arrives late
+  double slot_late     = 0.0;   // probability that a strip slot is written late
   int    ring_row_gap  = 0;     // idle cycles after each filtered row
   bool   backpressure  = false;
   long   reset_after   = -1;    // outputs of eye 0 before a reset in mid-frame
@@ -311,6 +360,7 @@ struct Result {
 // row % ZROWS, row r only once r < release + ZROWS.
 struct Ring {
   std::vector<uint16_t> data;
+  std::vector<uint8_t> tag;
   std::vector<long> slot_row;
   long next_row = 0;
   long total = 0;
@@ -319,10 +369,12 @@ struct Ring {
   struct Read {
     long due;
     unsigned code;
+    unsigned tag;
   };
   std::deque<Read> reads;
   void clear() {
     data.assign(size_t(ZROWS) * MAX_WIDTH, 0);
+    tag.assign(size_t(ZROWS) * MAX_WIDTH, 0);
     slot_row.assign(ZROWS, -1);
     next_row = 0;
     gap = 0;
@@ -339,6 +391,9 @@ class Bench {
   Stats stats;       // frames with the mesh disabled
   Stats mesh_stats;  // frames with a mesh
   long cycle = 0;
+  long slots_written = 0;
+  long slots_late = 0;
+  long tag_reads[2] = {0, 0};  // code reads by tag
   char rate_text[160] = "rev: throughput not measured";
 
   // Holds reset for a number of cycles. Configuration words of a preloaded
@@ -518,6 +573,7 @@ class Bench {
     top_->i_zr_rows    = 0;
     top_->i_zr_cols    = 0;
     top_->i_zr_code    = 0;
+    top_->i_zr_tag     = 0;
     for (int e = 0; e < 2; ++e) ring_[e].clear();
   }
 
@@ -547,13 +603,24 @@ class Bench {
     lrow_next_ = crow_next_ = 0;
     busy_ = false;
     gap_ = 0;
-    long lb = 0, cb = 0;
-    for (auto &f : frames_) {
+    long lb = 0, cb = 0, run = 0;
+    strip_list_.clear();
+    for (size_t n = 0; n < frames_.size(); ++n) {
+      Frame &f = frames_[n];
       f.lbase = lb;
       f.cbase = cb;
+      f.run_base = run;
+      for (int k = 0; k < f.strips; ++k) {
+        long last = k == f.strips - 1 ? f.tex.height - 1 : ((k + 1) << f.strip_log2) - 1;
+        strip_list_.push_back({int(n), k, lb + last});
+      }
+      run += f.strips;
       lb += f.tex.height;
       cb += f.tex.height / 2;
     }
+    next_strip_ = 0;
+    slot_wait_ = -1;
+    for (long &slot : slot_strip_) slot = -1;
     lrows_total_ = lb;
     crows_total_ = cb;
     top_->i_tex_rows  = 0;
@@ -585,8 +652,8 @@ class Bench {
       for (int t = 0; t < f.tex.height; ++t) {
         for (int x = 0; x < f.tex.width; ++x) {
           bool drop;
-          Pixel p = warp(f.prm[e], f.tex, BAND, x, t, f.code[e][size_t(t) * f.tex.width + x],
-                         drop, stats);
+          Pixel p = warp(f.code_params(e, t, x), f.tex, BAND, x, t,
+                         f.code[e][size_t(t) * f.tex.width + x], drop, stats);
           expect_[e].push_back({p, n, x, t});
           if (drop) drops_[e].push_back(n % 2);
         }
@@ -609,8 +676,12 @@ class Bench {
         for (int i = 0; i < CELL; ++i) {
           int X = CELL * c + i;
           bool drop, mesh_drop;
-          Pixel p = warp_mesh(f.prm[e], f.tex, f.code[e], BAND, X, Y, s.x + i * s.dx,
-                              s.y + i * s.dy, h.lit, lo, top, drop, mesh_drop, mesh_stats);
+          int64_t px = s.x + i * s.dx, py = s.y + i * s.dy;
+          int64_t rx = round_mesh(px), ry = round_mesh(py);
+          bool inside = rx >= 0 && rx < f.tex.width && ry >= 0 && ry < f.tex.height;
+          const Params &prm = inside ? f.code_params(e, int(ry), int(rx)) : f.sprm[0][size_t(e)];
+          Pixel p = warp_mesh(prm, f.tex, f.code[e], BAND, X, Y, px, py, h.lit, lo, top, drop,
+                              mesh_drop, mesh_stats);
           expect_[e].push_back({p, n, X, Y});
           if (drop) drops_[e].push_back(n % 2);
           if (mesh_drop) mesh_drops_[e].push_back(n % 2);
@@ -633,19 +704,66 @@ class Bench {
     cfg_.push_back({base + 4, f.prm[0].g});
     cfg_.push_back({base + 5, uint64_t(f.out_w)});
     cfg_.push_back({base + 6, uint64_t(f.out_h)});
-    for (int e = 0; e < 2; ++e) {
-      // Reverse map index 2e + REF; g is shared by the frame's maps
-      const int map = 2 * e + REF;
-      cfg_.push_back({base + 8 + 2 * map, uint64_t(f.prm[e].c0)});
-      cfg_.push_back({base + 9 + 2 * map, uint64_t(f.prm[e].c1)});
-      for (int k = 0; k < 9; ++k) {
-        cfg_.push_back({base + 16 + 18 * e + k, uint64_t(f.prm[e].map.h0[k])});
-        cfg_.push_back({base + 25 + 18 * e + k, uint64_t(f.prm[e].map.h1[k])});
-      }
-    }
+    cfg_.push_back({base + 7, uint64_t(f.run_base & RUN_MASK)});
+    cfg_.push_back({base + 8, uint64_t(f.strip_log2)});
+    cfg_.push_back({base + 9, uint64_t(f.strips)});
     cfg_.push_back({base, 1});
     bank_frame_[bank] = n;
     loaded_ = n + 1;
+  }
+
+  // ------------------------------------------------------------------------
+  // Strip slots: running strip s goes into slot s % 4 once both readers'
+  // luma needs have passed the last row of strip s - 4. Its valid word is
+  // cleared first and set last, as the generator does.
+  // ------------------------------------------------------------------------
+  struct StripRef {
+    int frame, index;
+    long last_row;  // running luma row
+  };
+  std::vector<StripRef> strip_list_;
+  size_t next_strip_ = 0;
+  long slot_strip_[STRIP_SLOTS] = {-1, -1, -1, -1};
+  long slot_wait_ = 0;
+
+  bool slot_free(int slot) {
+    long old = slot_strip_[slot];
+    if (old < 0) return true;
+    long last = strip_list_[size_t(old)].last_row;
+    return lneed(0) > last && lneed(1) > last;
+  }
+
+  void queue_slot() {
+    if (next_strip_ >= strip_list_.size()) return;
+    int slot = int(next_strip_ % STRIP_SLOTS);
+    if (!slot_free(slot)) return;
+    if (slot_wait_ < 0) {
+      slot_wait_ = (opt_.slot_late > 0 && chance(opt_.slot_late)) ? irand(200, 3000) : 0;
+      if (slot_wait_ > 0) ++slots_late;
+    }
+    if (slot_wait_ > 0) {
+      --slot_wait_;
+      return;
+    }
+    slot_wait_ = -1;
+    const StripRef &sr = strip_list_[next_strip_];
+    const Frame &f = frames_[size_t(sr.frame)];
+    int base = SLOT_WORDS + 64 * slot;
+    cfg_.push_back({base, 0});
+    cfg_.push_back({base + 1, uint64_t(long(f.run_base + sr.index) & RUN_MASK)});
+    for (int e = 0; e < 2; ++e) {
+      const Params &p = f.sprm[size_t(sr.index)][size_t(e)];
+      cfg_.push_back({base + 2 + 2 * e, uint64_t(p.c0)});
+      cfg_.push_back({base + 3 + 2 * e, uint64_t(p.c1)});
+      for (int k = 0; k < 9; ++k) {
+        cfg_.push_back({base + 8 + 18 * e + k, uint64_t(p.map.h0[k])});
+        cfg_.push_back({base + 17 + 18 * e + k, uint64_t(p.map.h1[k])});
+      }
+    }
+    cfg_.push_back({base, 1});
+    slot_strip_[slot] = long(next_strip_);
+    ++next_strip_;
+    ++slots_written;
   }
 
   void drive_cfg() {
@@ -658,6 +776,7 @@ class Bench {
         bank_frame_[b] = -1;
       }
     }
+    if (cfg_.empty()) queue_slot();
     if (cfg_.empty() && size_t(loaded_) < frames_.size() && bank_frame_[loaded_ % 2] < 0) {
       queue_bank(loaded_ % 2, loaded_, frames_[loaded_]);
     }
@@ -741,15 +860,19 @@ class Bench {
   // ------------------------------------------------------------------------
   void drive_ring() {
     uint64_t rows = 0, codes = 0;
-    uint32_t cols = 0;
+    uint32_t cols = 0, tags = 0;
     for (int e = 0; e < 2; ++e) {
       Ring &r = ring_[e];
-      unsigned code = 0;
+      unsigned code = 0, tag = 0;
       while (!r.reads.empty() && r.reads.front().due <= cycle) {
-        if (r.reads.front().due == cycle) code = r.reads.front().code;
+        if (r.reads.front().due == cycle) {
+          code = r.reads.front().code;
+          tag = r.reads.front().tag;
+        }
         r.reads.pop_front();
       }
       codes |= uint64_t(code) << (e * DEPTH_BITS);
+      tags |= tag << e;
       if (r.gap > 0) {
         --r.gap;
       } else if (r.next_row < r.total && r.next_row < long(release(e)) + ZROWS) {
@@ -765,6 +888,7 @@ class Bench {
         }
         for (int x = r.cols; x < r.cols + WORD_PIX; ++x) {
           r.data[size_t(slot) * MAX_WIDTH + x] = f->code[e][size_t(local) * f->tex.width + x];
+          r.tag[size_t(slot) * MAX_WIDTH + x] = f->code_strip[e][size_t(local) * f->tex.width + x] & 1;
         }
         r.cols += WORD_PIX;
         if (r.cols == f->tex.width) {
@@ -780,6 +904,7 @@ class Bench {
     top_->i_zr_rows = rows;
     top_->i_zr_cols = cols;
     top_->i_zr_code = codes;
+    top_->i_zr_tag  = tags;
   }
 
   void ring_read(int e) {
@@ -794,10 +919,12 @@ class Bench {
       std::printf("rev: eye %d ring read of slot %d holding row %ld, rows %ld release %lu\n", e,
                   slot, slot < ZROWS ? r.slot_row[slot] : -1, rows, (unsigned long)release(e));
       ++result.failed;
-      r.reads.push_back({cycle + ZRING_LAT, 0});
+      r.reads.push_back({cycle + ZRING_LAT, 0, 0});
       return;
     }
-    r.reads.push_back({cycle + ZRING_LAT, r.data[size_t(slot) * MAX_WIDTH + x]});
+    size_t at = size_t(slot) * MAX_WIDTH + x;
+    r.reads.push_back({cycle + ZRING_LAT, r.data[at], r.tag[at]});
+    if (r.data[at] != 0) ++tag_reads[r.tag[at]];
   }
 
   // Releases and needs never go back, never pass the held rows of the newest
@@ -1107,6 +1234,41 @@ int main(int argc, char **argv) {
     slow.ring_row_gap = w / 2;
     bench.reset(2);
     bench.run(frames, slow);
+  }
+  // Strips at STRIP_MIN and at twice that, beside frames without strips,
+  // with slots written late so that the warpers wait for them. The windows
+  // of rows near a strip boundary meet two strips, whose codes carry both
+  // tags, and a mesh frame widens the windows up to the ring.
+  {
+    const int smin = 1 << STRIP_MIN_LOG2;
+    Options late = opt;
+    late.slot_late = 0.25;
+    std::vector<Frame> frames;
+    Frame f = make_frame(64, 3 * smin + 2 * (BAND + 2), 0.1);
+    set_strips(f, STRIP_MIN_LOG2);
+    frames.push_back(f);
+    frames.push_back(make_frame(random_width(), 2 * (BAND + 8), 0.1));
+    f = make_frame(128, 4 * smin, 0.1);
+    set_strips(f, STRIP_MIN_LOG2 + 1);
+    frames.push_back(f);
+    f = make_frame(64, 2 * smin + 2 * BAND, 0.05);
+    set_mesh(f, 0, MeshKind::ROLLED, 64, f.tex.height, std::asin(double(ZROWS + 6) / 64));
+    set_mesh(f, 1, MeshKind::OFFSET, 64, f.tex.height, 3.0, double(ZROWS + 4));
+    set_strips(f, STRIP_MIN_LOG2);
+    frames.push_back(f);
+    f = make_frame(64, 5 * smin, 0.1);
+    set_strips(f, STRIP_MIN_LOG2);
+    frames.push_back(f);
+    bench.reset(2);
+    long reads_before[2] = {bench.tag_reads[0], bench.tag_reads[1]};
+    bench.run(frames, late);
+    long even = bench.tag_reads[0] - reads_before[0], odd = bench.tag_reads[1] - reads_before[1];
+    std::printf("rev: strips: %ld slots written, %ld of them late, code reads with tag 0 %ld, "
+                "tag 1 %ld\n", bench.slots_written, bench.slots_late, even, odd);
+    if (bench.slots_late == 0 || even == 0 || odd == 0) {
+      std::printf("rev: strip scenario missed late slots or a tag\n");
+      ++bench.result.failed;
+    }
   }
   bench.finish();
 

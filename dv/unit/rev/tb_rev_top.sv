@@ -12,7 +12,7 @@ module tb_rev_top
     input logic i_rst_n,
 
     input logic        i_cfg_we,
-    input logic [ 6:0] i_cfg_addr,
+    input logic [ 8:0] i_cfg_addr,
     input logic [63:0] i_cfg_data,
 
     input  logic                     i_tex_wvalid,
@@ -40,6 +40,7 @@ module tb_rev_top
     output logic [1:0][ZSLOT_BITS-1:0] o_zr_slot,
     output logic [1:0][    X_BITS-1:0] o_zr_x,
     input  logic [1:0][DEPTH_BITS-1:0] i_zr_code,
+    input  logic [1:0]                 i_zr_tag,
     input  logic [1:0][  ROW_BITS-1:0] i_zr_rows,
     input  logic [1:0][  DIM_BITS-1:0] i_zr_cols,
     output logic [1:0][  ROW_BITS-1:0] o_zr_release,
@@ -61,20 +62,22 @@ module tb_rev_top
 );
 
   // ==========================================================================
-  // Table banks from a word-addressed configuration store
+  // Table banks and strip slots from a word-addressed configuration store
   // ==========================================================================
   // Per bank of 64 words: 0 valid, 1 seq, 2 width, 3 height, 4 g,
-  // 5 output width, 6 output height,
-  // 8 + 2k c0 and 9 + 2k c1 of reverse map k, 16 + 18m the map of eye m
-  // (reverse map index 2m + REF), base entries then increments. The other
-  // reference's maps stay zero.
-  localparam int CFG_WORDS = 128;
+  // 5 output width, 6 output height, 7 running number of strip 0,
+  // 8 log2 of the strip rows, 9 strips. Per slot of 64 words from word 128:
+  // 0 rev_valid, 1 running strip, 2 + 2m c0 and 3 + 2m c1 of eye m, and
+  // 8 + 18m the reverse map of eye m, base entries then increments.
+  localparam int CFG_WORDS = 512;
+  localparam int SLOT_WORDS = 128;
 
-  logic  [63:0] cfg_r[CFG_WORDS];
-  bank_t [ 1:0] bank;
+  logic   [             63:0] cfg_r [CFG_WORDS];
+  bank_t  [              1:0] bank;
+  strip_t [STRIP_SLOTS-1:0] strip;
 
   // The store is the testbench's own and takes writes during reset, which
-  // clears only the two valid words.
+  // clears only the valid words, as the generator clears its slots.
   always_ff @(posedge i_clk) begin
     if (i_cfg_we) begin
       cfg_r[i_cfg_addr] <= i_cfg_data;
@@ -82,10 +85,14 @@ module tb_rev_top
     if (!i_rst_n) begin
       cfg_r[0]  <= '0;
       cfg_r[64] <= '0;
+      for (int slot = 0; slot < STRIP_SLOTS; slot++) begin
+        cfg_r[SLOT_WORDS+64*slot] <= '0;
+      end
     end
   end
 
-  // The bank is one wide vector and is cleared whole before its fields are set
+  // Banks and slots are wide vectors and are cleared whole before their
+  // fields are set
   /* verilator lint_off WIDTHCONCAT */
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -96,15 +103,21 @@ module tb_rev_top
       bank[b].job.height     = DIM_BITS'(cfg_r[64*b+3]);
       bank[b].job.out_width  = DIM_BITS'(cfg_r[64*b+5]);
       bank[b].job.out_height = DIM_BITS'(cfg_r[64*b+6]);
+      bank[b].job.strip_log2 = STRIP_LOG2_BITS'(cfg_r[64*b+8]);
+      bank[b].job.strips     = STRIP_IDX_BITS'(cfg_r[64*b+9]);
+      bank[b].strip_base     = STRIP_RUN_BITS'(cfg_r[64*b+7]);
       bank[b].g              = G_BITS'(cfg_r[64*b+4]);
-      for (int k = 0; k < 4; k++) begin
-        bank[b].qc[k].c0 = MAP_BITS'(cfg_r[64*b+8+2*k]);
-        bank[b].qc[k].c1 = MAP_BITS'(cfg_r[64*b+9+2*k]);
-      end
+    end
+    for (int slot = 0; slot < STRIP_SLOTS; slot++) begin
+      strip[slot]           = '0;
+      strip[slot].rev_valid = cfg_r[SLOT_WORDS+64*slot][0];
+      strip[slot].run       = STRIP_RUN_BITS'(cfg_r[SLOT_WORDS+64*slot+1]);
       for (int m = 0; m < 2; m++) begin
+        strip[slot].qc[m].c0 = MAP_BITS'(cfg_r[SLOT_WORDS+64*slot+2+2*m]);
+        strip[slot].qc[m].c1 = MAP_BITS'(cfg_r[SLOT_WORDS+64*slot+3+2*m]);
         for (int k = 0; k < 9; k++) begin
-          bank[b].rev[2*m+REF].h0[k] = MAP_BITS'(cfg_r[64*b+16+18*m+k]);
-          bank[b].rev[2*m+REF].h1[k] = MAP_BITS'(cfg_r[64*b+25+18*m+k]);
+          strip[slot].rev[m].h0[k] = MAP_BITS'(cfg_r[SLOT_WORDS+64*slot+8+18*m+k]);
+          strip[slot].rev[m].h1[k] = MAP_BITS'(cfg_r[SLOT_WORDS+64*slot+17+18*m+k]);
         end
       end
     end
@@ -167,6 +180,7 @@ module tb_rev_top
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .i_bank          (bank),
+        .i_strip         (strip),
         .i_seed_valid    (i_item_valid[eye]),
         .o_seed_ready    (o_item_ready[eye]),
         .i_seed          (item),
@@ -174,6 +188,7 @@ module tb_rev_top
         .o_zr_slot       (o_zr_slot[eye]),
         .o_zr_x          (o_zr_x[eye]),
         .i_zr_code       (i_zr_code[eye]),
+        .i_zr_tag        (i_zr_tag[eye]),
         .i_zr_rows       (i_zr_rows[eye]),
         .i_zr_cols       (i_zr_cols[eye]),
         .o_zr_release    (o_zr_release[eye]),

@@ -11,7 +11,7 @@ REV_ROW_BITS := $(shell sed -n 's/^ *localparam int ROW_BITS *= *\([0-9][0-9]*\)
 REV_CROW_BITS := $(shell sed -n 's/^ *localparam int CROW_BITS *= *\([0-9][0-9]*\);.*/\1/p' $(ROOT)/rtl/common/fdb_pkg.sv)
 REV_VFLAGS   := --cc --exe --build --assert -Wall $(VERILATOR_CC) \
                 -CFLAGS "-std=c++17" --x-assign unique --x-initial unique \
-                $(ROOT)/rtl/lint/waivers.vlt $(COV_VFLAGS)
+                $(ROOT)/rtl/lint/waivers.vlt $(REV_DV)/waivers.vlt $(COV_VFLAGS)
 
 .PHONY: test-rev
 TEST_TARGETS += test-rev
