@@ -5,11 +5,15 @@
 module fdb_proj_mon
   import fdb_pkg::*;
 #(
-    parameter int INDEX = 0
+    parameter int INDEX = 0,
+    parameter int MESH  = 0
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
-    input map_t               i_map,
+    // The odd strip's map is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input map_t  [    MESH:0] i_map,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               i_row_valid,
     input logic  [Y_BITS-1:0] i_row_y,
     input logic               o_valid,
@@ -42,7 +46,7 @@ module fdb_proj_mon
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && i_row_valid) begin
-      fdb_mon_row(INDEX, int'(i_row_y), i_map, MAP_XY_FRAC, MAP_H1_XY_FRAC, MAP_W_FRAC);
+      fdb_mon_row(INDEX, int'(i_row_y), i_map[0], MAP_XY_FRAC, MAP_H1_XY_FRAC, MAP_W_FRAC);
     end
     if (i_rst_n && o_valid) begin
       fdb_mon_pos(INDEX, int'(o_ok), int'(o_u), int'(o_v), int'(o_x), int'(o_y), int'(o_code));
@@ -51,4 +55,9 @@ module fdb_proj_mon
 
 endmodule
 
-bind fdb_proj fdb_proj_mon #(.INDEX(INDEX)) u_pos_mon (.*);
+// The reverse evaluators take the maps of two strips. The row is checked
+// with the even strip's map, which is the frame's map while strips are off.
+bind fdb_proj fdb_proj_mon #(
+    .INDEX(INDEX),
+    .MESH (MESH)
+) u_pos_mon (.*);
