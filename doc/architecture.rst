@@ -1134,9 +1134,9 @@ output row is admitted once the ring reports filtered rows through y_top − 1
 the texture band luma rows through min(H − 1, y_top + BAND + 1) and CbCr rows
 through min(H/2 − 1, ⌊(y_top + BAND + 1)/2⌋ + 1) complete. The CbCr condition
 is applied to odd rows too. Rows follow each other without a bubble, and a
-frame start costs PROJ_ROW_SETUP + 2 cycles. The row announcement reaches the evaluator from a
-register, a cycle after the row check, because it enables every row register
-there, and each map entry is selected by its own copy of the bank bit. A row
+frame start costs PROJ_ROW_SETUP + 9 cycles (section 7.8). The row announcement reaches the evaluator from a
+register, a cycle after the strip check, because it enables every row register
+there, and each half map entry is selected by its own copy of the strip slot. A row
 is announced only while the current row is not the frame's last, so a
 2048-row frame ends after row 2047. The inverse-depth path registers its bank constants
 before the multipliers, and the pixel leaves the warper from a register that
@@ -1147,8 +1147,9 @@ of the previous row's last pixel have issued. Only the luma window check is
 built, because the CbCr check cannot fail when
 the luma check passes (accuracy document, section 5.4).
 
-``make test-rev`` measured 0.9995 pixels per clock at the entry and 0.9985 end
-to end over two 256 × 64 frames, with the texture ahead and no backpressure.
+``make test-rev`` measured 0.9966 pixels per clock end to end over two
+256 × 64 frames at the small and default builds, with the texture ahead and
+no backpressure.
 
 4.7 Blender
 -----------
@@ -1448,8 +1449,8 @@ of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
 9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path carries the tag so far (section 7.2 and the known
-issues). The feature changes the transform generator, the read
+units the depth path carries the tag and the reverse warper selects a
+pixel's strip by it so far (sections 7.2 and 7.8 and the known issues). The feature changes the transform generator, the read
 engine and the path of the depth codes, and leaves texture, blending, hole
 filling and writing as they are.
 
@@ -1518,8 +1519,8 @@ median's code is the median of the codes.
 In the depth path ``fdb_fwd`` takes the tag of each source row
 on ``i_strip_tag`` (section 4.3), and ``fdb_dband``, ``fdb_median`` and
 ``fdb_zring`` store entries of code and tag (section 4.4). The filtered depth
-ring gives the tag of each read on ``o_rd_tag``, which ``fdb_top`` wires out
-for the reverse warper, but ``fdb_rev`` does not take it yet. Until the
+ring gives the tag of each read on ``o_rd_tag``, which the reverse warper
+takes on ``i_zr_tag`` beside the code (section 7.8). Until the
 generator's strip ring exists a frame is one strip, so ``fdb_top`` drives
 every warper's tag from ``strip_tag``, which is 0. With every tag 0, keys order
 as codes do and the eye planes are those of release 1.1.
@@ -1562,6 +1563,15 @@ range and moves its releases first, as before, and only then finds the
 strips of the row's window (interface document, section 6.6.4) and waits
 until the slots show their reverse maps. Releases therefore never wait on a
 strip.
+
+The reverse warper reads a strip's maps from the slot when it announces the
+row to its evaluator, and c0 and c1 in the cycle after a pixel leaves the
+evaluator, four cycles before the pixel's texture read issues. A row's new
+need takes effect only after the last texture read of the row before it, and
+it never lies above the first row of the row's own window, so neither read
+can meet a released slot. Assertions in ``fdb_rev`` check both reads against
+the need in every unit test (``a_map_need``, ``a_strip_need``), and that the
+slot shows the pixel's strip when c0 and c1 are read (``a_strip_slot``).
 
 7.4 Strips in use
 -----------------
@@ -1829,6 +1839,38 @@ multiplier of the same kind, 32 × 48 bits in three stages, which forms the
 seeds of the second strip in parallel with the first, so the cell setup keeps
 its PROJ_CELL_SETUP of 30 cycles. The forward evaluators keep their one
 multiplier.
+
+In ``fdb_proj_seed`` both multipliers take the same seed operand in the same
+cycle, each with the map entries of one strip, so each is busy in 24 of the
+32 issue slots of a cell and a seed job ends 29 cycles after its seed, as
+with one strip. The sums are kept per tag, the even strip's in set 0 and the
+odd strip's in set 1. A row whose window meets one strip loads that strip's
+map into both sets, so the selection needs no special case, and with strips
+disabled both sets hold the frame's map. Bit 0 of the evaluator's tag carries
+the code's strip tag (0 for a hole), and the evaluator selects the terms of
+that set in the cycle before the code products. The selection adds no
+pipeline stage, so PROJ_LAT and the warper's output timing are unchanged.
+
+The row control takes a row's header as soon as the row before it has
+started, and runs six steps on it: the held rows, the window, the first and
+last rows of the strip window, their strip indices, the running strip of each
+tag, and the slot check, which repeats every cycle until both slots show
+their reverse maps with the expected running number. It then announces the
+row once the seed job of the last cell before it has ended, as before. The
+steps run under the walk of the row before, so the strips add no cycle
+between rows when their maps are ready. The first row of a frame is
+announced seven cycles after its header is taken instead of in the next
+cycle, so a frame start costs PROJ_ROW_SETUP + 9 cycles. The throughput test
+of ``make test-rev`` (two 256 × 64 frames, build ``rev-small``) took 32,880
+cycles, seven more than the RTL before strips, which is the later first row
+of its second frame.
+
+The unit test drives the strip slots from the testbench. Its strip frames
+have strips of STRIP_MIN and twice STRIP_MIN rows, codes whose tag is drawn
+from the strips of their post-filter window, a rolled and an offset mesh, and
+slots written up to 3,000 cycles late so that the warpers wait. Every pixel
+is compared with the testbench's bit-exact model evaluated with the map and
+constants of the code's strip.
 
 7.9 Budgets and targets
 -----------------------

@@ -10,7 +10,8 @@ top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
 seeds. Each known failing test, missed target, unbuilt feature and weakness is
 listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path carries the strip tag (section 4). A listed failing
+units the depth path carries the strip tag and the reverse warpers select
+strips by it (section 4). A listed failing
 test stays in the suite and is reported by it, and it does not fail the
 per-change suite.
 
@@ -114,6 +115,10 @@ verification.
      - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
+   * - Strip selection of the reverse warper checked at unit level only
+     - ``make test-rev`` judges every pixel of its strip frames against the testbench's own bit-exact reverse model, with the strip of each code chosen by the testbench within the rule of the interface document (section 6.6.4). The reference model's strip selection is not linked into that test, and no top-level test runs strips yet. The position monitor of the top-level harness checks each reverse row with the even strip's map, which is the frame's map while strips are disabled, so with strips enabled it would judge the pixels of odd strips against the wrong map.
+   * - Later first row of a frame in the reverse warper
+     - A frame's first output row is announced seven cycles after its header is taken, because the strips of its window are found first, so a frame start costs PROJ_ROW_SETUP + 9 cycles instead of PROJ_ROW_SETUP + 2 (architecture document, section 7.8). Between rows the strip steps run under the walk of the row before.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
 
@@ -140,6 +145,9 @@ The specified features that the RTL does not yet contain are listed below.
        equal those of release 1.1 (``test-top-general``,
        ``test-top-identity`` and the other top-level tests of the depth path).
        The filtered depth rings give the tag of each read on ``o_rd_tag``,
-       which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
-       Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
+       which ``fdb_top`` wires as ``zr_tag``. The reverse warpers take it on
+       ``i_zr_tag`` with the four strip slots of their reference on
+       ``i_strip``, wait for the reverse maps of each output row's strips, and
+       select a pixel's map, c0 and c1 by its tag. They are tested with slots
+       that the testbench drives (``make test-rev``), and not yet with a
+       generator's strip ring. The control unit decodes none of BUILD_STRIP (0x05C), STRIP (0x2E8) and POSEr_LO and POSEr_HI (0x2EC to 0x2F8). A read of these words returns zero with SLVERR and a write is ignored with SLVERR, as for any unmapped word. STRIP.ENABLE therefore can never be set: every push is checked and run as a release 1.1 job whose rows all use the job's reference poses, no pose table is read and no strip check refuses a push. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The planned top-level strip tests and cover points (verification plan, section 12) are not in the suite.
