@@ -86,7 +86,7 @@ module tb_fwd_proj
   assign o_v = v;
   assign o_w = w;
 
-  // Mesh use, on the same map, row and pixel data
+  // Mesh use, with the same map for both strip tags, row and pixel data
   pos_t                       mesh_u;
   pos_t                       mesh_v;
   logic signed [MAP_BITS-1:0] mesh_w;
@@ -98,7 +98,7 @@ module tb_fwd_proj
   ) u_mesh (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_map       (map_t'(i_map)),
+      .i_map       ({2{map_t'(i_map)}}),
       .i_row_valid (i_mesh_row_valid),
       .i_row_y     (i_row_y),
       .i_valid     (i_mesh_valid),
