@@ -96,6 +96,31 @@ package fdb_rev_pkg;
   localparam int REV_TAG_BITS = $bits(rev_tag_t);
 
   // ==========================================================================
+  // Strips of a held window
+  // ==========================================================================
+  // The codes of a row that holds rows lo to top come from rows lo - BAND - 1
+  // to top + BAND + 1 of the frame, clamped to it. Their strips follow from
+  // the strip size and count of the frame.
+  function automatic logic [Y_BITS-1:0] window_first(input logic [Y_BITS-1:0] lo);
+    return (lo < Y_BITS'(BAND + 1)) ? '0 : lo - Y_BITS'(BAND + 1);
+  endfunction
+
+  function automatic logic [Y_BITS-1:0] window_last(input logic [Y_BITS-1:0] top,
+                                                    input logic [DIM_BITS-1:0] height);
+    logic [DIM_BITS:0] reach;
+    reach = (DIM_BITS + 1)'(top) + (DIM_BITS + 1)'(BAND + 1);
+    return (reach >= (DIM_BITS + 1)'(height)) ? Y_BITS'(height - 1'b1) : Y_BITS'(reach);
+  endfunction
+
+  function automatic logic [STRIP_IDX_BITS-1:0] window_strip(
+      input logic [Y_BITS-1:0] row, input logic [STRIP_LOG2_BITS-1:0] log2,
+      input logic [STRIP_IDX_BITS-1:0] strips);
+    logic [Y_BITS-1:0] index;
+    index = row >> log2;
+    return (index >= Y_BITS'(strips)) ? strips - 1'b1 : STRIP_IDX_BITS'(index);
+  endfunction
+
+  // ==========================================================================
   // Bank addresses of a footprint
   // ==========================================================================
   // The bank of even words serves the left word or the word after it, and

@@ -299,12 +299,6 @@ module fdb_rev_row
   logic [                1:0]           strip_tags_r;
   logic                                 strips_ok_r;
 
-  function automatic logic [STRIP_IDX_BITS-1:0] frame_strip(input logic [Y_BITS-1:0] row);
-    logic [Y_BITS-1:0] index;
-    index = row >> strip_log2_r;
-    return (index >= Y_BITS'(strips_r)) ? strips_r - 1'b1 : STRIP_IDX_BITS'(index);
-  endfunction
-
   function automatic logic slot_ready(input logic [STRIP_RUN_BITS-1:0] run);
     return i_strip[run[STRIP_SLOT_BITS-1:0]].rev_valid && (i_strip[run[STRIP_SLOT_BITS-1:0]].run == run);
   endfunction
@@ -346,9 +340,8 @@ module fdb_rev_row
     end
     if (hdr_step_r[2]) begin
       strip_need_r <= hdr_range_r.lit && (hdr_top_r >= hdr_lo_r);
-      strip_first_r <= (lo_s < win_off_t'(BAND + 1)) ? '0 : Y_BITS'(lo_s - win_off_t'(BAND + 1));
-      strip_last_r <= (top_s + win_off_t'(BAND + 1) > win_off_t'(height_r - 1'b1))
-                      ? Y_BITS'(height_r - 1'b1) : Y_BITS'(top_s + win_off_t'(BAND + 1));
+      strip_first_r <= window_first(hdr_lo_r);
+      strip_last_r  <= window_last(hdr_top_r, height_r);
       hdr_lneed_r <= luma_last(REL_BITS'(hdr_top_r), height_r);
       hdr_cneed_r <= chroma_last(REL_BITS'(hdr_top_r), height_r);
       hdr_lhi_r   <= top_s - lo_s + win_off_t'(BAND + 1);
@@ -359,8 +352,8 @@ module fdb_rev_row
 
   always_ff @(posedge i_clk) begin
     if (hdr_step_r[3]) begin
-      strip_lo_r <= frame_strip(strip_first_r);
-      strip_hi_r <= frame_strip(strip_last_r);
+      strip_lo_r <= window_strip(strip_first_r, strip_log2_r, strips_r);
+      strip_hi_r <= window_strip(strip_last_r, strip_log2_r, strips_r);
     end
     if (hdr_step_r[4]) begin
       for (int tag = 0; tag < 2; tag++) begin
