@@ -1840,6 +1840,25 @@ seeds of the second strip in parallel with the first, so the cell setup keeps
 its PROJ_CELL_SETUP of 30 cycles. The forward evaluators keep their one
 multiplier.
 
+The reverse warper takes the strips on the two ports below, beside those of
+release 1.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_strip``
+     - In
+     - ``strip_t [STRIP_SLOTS-1:0]``
+     - The four slots of the warper's reference. The warper uses ``rev``, ``qc``, ``rev_valid`` and ``run`` of its eye.
+   * - ``i_zr_tag``
+     - In
+     - 1 bit
+     - Strip tag of ``i_zr_code``, with the same timing
+
 In ``fdb_proj_seed`` both multipliers take the same seed operand in the same
 cycle, each with the map entries of one strip, so each is busy in 24 of the
 32 issue slots of a cell and a seed job ends 29 cycles after its seed, as
