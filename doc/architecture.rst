@@ -1884,6 +1884,29 @@ of ``make test-rev`` (two 256 × 64 frames, build ``rev-small``) took 32,880
 cycles, seven more than the RTL before strips, which is the later first row
 of its second frame.
 
+Synthesis of the reverse warper with strips (``make synth-unit UNIT=fdb_rev``)
+gave the results below, against 87,613 and 87,139 cells for the warper
+before strips. The worst path of both builds lies in the bilinear interpolator,
+which strips leave unchanged. The forward evaluator alone
+(``make synth-unit UNIT=fdb_proj SYN_BUILD=layout``) gave 39,497 cells and
++314.0 ps, as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (µm²)
+     - Worst slack (ps)
+   * - default
+     - 107,563
+     - 15,997.6
+     - +215.7
+   * - layout
+     - 107,236
+     - 15,968.9
+     - +244.3
+
 The unit test drives the strip slots from the testbench. Its strip frames
 have strips of STRIP_MIN and twice STRIP_MIN rows, codes whose tag is drawn
 from the strips of their post-filter window, a rolled and an offset mesh, and
