@@ -200,12 +200,12 @@ The findings and their resolution are listed below.
      - The reverse warper took its strips from the texture window round(y_lo) to round(y_hi), which the rows it holds do not bound. A mesh read error zeroes knot row 32 of an identity mesh at the default build with STRIP_ROWS 128, so output row 1000 gets the range 744 to 1000 while the release is already at 992. Its window meets strips 5 to 8, strip 5 was reloaded long before, and the warper waits for it forever. At the layout build a range of rows 60 to 100 meets strips 1, 2 and 3, of which 1 and 3 share a parity, so codes take the wrong pose.
      - Hang
      - The strips of an output row come from the source rows of the rows it holds, lo_eff − BAND − 1 to y_top + BAND + 1 clamped to the frame. That is at most ZROWS + 2 · BAND + 2 rows and so at most two consecutive strips, and a row that holds no rows waits for none (interface document, section 6.6.4).
-     - Planned: ``test-top-strip-mesherror-default``, ``test-top-strip-rolled-layout`` and ``test-top-strip-back-layout``, with positions and planes equal to the model
+     - Proof ``p_strip_pair`` at the default, layout and middle builds (``make formal``), assertion ``a_strip_pair`` and strip frames with rolled and offset meshes in ``make test-rev``. Planned: ``test-top-strip-mesherror-default``, ``test-top-strip-rolled-layout`` and ``test-top-strip-back-layout``, with positions and planes equal to the model
    * - P2
      - No strip was released at a frame's end. Eye 1 with the mesh p = (X, Y − 1100) on 2048 rows ends its frame holding strip 7, strips 8 to 10 fill the other slots, strip 11 never loads and the frame never completes. Two crop meshes with OUT_H 1024 stop the forward path at row 1408 the same way.
      - Hang
      - Slots are released by the texture need of the reverse warpers, which moves to the frame's end when a warper finishes its frame, so every strip of a frame is released once both eyes have finished it (architecture document, section 7.3).
-     - Planned: ``test-top-strip-offset`` and ``test-top-strip-crop``, several frames back to back, completing equal to the model
+     - Assertion ``a_need_end`` and the end-of-run release check of ``make test-rev``. Planned: ``test-top-strip-offset`` and ``test-top-strip-crop``, several frames back to back, completing equal to the model
    * - P3
      - The tag was the parity of the running strip number, so the tie between equal codes of two strips depended on the jobs before and on resets. A job run after a job of 16 strips and after one of 15 strips keeps the codes of different strips in the same pixel and gives different planes.
      - High
