@@ -139,6 +139,10 @@ verification.
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Strip of a row from the package function under lint
      - ``strip_of_row`` in the package takes a whole job but reads only ``strip_log2`` and ``strips``, so Verilator -Wall reports the rest of its argument as unused (UNUSEDSIGNAL, in the package) wherever it is called, as in the forward warper. The unit tests waive warnings of the shared files. The top-level lint was not run, because the top level does not yet connect the strip slots.
+   * - Strip selection of the reverse warper checked at unit level only
+     - ``make test-rev`` judges every pixel of its strip frames against the testbench's own bit-exact reverse model, with the strip of each code chosen by the testbench within the rule of the interface document (section 6.6.4). The reference model's strip selection is not linked into that test, and no top-level test runs strips yet. The position monitor of the top-level harness checks each reverse row with the even strip's map, which is the frame's map while strips are disabled, so with strips enabled it would judge the pixels of odd strips against the wrong map.
+   * - Later first row of a frame in the reverse warper
+     - A frame's first output row is announced seven cycles after its header is taken, because the strips of its window are found first, so a frame start costs PROJ_ROW_SETUP + 9 cycles instead of PROJ_ROW_SETUP + 2 (architecture document, section 7.8). Between rows the strip steps run under the walk of the row before.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
    * - Strip slots hold fewer fields than the architecture lists

@@ -63,11 +63,13 @@ package fdb_rev_pkg;
   // ==========================================================================
   // Sideband carried through the evaluator
   // ==========================================================================
+  // The evaluator selects the strip of a pixel by bit 0, so strip stays last
   typedef struct packed {
     logic sel;         // table bank of the frame
     logic row_last;
     logic frame_last;
     logic outside;     // round(p) outside the eye view
+    logic strip;       // tag of the pixel's code, 0 for a hole
   } rev_tag_t;
 
   // ==========================================================================
@@ -81,15 +83,42 @@ package fdb_rev_pkg;
   typedef logic signed [WIN_BITS-1:0] win_off_t;
 
   typedef struct packed {
-    logic [Y_BITS-1:0]         lo;
-    logic [TEX_SLOT_BITS-1:0]  lslot;  // slot of luma row lo
-    logic [TEX_CSLOT_BITS-1:0] cslot;  // slot of CbCr row lo / 2
-    win_off_t                  lhi;    // last luma row
-    win_off_t                  clo;    // first CbCr row
-    win_off_t                  chi;    // last CbCr row
+    logic [Y_BITS-1:0]              lo;
+    logic [TEX_SLOT_BITS-1:0]       lslot;  // slot of luma row lo
+    logic [TEX_CSLOT_BITS-1:0]      cslot;  // slot of CbCr row lo / 2
+    win_off_t                       lhi;    // last luma row
+    win_off_t                       clo;    // first CbCr row
+    win_off_t                       chi;    // last CbCr row
+    logic [1:0][STRIP_RUN_BITS-1:0] run;    // running strip by tag
+    logic [1:0]                     tags;   // tags of the row's strips
   } rev_win_t;
 
   localparam int REV_TAG_BITS = $bits(rev_tag_t);
+
+  // ==========================================================================
+  // Strips of a held window
+  // ==========================================================================
+  // The codes of a row that holds rows lo to top come from rows lo - BAND - 1
+  // to top + BAND + 1 of the frame, clamped to it. Their strips follow from
+  // the strip size and count of the frame.
+  function automatic logic [Y_BITS-1:0] window_first(input logic [Y_BITS-1:0] lo);
+    return (lo < Y_BITS'(BAND + 1)) ? '0 : lo - Y_BITS'(BAND + 1);
+  endfunction
+
+  function automatic logic [Y_BITS-1:0] window_last(input logic [Y_BITS-1:0] top,
+                                                    input logic [DIM_BITS-1:0] height);
+    logic [DIM_BITS:0] reach;
+    reach = (DIM_BITS + 1)'(top) + (DIM_BITS + 1)'(BAND + 1);
+    return (reach >= (DIM_BITS + 1)'(height)) ? Y_BITS'(height - 1'b1) : Y_BITS'(reach);
+  endfunction
+
+  function automatic logic [STRIP_IDX_BITS-1:0] window_strip(
+      input logic [Y_BITS-1:0] row, input logic [STRIP_LOG2_BITS-1:0] log2,
+      input logic [STRIP_IDX_BITS-1:0] strips);
+    logic [Y_BITS-1:0] index;
+    index = row >> log2;
+    return (index >= Y_BITS'(strips)) ? strips - 1'b1 : STRIP_IDX_BITS'(index);
+  endfunction
 
   // ==========================================================================
   // Bank addresses of a footprint
