@@ -144,9 +144,6 @@ package fdb_xfm_pkg;
   localparam int BOUND_MAX = 65535;
   localparam int G_MAX = (1 << G_BITS) - 1;
 
-  // Strip slot fields
-  typedef enum logic [2:0] {FIELD_FWD_H0, FIELD_FWD_H1, FIELD_REV_H0, FIELD_REV_H1, FIELD_QC0, FIELD_QC1} strip_field_e;
-
   // ==========================================================================
   // Constant table
   // ==========================================================================

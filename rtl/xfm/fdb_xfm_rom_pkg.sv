@@ -18,7 +18,6 @@ package fdb_xfm_rom_pkg;
   localparam int UCODE_LEN         = 5355;
   localparam int UCODE_FIRST_START = 379;
   localparam int UCODE_STRIP_START = 3056;
-  localparam int UCODE_KEPT_REGS   = 60;
   localparam int UCODE_ISSUE_LAT   = 12;
   localparam int UCODE_REGS        = 256;
   localparam int RCP_INDEX_BITS    = 7;

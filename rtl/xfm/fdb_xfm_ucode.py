@@ -573,7 +573,6 @@ def write(path, frame, first, strip, peak, held):
     lines.append("  localparam int UCODE_LEN         = %d;" % len(program))
     lines.append("  localparam int UCODE_FIRST_START = %d;" % first_start)
     lines.append("  localparam int UCODE_STRIP_START = %d;" % strip_start)
-    lines.append("  localparam int UCODE_KEPT_REGS   = %d;" % held)
     lines.append("  localparam int UCODE_ISSUE_LAT   = %d;" % ISSUE_LAT)
     lines.append("  localparam int UCODE_REGS        = %d;" % peak)
     lines.append("  localparam int RCP_INDEX_BITS    = 7;")
