@@ -345,6 +345,8 @@ struct Options {
   double item_gap      = 0.0;   // idle probability on the mesh item stream
   double ring_late     = 0.0;   // probability that a filtered row arrives late
   double slot_late     = 0.0;   // probability that a strip slot is written late
+  int    slot_late_max = 3000;  // longest delay of a late slot in cycles
+  bool   slot_hold     = false; // strip 1 waits until the warpers need it
   int    ring_row_gap  = 0;     // idle cycles after each filtered row
   bool   backpressure  = false;
   long   reset_after   = -1;    // outputs of eye 0 before a reset in mid-frame
@@ -394,6 +396,7 @@ class Bench {
   long slots_written = 0;
   long slots_late = 0;
   long tag_reads[2] = {0, 0};  // code reads by tag
+  long strip_waits[2] = {0, 0};  // cycles a warper waited for a strip's maps
   char rate_text[160] = "rev: throughput not measured";
 
   // Holds reset for a number of cycles. Configuration words of a preloaded
@@ -458,6 +461,7 @@ class Bench {
           if (e == 0 && first_take < 0) first_take = cycle;
         }
         check_releases(e);
+        if (top_->o_strip_wait >> e & 1) ++strip_waits[e];
       }
       tick();
       if (ctx_->gotFinish() || ctx_->gotError()) {
@@ -733,12 +737,23 @@ class Bench {
     return lneed(0) > last && lneed(1) > last;
   }
 
+  // Both warpers have output every row whose window ends above row first of
+  // frame n, so the next row waits for the strip that starts there.
+  bool strip_needed(int n, int first) const {
+    for (int e = 0; e < 2; ++e) {
+      if (expect_[e].empty()) continue;
+      const Expect &next = expect_[e].front();
+      if (next.frame < n || (next.frame == n && next.t + BAND + 1 < first)) return false;
+    }
+    return true;
+  }
+
   void queue_slot() {
     if (next_strip_ >= strip_list_.size()) return;
     int slot = int(next_strip_ % STRIP_SLOTS);
     if (!slot_free(slot)) return;
     if (slot_wait_ < 0) {
-      slot_wait_ = (opt_.slot_late > 0 && chance(opt_.slot_late)) ? irand(200, 3000) : 0;
+      slot_wait_ = (opt_.slot_late > 0 && chance(opt_.slot_late)) ? irand(200, opt_.slot_late_max) : 0;
       if (slot_wait_ > 0) ++slots_late;
     }
     if (slot_wait_ > 0) {
@@ -748,6 +763,9 @@ class Bench {
     slot_wait_ = -1;
     const StripRef &sr = strip_list_[next_strip_];
     const Frame &f = frames_[size_t(sr.frame)];
+    if (opt_.slot_hold && sr.index == 1 && !f.mesh && !strip_needed(sr.frame, 1 << f.strip_log2)) {
+      return;
+    }
     int base = SLOT_WORDS + 64 * slot;
     cfg_.push_back({base, 0});
     cfg_.push_back({base + 1, uint64_t(long(f.run_base + sr.index) & RUN_MASK)});
@@ -1242,7 +1260,11 @@ int main(int argc, char **argv) {
   {
     const int smin = 1 << STRIP_MIN_LOG2;
     Options late = opt;
-    late.slot_late = 0.25;
+    // The slot writer runs up to three strips ahead of the warpers, so some
+    // delays must exceed three strips' time for a warper to wait.
+    late.slot_late = 0.4;
+    late.slot_late_max = 4 * 128 * (1 << STRIP_MIN_LOG2);
+    late.slot_hold = true;
     std::vector<Frame> frames;
     Frame f = make_frame(64, 3 * smin + 2 * (BAND + 2), 0.1);
     set_strips(f, STRIP_MIN_LOG2);
@@ -1261,12 +1283,15 @@ int main(int argc, char **argv) {
     frames.push_back(f);
     bench.reset(2);
     long reads_before[2] = {bench.tag_reads[0], bench.tag_reads[1]};
+    long waits_before[2] = {bench.strip_waits[0], bench.strip_waits[1]};
     bench.run(frames, late);
     long even = bench.tag_reads[0] - reads_before[0], odd = bench.tag_reads[1] - reads_before[1];
+    long waits[2] = {bench.strip_waits[0] - waits_before[0], bench.strip_waits[1] - waits_before[1]};
     std::printf("rev: strips: %ld slots written, %ld of them late, code reads with tag 0 %ld, "
-                "tag 1 %ld\n", bench.slots_written, bench.slots_late, even, odd);
-    if (bench.slots_late == 0 || even == 0 || odd == 0) {
-      std::printf("rev: strip scenario missed late slots or a tag\n");
+                "tag 1 %ld, cycles waiting for strips %ld and %ld\n", bench.slots_written,
+                bench.slots_late, even, odd, waits[0], waits[1]);
+    if (bench.slots_late == 0 || even == 0 || odd == 0 || waits[0] == 0 || waits[1] == 0) {
+      std::printf("rev: strip scenario missed late slots, a tag or a wait\n");
       ++bench.result.failed;
     }
   }

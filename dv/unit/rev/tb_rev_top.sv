@@ -58,7 +58,8 @@ module tb_rev_top
     output logic [1:0]                  o_win_drop,
     output logic [1:0]                  o_win_drop_bank,
     output logic [1:0]                  o_mesh_drop,
-    output logic [1:0]                  o_mesh_drop_bank
+    output logic [1:0]                  o_mesh_drop_bank,
+    output logic [1:0]                  o_strip_wait
 );
 
   // ==========================================================================
@@ -205,6 +206,10 @@ module tb_rev_top
         .i_tex_rows      (rows),
         .i_tex_crows     (crows)
     );
+
+    // A row whose steps are done and whose strips are not yet in their slots
+    assign o_strip_wait[eye] = u_rev.u_row.announce_pend_r && (u_rev.u_row.hdr_step_r == '0)
+                               && !u_rev.u_row.strips_ok_r;
 
     assign o_pix_v[eye] = pix[eye].valid;
     assign o_pix_outside[eye] = pix[eye].outside;
