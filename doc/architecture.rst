@@ -1909,10 +1909,35 @@ which strips leave unchanged. The forward evaluator alone
 
 The unit test drives the strip slots from the testbench. Its strip frames
 have strips of STRIP_MIN and twice STRIP_MIN rows, codes whose tag is drawn
-from the strips of their post-filter window, a rolled and an offset mesh, and
-slots written up to 3,000 cycles late so that the warpers wait. Every pixel
-is compared with the testbench's bit-exact model evaluated with the map and
-constants of the code's strip.
+from the strips of their post-filter window, and a rolled and an offset mesh.
+Slot writes are delayed at random, and strip 1 of each frame without a mesh
+is written only once the warpers have output every row that can do without
+it, so that they must wait. Every pixel is compared with the testbench's
+bit-exact model evaluated with the map and constants of the code's strip,
+and the test fails unless both warpers waited and codes of both tags were
+read. The results of ``make test-rev`` are listed below. The strip frames
+are the same at the default and ``ref1`` builds, which differ only in the
+reference under test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Checks passed
+     - Code reads, tag 0 and tag 1
+     - Cycles waiting for a strip, eye 0 and eye 1
+   * - ``rev-small``
+     - 1,107,507
+     - 81,373 and 58,996
+     - 57,571 and 55,834
+   * - ``rev-default``
+     - 1,423,276
+     - 184,351 and 117,746
+     - 141,317 and 157,403
+   * - ``rev-ref1``
+     - 1,423,276
+     - 184,351 and 117,746
+     - 141,317 and 157,403
 
 7.9 Budgets and targets
 -----------------------

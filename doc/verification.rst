@@ -631,6 +631,8 @@ The cover points below must each be hit by the suite.
      - Read engine
    * - Outside pixel, mesh drop
      - Reverse warper
+   * - Output rows whose window meets two strips, codes of both tags, a warper waiting for the reverse maps of a strip
+     - Reverse warper
    * - A row range at the ring's limit, pace event, a mesh job whose output is smaller than the frame
      - Mesh unit
    * - Push to a full queue, push in the cycle of a take, W1C colliding with a new cause, completion queue overflow
