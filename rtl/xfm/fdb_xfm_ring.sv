@@ -52,6 +52,12 @@ module fdb_xfm_ring
 );
 
   localparam int MAP_WORDS = 9;
+
+  // The program stores only the increment entries that can be nonzero, the
+  // last column of a forward map and the first two rows of a reverse map.
+  // The others read as zero and have no storage.
+  localparam logic [MAP_WORDS-1:0] FWD_H1_KEPT = 9'b100_100_100;
+  localparam logic [MAP_WORDS-1:0] REV_H1_KEPT = 9'b000_111_111;
   localparam int POSE_WORDS = 12;
   localparam int BEAT_WORDS = AXI_DATA_BITS / 32;
   localparam int PTR_BITS = $clog2(POSE_BUF_ENTRIES) + 1;
@@ -520,13 +526,13 @@ module fdb_xfm_ring
             if (wr_slot_b[r][s] && target_b[r][e].fwd_h0[w]) begin
               fwd_map_r[r][s][e].h0[w] <= wr_data_b[r];
             end
-            if (wr_slot_b[r][s] && target_b[r][e].fwd_h1[w]) begin
+            if (FWD_H1_KEPT[w] && wr_slot_b[r][s] && target_b[r][e].fwd_h1[w]) begin
               fwd_map_r[r][s][e].h1[w] <= wr_data_b[r];
             end
             if (wr_slot_b[r][s] && target_b[r][e].rev_h0[w]) begin
               rev_map_r[r][s][e].h0[w] <= wr_data_b[r];
             end
-            if (wr_slot_b[r][s] && target_b[r][e].rev_h1[w]) begin
+            if (REV_H1_KEPT[w] && wr_slot_b[r][s] && target_b[r][e].rev_h1[w]) begin
               rev_map_r[r][s][e].h1[w] <= wr_data_b[r];
             end
           end
@@ -543,12 +549,30 @@ module fdb_xfm_ring
 
   for (genvar r = 0; r < 2; r++) begin : g_out_ref
     for (genvar s = 0; s < STRIP_SLOTS; s++) begin : g_out_slot
+      map_t [1:0] fwd_map;
+      map_t [1:0] rev_map;
+
+      always_comb begin
+        fwd_map = fwd_map_r[r][s];
+        rev_map = rev_map_r[r][s];
+        for (int e = 0; e < 2; e++) begin
+          for (int w = 0; w < MAP_WORDS; w++) begin
+            if (!FWD_H1_KEPT[w]) begin
+              fwd_map[e].h1[w] = '0;
+            end
+            if (!REV_H1_KEPT[w]) begin
+              rev_map[e].h1[w] = '0;
+            end
+          end
+        end
+      end
+
       assign o_strip[r][s] = '{
               fwd_valid: fwd_valid_r[r][s],
               rev_valid: rev_valid_r[r][s],
               run: run_r[s],
-              fwd: fwd_map_r[r][s],
-              rev: rev_map_r[r][s],
+              fwd: fwd_map,
+              rev: rev_map,
               qc: qc_r[r][s]
           };
     end
@@ -721,6 +745,13 @@ module fdb_xfm_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_en || i_pub_fwd || i_pub_rev |-> forming_r || i_form_start)
   else $error("xfm_ring: slot write or publish outside a strip");
+
+  a_increment_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_en && (int'(i_wr_entry) < MAP_WORDS) |->
+      !((i_wr_field == FIELD_FWD_H1) && !FWD_H1_KEPT[i_wr_entry])
+      && !((i_wr_field == FIELD_REV_H1) && !REV_H1_KEPT[i_wr_entry]))
+  else $error("xfm_ring: store to an increment entry that reads as zero");
 
   a_take_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> frames_r != 2'd2)

@@ -9,8 +9,6 @@ XFM_VFLAGS  := --binary --assert --timing -Wall -O1 $(UNIT_VERILATOR_CC) \
                -CFLAGS "-ffp-contract=off -I$(XFM_DIR) -I$(ROOT)/dv/model" \
                $(XFM_DIR)/xfm_waivers.vlt $(COV_VFLAGS)
 
-# The strip ring stand-in serves until the ring itself is in rtl/xfm
-XFM_RING    := $(if $(wildcard $(ROOT)/rtl/xfm/fdb_xfm_ring.sv),,$(XFM_DIR)/fdb_xfm_ring.sv)
 
 # Expected strip maps come from the model's transform generator
 XFM_MODEL   := $(addprefix $(ROOT)/dv/model/,fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp)
@@ -48,7 +46,7 @@ test-xfm-$(1):
 	@set -e -o pipefail; mkdir -p $(XFM_OUT); cd $(ROOT); \
 	$(VERILATOR) $(XFM_VFLAGS) --top-module fdb_xfm_tb -Mdir $(XFM_OUT)/$(1) \
 	  +define+FDB_MAX_WIDTH=$(2) +define+FDB_BAND=$(3) +define+FDB_DEPTH_BITS=$(4) \
-	  $(XFM_FILES) $(XFM_RING) $(XFM_DIR)/fdb_xfm_tb.sv $(XFM_DIR)/xfm_ref.cpp $(XFM_MODEL) \
+	  $(XFM_FILES) $(XFM_DIR)/fdb_xfm_tb.sv $(XFM_DIR)/xfm_ref.cpp $(XFM_MODEL) \
 	  > $(XFM_OUT)/$(1)_build.log 2>&1 || \
 	  { cat $(XFM_OUT)/$(1)_build.log; exit 1; }; \
 	$(XFM_OUT)/$(1)/Vfdb_xfm_tb +verilator+seed+1 $$(call cov_file,$(XFM_OUT)/$(1)/coverage.dat) | tee $(XFM_OUT)/$(1)_run.log | grep "^xfm:"; \
@@ -62,7 +60,7 @@ $(foreach b,$(XFM_BUILDS),$(eval $(call xfm_rule,$(call xfm_field,$(b),1),$(call
 test-xfm-sim:
 	@set -e; mkdir -p $(XFM_OUT); cd $(ROOT); \
 	printf -- "-f rtl/common.f\n-f rtl/xfm/xfm.f\n$(XFM_DIR)/fdb_xfm_fp_tb.sv\n" > $(XFM_OUT)/sim_fp.f; \
-	printf -- "-f rtl/common.f\n-f rtl/xfm/xfm.f\n$(XFM_RING)\n$(XFM_DIR)/fdb_xfm_tb.sv\n" > $(XFM_OUT)/sim_xfm.f; \
+	printf -- "-f rtl/common.f\n-f rtl/xfm/xfm.f\n$(XFM_DIR)/fdb_xfm_tb.sv\n" > $(XFM_OUT)/sim_xfm.f; \
 	$(call team_sim_run,$(XFM_OUT)/sim_fp.f,fdb_xfm_fp_tb,1,-I$(XFM_DIR) $(XFM_DIR)/fp_ref.cpp) \
 	  > $(XFM_OUT)/sim_fp.log 2>&1 || { cat $(XFM_OUT)/sim_fp.log; exit 1; }; \
 	grep -q "xfm_fp: [0-9]* passed, 0 failed" $(XFM_OUT)/sim_fp.log; \

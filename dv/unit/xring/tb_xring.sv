@@ -280,6 +280,18 @@ module tb_xring;
 
   item_t items[$];
 
+  // The program stores only the last column of a forward increment and the
+  // first two rows of a reverse one. The other entries must read as zero.
+  function automatic bit increment_kept(strip_field_e field, int entry);
+    if (field == FIELD_FWD_H1) begin
+      return entry % 3 == 2;
+    end
+    if (field == FIELD_REV_H1) begin
+      return entry < 6;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void add_writes(bit reverse);
     item_t list[$];
     item_t item;
@@ -302,7 +314,9 @@ module tb_xring;
           end else begin
             for (int w = 0; w < MAP_WORDS; w++) begin
               item.entry = w;
-              list.push_back(item);
+              if (increment_kept(item.field, w)) begin
+                list.push_back(item);
+              end
             end
           end
         end
@@ -1024,6 +1038,12 @@ module tb_xring;
     checks  = 0;
     cycle   = 0;
     running = 1'b0;
+    for (int r = 0; r < 2; r++) begin
+      for (int q = 0; q < STRIP_SLOTS; q++) begin
+        exp_fwd[r][q] = '0;
+        exp_rev[r][q] = '0;
+      end
+    end
 
     // Jobs with and without strips, every STRIP_ROWS and height mix
     settings("mixed", 24, 70, 40, 1'b0, 10, 80, 70, 60, 8, 50, 8);
