@@ -235,10 +235,6 @@ MESH_STRIPS_LAYOUT := --width 128 --height 128 --strips yaw
 MESH_STRIPS_TALL   := --width 128 --height 256 --strips yaw
 MESH_STRIPS_ERRORS := --rd-err 0:10:14:0 --rd-err 0:11:6:0
 
-# Known failures: the RTL in this tree has no strip registers (doc/known_issues.rst)
-TOP_KNOWN_FAIL += strip-zrows-layout strip-rolled-layout strip-back-layout strip-offset-layout strip-crop-layout \
-                  strip-knotback-default
-
 $(eval $(call mesh_test,strip-zrows-layout,layout,zrows,$(MESH_STRIPS_LAYOUT),--isp paced,!flag && drops == 0))
 $(eval $(call mesh_test,strip-rolled-layout,layout,rolled,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))
 $(eval $(call mesh_test,strip-back-layout,layout,back,$(MESH_STRIPS_LAYOUT),--isp paced,flag && drops > 0))

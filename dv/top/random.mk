@@ -23,8 +23,6 @@ TOP_RANDOM_SEEDS += 301:b32d12:mesh 302:b8d8:mesh 303:b32d12:mesh 304:b8d8:mesh 
 # 70,000 pixels per case
 TOP_RANDOM_SEEDS += 408:b8d8:strip 409:b8d8:strip 414:layout:strip 420:layout:strip
 
-# Known failures: the RTL in this tree has no strip registers (doc/known_issues.rst)
-TOP_KNOWN_FAIL += random408 random409 random414 random420
 
 TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :, ,$(s))))
 

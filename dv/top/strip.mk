@@ -11,12 +11,6 @@ STRIP_TIME_DEFAULT := --width 1024 --height 256
 STRIP_TIME_LAYOUT  := --width 128 --height 256
 STRIP_GAIN         := $(PYTHON) $(ROOT)/dv/scenes/strip_gain.py
 
-# Known failures: the RTL in this tree has no strip registers, so every push
-# with strips enabled meets an error response on its STRIP write
-# (doc/known_issues.rst)
-TOP_KNOWN_FAIL += strip-headturn-default strip-headturn-layout strip-pitch-layout strip-combined-layout \
-                  strip-tie strip-tie-reset strip-throughput-default strip-throughput-layout \
-                  strip-latency-default strip-latency-layout
 
 # $(call strip_plain,NAME,CONFIG,SCENE) runs the model on the case with its strip keys removed,
 # which warps the same references with the job's poses alone

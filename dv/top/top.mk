@@ -419,11 +419,6 @@ test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(4)) $(TO
 	  --dump $(TOP_OUT)/$(1)/seen $(6),$(if $(9),$(9),true))
 endef
 
-# Known failures: the RTL of per-strip poses is not in this tree, so every
-# push with STRIP.ENABLE set fails at the write of STRIP (doc/known_issues.rst)
-TOP_STRIP_TESTS := strip-same strip-longlast strip-pose strip-readerror strip-mesherror-default strip-change \
-                   strip-reset strip-refused
-TOP_KNOWN_FAIL  += $(TOP_STRIP_TESTS)
 
 # A table of the job's own poses at STRIP_MIN and as one strip of H rows must
 # give the planes, counters and flags of the same job with strips disabled.
