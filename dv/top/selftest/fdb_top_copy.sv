@@ -10,7 +10,8 @@ module fdb_proj
   import fdb_pkg::*;
 #(
     parameter int TAG_BITS = 1,
-    parameter int INDEX    = 0
+    parameter int INDEX    = 0,
+    parameter int MESH     = 0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
