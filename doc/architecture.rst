@@ -1447,11 +1447,9 @@ Per-strip poses let each reference camera carry a camera-to-rig pose per strip
 of STRIP_ROWS rows, so that the rolling-shutter readout of a moving head is
 corrected. What software and the ports see is specified in the interface
 document (section 6.6) and the arithmetic in the accuracy document (section
-9). This section gives the design. It is specified and reviewed, and of its
-units only the depth path, which carries the tag, and the control unit are
-built so far (section 7.2 and the known issues). The feature changes the
-transform generator, the read engine and the path of the depth codes, and
-leaves texture, blending, hole filling and writing as they are.
+9). This section gives the design. The feature changes the transform
+generator, the read engine and the path of the depth codes, and leaves
+texture, blending, hole filling and writing as they are.
 
 7.1 Units that change
 ---------------------
@@ -1475,7 +1473,7 @@ The units that change are listed below.
      - A ninth stream for the pose tables, gated by the pose buffer
    * - Evaluator, forward use
      - fdb_proj
-     - Loads the maps of a new strip with the row setup of the strip's first row
+     - No change. The forward warper selects the slot of each row's strip, and the evaluator loads the map with the row setup of every row
    * - Forward warper
      - fdb_fwd
      - Strip tag of each source row beside its code in the z-test key, the write-back register and forwarding, wait for the strip's forward maps
@@ -1531,12 +1529,15 @@ The generator keeps the strip maps of each reference in a ring of four slots,
 addressed by a running strip number that continues across frames like the
 running rows. Both references have the same number of strips in a frame, so
 strip s has the same running number in both. A slot holds the two forward
-maps of its strip, the two reverse maps with their c0 and c1, the two
-displacement bounds, the running strip number, the strip's first and last
-running rows and its tag, and a valid bit for the forward and for the reverse
-maps. The slot of a running strip number is kept by an increment-and-wrap
-counter. The frame-level results stay in the two ping-pong banks, which no
-longer hold maps.
+maps of its strip, the two reverse maps with their c0 and c1, the running
+strip number, and a valid bit for the forward and for the reverse maps
+(``strip_t`` in the package). The increment entries that the program never
+stores, six of each forward map and three of each reverse map, read as zero
+and have no storage. The ring keeps each slot's last running row for its
+releases, the generator's core keeps the strip's displacement bounds for its
+pose event, and every warper forms the tag from the strip index of its own
+row. The slot of a running strip number is its two low bits. The frame-level
+results stay in the two ping-pong banks, which no longer hold maps.
 
 The slot of strip s + 4 of reference r may be written once both of the
 conditions below hold.
