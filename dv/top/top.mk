@@ -419,6 +419,11 @@ test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(4)) $(TO
 	  --dump $(TOP_OUT)/$(1)/seen $(6),$(if $(9),$(9),true))
 endef
 
+# Strips disabled with STRIP_ROWS 3 and misaligned table bases, then the same
+# job with no strip register written, must give the same planes.
+$(eval $(call strip_test,strip-off,b32d12,general,--width 64 --height 256,0:off:- 0:none:-,--isp paced,,\
+  $(call strip_same,strip-off,$(TOP_OUT)/strip-off/strip/m,1,0) && $(call strip_counters_same,strip-off,1,0),\
+  $(call strip_same,strip-off,$(TOP_OUT)/strip-off/seen/e,1,0)))
 
 # A table of the job's own poses at STRIP_MIN and as one strip of H rows must
 # give the planes, counters and flags of the same job with strips disabled.
