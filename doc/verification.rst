@@ -1202,8 +1202,8 @@ to about 30%, so only figures taken side by side are compared.
 12 Per-strip poses
 ==================
 
-Per-strip poses are specified (interface document, section 6.6). The harness
-reads strip cases as the model does (model README, section 2): the keys
+Per-strip poses are specified in the interface document (section 6.6). The
+harness reads strip cases as the model does (model README, section 2): the keys
 STRIP_EN, STRIP_ROWS, POSE0_ADDR and POSE1_ADDR, the tables ``s{j}_{r}.raw``
 and the failed bursts of ``s{j}_fail.txt``. For a job that names the keys it
 writes STRIP and both POSEr registers with the other staging registers, and in
@@ -1243,10 +1243,7 @@ is checked.
 
 The tests below are in the suite. Each compares the eye planes, counters,
 flags and completion entries exactly with the model, checks every position
-against the double path and makes the checks of the table above. The RTL of
-per-strip poses is not in this tree, so each of them fails at the write of
-STRIP and is listed as a known failure (known issues, section 2). Their cases
-and model checks pass.
+against the double path and makes the checks of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -1254,6 +1251,9 @@ and model checks pass.
    * - Test
      - Build
      - Case and purpose
+   * - strip-off
+     - b32d12
+     - General scene, 64 × 256. Strips disabled with STRIP_ROWS 3 and table bases 64 bytes past a 256-byte boundary, then the same job with no strip register written. The planes and counters of the two jobs must be equal
    * - strip-same
      - b32d12
      - General scene, 64 × 512. Tables of the job's poses at STRIP_MIN (two strips) and at twice it (one strip of H rows), then the job with strips disabled. The model's planes and counters of the three jobs must be equal, and so must the planes written
@@ -1279,34 +1279,13 @@ and model checks pass.
      - layout
      - General scene, 64 × 128, step tables at 64 rows, with ``--strip-refusals``: STRIP_ROWS 16, 48, 4096 and 32 (2,048 pixels), and each table base moved off its 256-byte boundary
 
-The CPU time of each test was measured with its own ``make test-top-<name>``
-on this tree, one at a time on a machine shared with other builds, including
-the scene render and model runs and excluding the harness builds. The eight
-tests took 170 s in all, from 9.6 s (strip-refused) to 61.8 s (strip-change,
-whose late frames arrive at one row per 100 cycles). Each run completed its
-planned frames although it failed, so a passing run should take about as
-long, except strip-refused, whose six broken pushes were accepted and run.
-
 The scene tests of section 12.1 and the strip seeds of the random regression
-are in the suite too, and fail on this tree in the same way. The planned
-tests below are not in the suite and have not been run. Each name is a
-``test-top-`` target.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Build
-     - Purpose
-   * - strip-off
-     - b32d12
-     - Strips disabled with STRIP_ROWS and pose table bases that an enabled push would refuse. Planes equal to the same case without strip registers
-   * - strip-window
-     - b8d8
-     - Poses that change from strip to strip, so that band windows, median windows and output rows meet two strips
-   * - strip-slotwait
-     - layout
-     - Strips of STRIP_PIX_MIN pixels back to back with late pose reads, so that a forward warper waits for the maps of its next strip and the generator for a slot, and an offset mesh whose output rows reach strips not yet formed, so that a reverse warper waits for their maps
+are in the suite too. Two tests planned here were not written: one with poses
+that change from strip to strip so that windows meet two strips, and one with
+strips of STRIP_PIX_MIN pixels and late pose reads so that the warpers wait
+for their maps. The conditions they aimed at are counted by the strip cover
+points below, which the tests above and the scene tests reach
+(``make coverage``).
 
 The control unit test (``make test-ctrl``) covers the strip registers. It
 checks the reset values, read-back and byte strobes of BUILD_STRIP, STRIP and
@@ -1319,11 +1298,9 @@ multiple of 256. For every accepted job it compares the strip enable, log2
 computed in the testbench from the interface document, including frames with
 a long last strip and frames shorter than STRIP_ROWS. Strips of 4096 and 2048
 pixels occur only where a legal width meets them, so the test runs at the
-default build and again at the layout build (STRIP_MIN 32). The generator
-test will gain the strip maps against a double-precision reference, the slot
-releases, the pose event per strip and the failed entry (``test-xfm``), and
-the read engine test the pose stream's order, burst lengths, gate and error
-marking (``test-rd``).
+default build and again at the layout build (STRIP_MIN 32). The read engine
+test checks the pose stream's order, burst lengths, credit gate and error
+flags (``test-rd``, section 2.3).
 
 The generator test (``make test-xfm``, at both of its builds and in the
 simulator) feeds pose entries on the pose ports, with random gaps between
@@ -1337,8 +1314,8 @@ Every strip's maps, c0, c1 and bounds are compared with the model's transform
 generator and with the testbench's own operation list for the strip's pose,
 whose positions are checked within 1/32 pixel. Each pose event must follow the
 strip whose bound exceeds BAND, and a bank's pose flag must be the OR of its
-strips'. The ring is a behavioural stand-in in the testbench folder until
-``fdb_xfm_ring`` is in the tree.
+strips'. The generator runs with its strip ring, ``fdb_xfm_ring``, which has
+a testbench of its own (section 12.2).
 
 The depth path's own cases are in the suite. The forward path test
 (``make test-fwd``, at the three builds of ``test-fwd-band``) stands in for
@@ -1374,27 +1351,33 @@ The filtered depth ring test (``make test-zring``) and its proof carry a
 random tag with every code, and the z-test proof of ``make formal`` is stated
 on the key (section 9).
 
-The planned cover points are listed below.
+The cover points of per-strip poses are listed below (``make coverage``,
+user cover points of the instrumented builds).
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Where
-   * - A strip switch inside a window: a target row written from two strips, a median window over two strips, an output row whose pixels carry both tags
-     - Forward warper, post-filter, reverse warper
-   * - A tie between strips: equal codes of two strips in one target pixel, in each arrival order and merged in the write-back register
+   * - ``c_fwd_strip_wait``: a forward row waits for its strip's forward maps
      - Forward warper
-   * - A forward warper waiting for the forward maps of a strip, a reverse warper waiting for the reverse maps of a strip, and the generator waiting for a slot to be released
-     - Forward warper, reverse warper, transform generator
-   * - A pose read error
-     - Read engine, transform generator
-   * - A POSE event from one strip only
+   * - ``c_fwd_strip_tie``: equal codes of two strips meet in the z-test
+     - Forward warper
+   * - ``c_rev_strip_wait``: an output row waits for the reverse maps of its strips
+     - Reverse warper
+   * - ``c_rev_strip_switch``: an output row whose window meets two strips
+     - Reverse warper
+   * - ``c_rd_err_pose``: an error response on a pose burst
+     - Read engine
+   * - ``c_rd_pose_credits``: the pose stream waits for entry credits
+     - Read engine
+   * - ``c_xfm_pose_one_strip``: a POSE event from one strip of a frame of several
      - Transform generator
-   * - A long last strip, and a frame shorter than STRIP_ROWS
-     - Transform generator, forward warper
-   * - A push refused by each strip check
-     - Control
+   * - ``c_ring_long_last``: a last strip longer than STRIP_ROWS is offered
+     - Strip ring
+
+The push refusals of each strip check are counted by the control unit test
+(``make test-ctrl``) and by ``test-top-strip-refused``.
 
 12.1 Scene tests
 ----------------
