@@ -225,10 +225,12 @@ package fdb_pkg;
   } bank_t;
 
   // One strip slot of one reference, indexed by eye. A consumer uses a slot
-  // only while its valid bit is set and run equals the strip it wants.
+  // only while its valid bit is set and run equals the strip it wants. Each
+  // reverse map has its own valid bit, so the reverse warpers of eye 0 can
+  // start before the maps of eye 1 are final.
   typedef struct packed {
     logic                           fwd_valid;
-    logic                           rev_valid;
+    logic [1:0]                     rev_valid;  // per eye
     logic [STRIP_RUN_BITS-1:0]      run;
     map_t [1:0]                     fwd;        // reference to eye
     map_t [1:0]                     rev;        // eye to reference

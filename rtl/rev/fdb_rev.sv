@@ -547,7 +547,7 @@ module fdb_rev
 
   a_strip_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_qc_r |-> i_strip[read_run_r[STRIP_SLOT_BITS-1:0]].rev_valid
+    read_qc_r |-> i_strip[read_run_r[STRIP_SLOT_BITS-1:0]].rev_valid[EYE]
                   && (i_strip[read_run_r[STRIP_SLOT_BITS-1:0]].run == read_run_r))
   else
     $error(

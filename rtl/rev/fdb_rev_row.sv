@@ -300,7 +300,7 @@ module fdb_rev_row
   logic                                 strips_ok_r;
 
   function automatic logic slot_ready(input logic [STRIP_RUN_BITS-1:0] run);
-    return i_strip[run[STRIP_SLOT_BITS-1:0]].rev_valid && (i_strip[run[STRIP_SLOT_BITS-1:0]].run == run);
+    return i_strip[run[STRIP_SLOT_BITS-1:0]].rev_valid[EYE] && (i_strip[run[STRIP_SLOT_BITS-1:0]].run == run);
   endfunction
 
   always_ff @(posedge i_clk) begin

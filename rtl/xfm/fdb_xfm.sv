@@ -133,7 +133,7 @@ module fdb_xfm
   logic [3:0]                wr_entry;
   map_entry_t                wr_data;
   logic                      pub_fwd;
-  logic                      pub_rev;
+  logic [3:0]                pub_rev;
   logic                      ring_busy;
   logic                      started;
   logic [3:0][15:0]          bound;
@@ -641,18 +641,27 @@ module fdb_xfm
   // A bank is loaded from the take, shows the frame-level results for the
   // forward and reverse warpers and each eye's blend items from the PUBLISH
   // write back of the frame part that names them, and is valid from its END
-  // write back. All its bits fall together at the release. A PUBLISH word
-  // with entry 1 names the maps of the strip being formed and marks its slots.
+  // write back. All its bits fall together at the release. Entry bit 0 of a
+  // PUBLISH word names the maps of the strip being formed and marks its
+  // slots, reverse map 2*eye+ref alone. The program of a frame and its first
+  // strip also sets entry bit 1, which marks the bank in the same word, to
+  // keep release 1.1's publish cycles.
   logic publish_forward;
   logic publish_reverse;
   logic publish_blend;
+  logic publish_bank;
 
-  assign publish_forward = wb_publish && !wb_entry[0] && (wb_class == TGT_FWD_H0);
-  assign publish_reverse = wb_publish && !wb_entry[0] && (wb_class == TGT_REV_H0);
+  assign publish_bank    = !wb_entry[0] || wb_entry[1];
+  assign publish_forward = wb_publish && publish_bank && (wb_class == TGT_FWD_H0);
+  assign publish_reverse = wb_publish && publish_bank && (wb_class == TGT_REV_H0);
   assign publish_blend   = wb_publish && (wb_class == TGT_WEIGHT);
   assign pub_fwd         = wb_publish && wb_entry[0] && (wb_class == TGT_FWD_H0);
-  assign pub_rev         = wb_publish && wb_entry[0] && (wb_class == TGT_REV_H0);
   assign form_done       = wb_end && (strip_item_r || first_item_r);
+
+  always_comb begin
+    pub_rev           = '0;
+    pub_rev[wb_index] = wb_publish && wb_entry[0] && (wb_class == TGT_REV_H0);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -843,7 +852,7 @@ module fdb_xfm
   a_publish_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wb_publish |-> (publish_forward || publish_reverse || (publish_blend && (wb_index < 2))
-                    || pub_fwd || pub_rev))
+                    || pub_fwd || (pub_rev != '0)))
   else $error("publish of an unknown table");
 
   a_reverse_once :

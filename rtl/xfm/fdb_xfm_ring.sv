@@ -34,7 +34,7 @@ module fdb_xfm_ring
     input logic         [3:0] i_wr_entry,
     input map_entry_t         i_wr_data,
     input logic               i_pub_fwd,
-    input logic               i_pub_rev,
+    input logic         [3:0] i_pub_rev,
 
     // Pose stream from the read engine
     input  logic                     i_pose_valid,
@@ -407,13 +407,13 @@ module fdb_xfm_ring
   map_entry_t                                      wr_data_a;
   slot_t                                           wr_slot_a;
   logic                                            pub_fwd_a;
-  logic                                            pub_rev_a;
+  logic         [            3:0]                  pub_rev_a;
   logic                                            done_a;
   target_t      [            1:0][            1:0] target_b;
   logic         [            1:0][STRIP_SLOTS-1:0] wr_slot_b;
   map_entry_t   [            1:0]                  wr_data_b;
   logic         [STRIP_SLOTS-1:0]                  pub_fwd_b;
-  logic         [STRIP_SLOTS-1:0]                  pub_rev_b;
+  logic         [            3:0][STRIP_SLOTS-1:0] pub_rev_b;
   logic                                            done_b;
   run_t                                            formed_run_r;
 
@@ -424,7 +424,7 @@ module fdb_xfm_ring
       form_slot_r  <= '0;
       wr_en_a      <= 1'b0;
       pub_fwd_a    <= 1'b0;
-      pub_rev_a    <= 1'b0;
+      pub_rev_a    <= '0;
       done_a       <= 1'b0;
       target_b     <= '0;
       wr_slot_b    <= '0;
@@ -451,7 +451,9 @@ module fdb_xfm_ring
       end
       for (int s = 0; s < STRIP_SLOTS; s++) begin
         pub_fwd_b[s] <= pub_fwd_a && wr_slot_a == slot_t'(s);
-        pub_rev_b[s] <= pub_rev_a && wr_slot_a == slot_t'(s);
+        for (int k = 0; k < 4; k++) begin
+          pub_rev_b[k][s] <= pub_rev_a[k] && wr_slot_a == slot_t'(s);
+        end
       end
       done_b <= done_a;
       if (done_b) begin
@@ -485,13 +487,13 @@ module fdb_xfm_ring
   // ==========================================================================
   // Slot storage
   // ==========================================================================
-  logic    [1:0][STRIP_SLOTS-1:0] fwd_valid_r;
-  logic    [1:0][STRIP_SLOTS-1:0] rev_valid_r;
-  run_t                           run_r       [STRIP_SLOTS];
-  map_t    [1:0]                  fwd_map_r   [          2] [STRIP_SLOTS];
-  map_t    [1:0]                  rev_map_r   [          2] [STRIP_SLOTS];
-  qconst_t [1:0]                  qc_r        [          2] [STRIP_SLOTS];
-  logic    [1:0]                  rel_apply_r;
+  logic    [1:0][STRIP_SLOTS-1:0]      fwd_valid_r;
+  logic    [1:0][STRIP_SLOTS-1:0][1:0] rev_valid_r;
+  run_t                                run_r       [STRIP_SLOTS];
+  map_t    [1:0]                       fwd_map_r   [          2] [STRIP_SLOTS];
+  map_t    [1:0]                       rev_map_r   [          2] [STRIP_SLOTS];
+  qconst_t [1:0]                       qc_r        [          2] [STRIP_SLOTS];
+  logic    [1:0]                       rel_apply_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -508,10 +510,12 @@ module fdb_xfm_ring
         for (int s = 0; s < STRIP_SLOTS; s++) begin
           if (rel_apply_r[r] && slot_t'(rel_run_r[r]) == slot_t'(s)) begin
             fwd_valid_r[r][s] <= 1'b0;
-            rev_valid_r[r][s] <= 1'b0;
+            rev_valid_r[r][s] <= '0;
           end else begin
             fwd_valid_r[r][s] <= fwd_valid_r[r][s] || pub_fwd_b[s];
-            rev_valid_r[r][s] <= rev_valid_r[r][s] || pub_rev_b[s];
+            for (int e = 0; e < 2; e++) begin
+              rev_valid_r[r][s][e] <= rev_valid_r[r][s][e] || pub_rev_b[2*e+r][s];
+            end
           end
         end
       end
@@ -743,7 +747,7 @@ module fdb_xfm_ring
 
   a_write_while_forming :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_en || i_pub_fwd || i_pub_rev |-> forming_r || i_form_start)
+    i_wr_en || i_pub_fwd || (i_pub_rev != '0) |-> forming_r || i_form_start)
   else $error("xfm_ring: slot write or publish outside a strip");
 
   a_increment_kept :

@@ -22,7 +22,7 @@ module fdb_xfm_strip
     input  logic [          3:0] i_entry,
     input  map_entry_t           i_value,
     input  logic                 i_pub_fwd,
-    input  logic                 i_pub_rev,
+    input  logic [          3:0] i_pub_rev,
 
     // Slot writes
     output logic                 o_wr_en,
@@ -44,7 +44,7 @@ module fdb_xfm_strip
   logic [1:0]       open_frames_r;
   logic [3:0][15:0] bound_r;
   logic             fwd_done_r;
-  logic             rev_done_r;
+  logic [3:0]       rev_done_r;
 
   // ==========================================================================
   // Bounds and pose flag
@@ -62,12 +62,12 @@ module fdb_xfm_strip
     if (!i_rst_n) begin
       bound_r    <= '0;
       fwd_done_r <= 1'b0;
-      rev_done_r <= 1'b0;
+      rev_done_r <= '0;
     end else begin
       if (i_form_start) begin
         bound_r    <= '0;
         fwd_done_r <= 1'b0;
-        rev_done_r <= 1'b0;
+        rev_done_r <= '0;
       end
       if (i_store && (i_class == TGT_MISC) && (int'(i_entry) == MISC_BOUND)) begin
         bound_r[i_index] <= 16'(clamp(i_value, BOUND_MAX));
@@ -75,8 +75,8 @@ module fdb_xfm_strip
       if (i_pub_fwd) begin
         fwd_done_r <= 1'b1;
       end
-      if (i_pub_rev) begin
-        rev_done_r <= 1'b1;
+      if (i_pub_rev != '0) begin
+        rev_done_r <= rev_done_r | i_pub_rev;
       end
     end
   end
@@ -144,8 +144,8 @@ module fdb_xfm_strip
 
   a_publish_reverse_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pub_rev |-> (fwd_done_r && !rev_done_r))
-  else $error("reverse maps of a strip published twice or before its forward maps");
+    (i_pub_rev != '0) |-> ($onehot(i_pub_rev) && fwd_done_r && ((i_pub_rev & rev_done_r) == '0)))
+  else $error("reverse map of a strip published twice or before its forward maps");
 
   a_forward_stored_before_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -154,8 +154,38 @@ module fdb_xfm_strip
 
   a_reverse_stored_before_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_wr_en && !forward_store) |-> !rev_done_r)
+    (o_wr_en && !forward_store) |-> !rev_done_r[i_index])
   else $error("reverse map or qc stored after it was published");
+
+  // Store counts at publish
+  localparam int FWD_STORES     = 4 * (9 + 3);  // four maps, base entries and kept increments
+  localparam int REV_MAP_STORES = 9 + 6 + 2;    // base entries, kept increments, c0 and c1
+
+  logic [5:0]      fwd_stores_r;
+  logic [3:0][4:0] rev_stores_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_form_start) begin
+      fwd_stores_r <= '0;
+      rev_stores_r <= '0;
+    end else if (o_wr_en && forward_store) begin
+      fwd_stores_r <= fwd_stores_r + 1'b1;
+    end else if (o_wr_en) begin
+      rev_stores_r[i_index] <= rev_stores_r[i_index] + 1'b1;
+    end
+  end
+
+  a_forward_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pub_fwd |-> (int'(fwd_stores_r) == FWD_STORES))
+  else $error("forward maps published before all their entries were stored");
+
+  for (genvar k = 0; k < 4; k++) begin : g_reverse_whole
+    a_reverse_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pub_rev[k] |-> (int'(rev_stores_r[k]) == REV_MAP_STORES))
+    else $error("reverse map %0d published before its entries and qc were stored", k);
+  end
 
   a_slot_store_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> started_r)
@@ -163,7 +193,7 @@ module fdb_xfm_strip
 
   a_form_done_published :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_form_done |-> (started_r && fwd_done_r && rev_done_r))
+    i_form_done |-> (started_r && fwd_done_r && (rev_done_r == '1)))
   else $error("strip finished without publishing its maps");
 
   a_start_once :

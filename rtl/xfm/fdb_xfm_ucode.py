@@ -23,12 +23,18 @@ TGT = {"FWD_H0": 0, "FWD_H1": 1, "REV_H0": 2, "REV_H1": 3, "QC": 4,
        "G": 5, "WEIGHT": 6, "MISC": 7}
 MISC_DIR, MISC_BOUND = 0, 1
 
-# Issue priority within a part: published tables in order, then the rest
-LAST_PHASE = 3
+# Issue priority within a part: published tables in order, then the rest.
+# Reverse map k takes phase REVERSE_PHASE + k.
+FORWARD_PHASE = 0
+REVERSE_PHASE = 1
+BLEND_PHASE = 5
+LAST_PHASE = 6
 PARTS = ("frame", "strip", "first")
 
-# PUBLISH entry of the strip's maps, which mark slots and not the bank
+# PUBLISH entry bits: the strip's maps, which mark slots, and the bank's
+# tables. The program of a frame and its first strip sets both in one word.
 STRIP_PUBLISH = 1
+BANK_PUBLISH = 2
 
 
 # ============================================================================
@@ -187,8 +193,8 @@ def build(first=False):
     p = Program()
     frame_part = "first" if first else "frame"
     strip_part = "first" if first else "strip"
-    depth_phase = 1 if first else 0
-    blend_phase = 2 if first else 1
+    depth_phase = REVERSE_PHASE if first else FORWARD_PHASE
+    blend_phase = BLEND_PHASE if first else FORWARD_PHASE + 1
 
     # frame part: intrinsics and depth
     p.part = frame_part
@@ -236,10 +242,6 @@ def build(first=False):
         w = p.fmax(p.sel(both, "NZ", w), p.sel(both, "ZERO", p.const("HALF")))
         p.store(w, "WEIGHT", e, 0, "RHA10")
 
-    # The forward and reverse warpers of a frame read only g from the bank
-    p.publish(p.stores_of(["G"]), depth_phase, (TGT["FWD_H0"], 0, 0))
-    for k in range(4):
-        p.publish(p.stores_of(["G"]), depth_phase, (TGT["REV_H0"], k, 0))
     for e in range(2):
         stores = p.stores_of(["WEIGHT"], e) + [
             op for op in p.stores_of(["MISC"])
@@ -264,8 +266,22 @@ def build(first=False):
             reverse_map(p, 2 * e + r, ref, eye, rel, u, wf, dw)
             bound(p, 2 * r + e, h0, h1, xw, sh)
 
-    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), 0, (TGT["FWD_H0"], 0, STRIP_PUBLISH))
-    p.publish(p.stores_of(["REV_H0", "REV_H1", "QC"]), 1, (TGT["REV_H0"], 0, STRIP_PUBLISH))
+    # strip part: publish each map as soon as it is final
+    strip_entry = STRIP_PUBLISH | (BANK_PUBLISH if first else 0)
+    p.publish(p.stores_of(["FWD_H0", "FWD_H1"]), FORWARD_PHASE, (TGT["FWD_H0"], 0, strip_entry))
+    for k in range(4):
+        stores = p.stores_of(["REV_H0", "REV_H1", "QC"], k)
+        if first:
+            stores += p.stores_of(["G"])
+        p.publish(stores, REVERSE_PHASE + k, (TGT["REV_H0"], k, strip_entry))
+
+    # The reverse warpers read g from the bank. These words go last so that
+    # both builds give every other operation the same index.
+    if not first:
+        p.part = frame_part
+        p.publish(p.stores_of(["G"]), depth_phase, (TGT["FWD_H0"], 0, 0))
+        for k in range(4):
+            p.publish(p.stores_of(["G"]), depth_phase, (TGT["REV_H0"], k, 0))
     return p
 
 
@@ -430,6 +446,11 @@ def schedule(p, part, budget, kept=None):
     return order, cycle
 
 
+def values(p):
+    """Operations other than PUBLISH, with their indices."""
+    return [(op.index, op.kind) for op in p.ops if op.kind != "PUBLISH"]
+
+
 def kept_values(p):
     """Frame values that the strip part reads."""
     return set(id(s) for op in p.ops if op.part == "strip"
@@ -526,11 +547,13 @@ def word(op):
 
 
 def publish_cycles(order):
-    """Issue cycles of each PUBLISH of a part, by target."""
+    """Issue cycles of each PUBLISH of a part, by target, with the entry
+    reduced to its strip bit."""
     cycles = {}
     for op in order:
         if op.kind == "PUBLISH":
-            cycles[op.target] = op.issue
+            tclass, index, entry = op.target
+            cycles[(tclass, index, entry & STRIP_PUBLISH)] = op.issue
     return cycles
 
 
@@ -538,14 +561,44 @@ def instructions(order):
     return sum(1 for op in order if op.kind != "PUBLISH")
 
 
+def reverse_cycles(publish):
+    return [publish[(TGT["REV_H0"], k, STRIP_PUBLISH)] for k in range(4)]
+
+
+def comment_lines(frame, first, strip):
+    """Issue counts and publish cycles of the three programs, as text."""
+    frame_publish = publish_cycles(frame[0])
+    strip_publish = publish_cycles(strip[0])
+    first_publish = publish_cycles(first[0])
+    text = ("The frame part issues %d instructions in %d cycles and publishes g at cycle %d "
+            "and the blend items of eyes 0 and 1 at %d and %d. The strip part issues %d "
+            "instructions in %d cycles and publishes the forward maps at cycle %d and "
+            "reverse maps 0 to 3 at %s. Both parts together, for a frame and its first "
+            "strip, issue in %d cycles and publish the forward maps at cycle %d, reverse "
+            "maps 0 to 3 at %s and the blend items at %d and %d. The counts assume that no "
+            "instruction waits longer than the schedule plans."
+            % (instructions(frame[0]), frame[1], frame_publish[(TGT["FWD_H0"], 0, 0)],
+               frame_publish[(TGT["WEIGHT"], 0, 0)], frame_publish[(TGT["WEIGHT"], 1, 0)],
+               instructions(strip[0]), strip[1],
+               strip_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)],
+               ", ".join(str(c) for c in reverse_cycles(strip_publish)), first[1],
+               first_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)],
+               ", ".join(str(c) for c in reverse_cycles(first_publish)),
+               first_publish[(TGT["WEIGHT"], 0, 0)], first_publish[(TGT["WEIGHT"], 1, 0)]))
+    lines = []
+    for word_text in text.split():
+        if lines and len(lines[-1]) + len(word_text) < 72:
+            lines[-1] += " " + word_text
+        else:
+            lines.append(word_text)
+    return lines
+
+
 def write(path, frame, first, strip, peak, held):
     end = Op("END", [])
     program = frame[0] + [end] + first[0] + [end] + strip[0] + [end]
     first_start = len(frame[0]) + 1
     strip_start = first_start + len(first[0]) + 1
-    first_publish = publish_cycles(first[0])
-    frame_publish = publish_cycles(frame[0])
-    strip_publish = publish_cycles(strip[0])
     lines = []
     lines.append("// " + "=" * 76)
     lines.append("// fdb_xfm_rom_pkg.sv : transform generator microcode and seeds")
@@ -557,19 +610,8 @@ def write(path, frame, first, strip, peak, held):
     lines.append("")
     lines.append("  import fdb_xfm_pkg::*;")
     lines.append("")
-    lines.append("  // The frame part issues %d instructions in %d cycles and publishes g" % (
-        instructions(frame[0]), frame[1]))
-    lines.append("  // at cycle %d and the blend items of eyes 0 and 1 at %d and %d. The" % (
-        frame_publish[(TGT["FWD_H0"], 0, 0)], frame_publish[(TGT["WEIGHT"], 0, 0)],
-        frame_publish[(TGT["WEIGHT"], 1, 0)]))
-    lines.append("  // strip part issues %d instructions in %d cycles and publishes the" % (
-        instructions(strip[0]), strip[1]))
-    lines.append("  // forward maps at cycle %d and the reverse maps at %d. Both parts" % (
-        strip_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)], strip_publish[(TGT["REV_H0"], 0, STRIP_PUBLISH)]))
-    lines.append("  // together, for a frame and its first strip, issue in %d cycles and" % first[1])
-    lines.append("  // publish the strip's forward maps at cycle %d. The counts assume that" % (
-        first_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)]))
-    lines.append("  // no instruction waits longer than the schedule plans.")
+    for text in comment_lines(frame, first, strip):
+        lines.append("  // " + text)
     lines.append("  localparam int UCODE_LEN         = %d;" % len(program))
     lines.append("  localparam int UCODE_FIRST_START = %d;" % first_start)
     lines.append("  localparam int UCODE_STRIP_START = %d;" % strip_start)
@@ -630,7 +672,7 @@ def main():
 
     # The combined program is the same list of operations in one part.
     combined = build(first=True)
-    if [op.kind for op in combined.ops] != [op.kind for op in program.ops]:
+    if values(combined) != values(program):
         raise SystemExit("combined program differs from the two parts")
     kept = kept_values(program)
     fixed = {op.index: op.dst.reg for op in program.ops
@@ -645,18 +687,8 @@ def main():
     if peak > NUM_REGS or length > (1 << PC_BITS):
         raise SystemExit("program does not fit: %d registers, %d words" % (peak, length))
     write(out, frame, first, strip, peak, held)
-    frame_publish = publish_cycles(frame[0])
-    strip_publish = publish_cycles(strip[0])
-    first_publish = publish_cycles(first[0])
-    print("frame part %d instructions in %d cycles, g at %d, blend items at %d %d; "
-          "strip part %d instructions in %d cycles, forward maps at %d, reverse maps at %d; "
-          "both parts %d cycles, forward maps at %d; %d registers, %d kept"
-          % (instructions(frame[0]), frame[1], frame_publish[(TGT["FWD_H0"], 0, 0)],
-             frame_publish[(TGT["WEIGHT"], 0, 0)], frame_publish[(TGT["WEIGHT"], 1, 0)],
-             instructions(strip[0]), strip[1],
-             strip_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)],
-             strip_publish[(TGT["REV_H0"], 0, STRIP_PUBLISH)], first[1],
-             first_publish[(TGT["FWD_H0"], 0, STRIP_PUBLISH)], peak, held))
+    print(" ".join(comment_lines(frame, first, strip)))
+    print("%d registers, %d kept" % (peak, held))
 
 
 if __name__ == "__main__":

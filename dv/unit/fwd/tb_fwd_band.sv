@@ -70,7 +70,7 @@ module tb_fwd_band
     for (int s = 0; s < STRIP_SLOTS; s++) begin
       strip[s]             = strip_t'(0);
       strip[s].fwd_valid   = i_slot_valid[s];
-      strip[s].rev_valid   = !i_slot_valid[s];
+      strip[s].rev_valid   = {2{!i_slot_valid[s]}};
       strip[s].run         = i_slot_run[s];
       strip[s].fwd[EYE]    = map_t'(i_slot_map[s]);
       strip[s].fwd[1-EYE]  = ~map_t'(i_slot_map[s]);

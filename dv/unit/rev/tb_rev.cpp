@@ -769,7 +769,12 @@ class Bench {
     int base = SLOT_WORDS + 64 * slot;
     cfg_.push_back({base, 0});
     cfg_.push_back({base + 1, uint64_t(long(f.run_base + sr.index) & RUN_MASK)});
-    for (int e = 0; e < 2; ++e) {
+    // Each eye's valid bit is set once its own map is written, eye 0 first
+    // unless the draw swaps them
+    int first_eye = chance(0.5) ? 1 : 0;
+    uint64_t valid = 0;
+    for (int step = 0; step < 2; ++step) {
+      int e = step ^ first_eye;
       const Params &p = f.sprm[size_t(sr.index)][size_t(e)];
       cfg_.push_back({base + 2 + 2 * e, uint64_t(p.c0)});
       cfg_.push_back({base + 3 + 2 * e, uint64_t(p.c1)});
@@ -777,8 +782,9 @@ class Bench {
         cfg_.push_back({base + 8 + 18 * e + k, uint64_t(p.map.h0[k])});
         cfg_.push_back({base + 17 + 18 * e + k, uint64_t(p.map.h1[k])});
       }
+      valid |= uint64_t(1) << e;
+      cfg_.push_back({base, valid});
     }
-    cfg_.push_back({base, 1});
     slot_strip_[slot] = long(next_strip_);
     ++next_strip_;
     ++slots_written;

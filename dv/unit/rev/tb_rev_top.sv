@@ -68,7 +68,7 @@ module tb_rev_top
   // Per bank of 64 words: 0 valid, 1 seq, 2 width, 3 height, 4 g,
   // 5 output width, 6 output height, 7 running number of strip 0,
   // 8 log2 of the strip rows, 9 strips. Per slot of 64 words from word 128:
-  // 0 rev_valid, 1 running strip, 2 + 2m c0 and 3 + 2m c1 of eye m, and
+  // 0 rev_valid (bit e for eye e), 1 running strip, 2 + 2m c0 and 3 + 2m c1 of eye m, and
   // 8 + 18m the reverse map of eye m, base entries then increments.
   localparam int CFG_WORDS = 512;
   localparam int SLOT_WORDS = 128;
@@ -111,7 +111,7 @@ module tb_rev_top
     end
     for (int slot = 0; slot < STRIP_SLOTS; slot++) begin
       strip[slot]           = '0;
-      strip[slot].rev_valid = cfg_r[SLOT_WORDS+64*slot][0];
+      strip[slot].rev_valid = cfg_r[SLOT_WORDS+64*slot][1:0];
       strip[slot].run       = STRIP_RUN_BITS'(cfg_r[SLOT_WORDS+64*slot+1]);
       for (int m = 0; m < 2; m++) begin
         strip[slot].qc[m].c0 = MAP_BITS'(cfg_r[SLOT_WORDS+64*slot+2+2*m]);

@@ -60,6 +60,7 @@ module fdb_xfm_tb;
   // Programs a job is taken with
   localparam string KIND_NAME[3] = '{"frame part alone", "with first strip, strips off",
                                      "with first strip, strips on"};
+  localparam string STRIPS_NAME[2] = '{"strips off", "strips on"};
 
   logic                                 clk;
   logic                                 rst_n;
@@ -200,11 +201,11 @@ module fdb_xfm_tb;
   logic [3:0][15:0]    bounds        [int];
   int                  formed_cycle  [int];
   logic                strip_fwd_seen;
-  logic                strip_rev_seen;
+  logic [3:0]          strip_rev_seen;
   strip_t [1:0]        strip_fwd_copy;
   strip_t [1:0]        strip_rev_copy;
   span_t               first_forward [2];
-  span_t               first_reverse [2];
+  span_t               first_reverse [2][4];
   span_t               strip_span;
   span_t               strip_forward;
   int                  form_cycle;
@@ -385,11 +386,19 @@ module fdb_xfm_tb;
     slot = run % STRIP_SLOTS;
     for (int r = 0; r < 2; r++) begin
       if (!strip[r][slot].fwd_valid || (int'(strip[r][slot].run) != run % (1 << STRIP_RUN_BITS))
-          || (need_reverse && !strip[r][slot].rev_valid)) begin
+          || (need_reverse && (strip[r][slot].rev_valid != '1))) begin
         return 1'b0;
       end
     end
     return 1'b1;
+  endfunction
+
+  // Reverse map m = 2e + r has valid bit e in the slot of reference r
+  function automatic logic map_holds(input int run, input int m);
+    int slot;
+    slot = run % STRIP_SLOTS;
+    return strip[m%2][slot].rev_valid[m/2]
+        && (int'(strip[m%2][slot].run) == run % (1 << STRIP_RUN_BITS));
   endfunction
 
   task automatic check_strips();
@@ -412,18 +421,24 @@ module fdb_xfm_tb;
         note_seq_span(first_forward[sent_of_seq[rec.seq].strip_en], rec.seq);
       end
     end
-    if (strip_fwd_seen && !strip_rev_seen && slot_holds(checked, 1'b1)) begin
-      strip_rev_seen = 1'b1;
-      for (int r = 0; r < 2; r++) begin
-        strip_rev_copy[r] = strip[r][checked%STRIP_SLOTS];
-      end
-      if (rec.number == 0) begin
-        note_seq_span(first_reverse[sent_of_seq[rec.seq].strip_en], rec.seq);
+    for (int m = 0; m < 4; m++) begin
+      if (!strip_rev_seen[m] && map_holds(checked, m)) begin
+        if (!strip_fwd_seen) begin
+          $display("xfm: job %0d strip %0d reverse map %0d valid before its forward maps",
+                   rec.index, rec.number, m);
+          failed++;
+        end
+        strip_rev_seen[m] = 1'b1;
+        strip_rev_copy[m%2].rev[m/2] = strip[m%2][checked%STRIP_SLOTS].rev[m/2];
+        strip_rev_copy[m%2].qc[m/2]  = strip[m%2][checked%STRIP_SLOTS].qc[m/2];
+        if (rec.number == 0) begin
+          note_seq_span(first_reverse[sent_of_seq[rec.seq].strip_en][m], rec.seq);
+        end
       end
     end
     // The bank becomes valid at the clock edge that completes the strip of
     // a frame's combined program, so the check waits one cycle after it.
-    if (!strip_rev_seen || !slot_holds(checked, 1'b1) || (formed <= checked)
+    if ((strip_rev_seen != '1) || !slot_holds(checked, 1'b1) || (formed <= checked)
         || (formed_cycle[checked] >= cycle)) begin
       return;
     end
@@ -470,7 +485,7 @@ module fdb_xfm_tb;
     formed_cycle.delete(checked);
     checked++;
     strip_fwd_seen = 1'b0;
-    strip_rev_seen = 1'b0;
+    strip_rev_seen = '0;
   endtask
 
   // Releases in running order, both eyes and both references at once
@@ -589,7 +604,7 @@ module fdb_xfm_tb;
     formed         = 0;
     checked        = 0;
     strip_fwd_seen = 1'b0;
-    strip_rev_seen = 1'b0;
+    strip_rev_seen = '0;
     event_due      = -1;
     fwd_rows       = '0;
     rev_need       = '0;
@@ -825,7 +840,7 @@ module fdb_xfm_tb;
     reverse        = '{default: empty_span()};
     blend          = '{default: '{default: empty_span()}};
     first_forward  = '{default: empty_span()};
-    first_reverse  = '{default: empty_span()};
+    first_reverse  = '{default: '{default: empty_span()}};
     strip_span     = empty_span();
     strip_forward  = empty_span();
     pose_events    = 0;
@@ -879,7 +894,7 @@ module fdb_xfm_tb;
       end
       for (int r = 0; r < 2; r++) begin
         for (int s = 0; s < STRIP_SLOTS; s++) begin
-          if (strip[r][s].fwd_valid || strip[r][s].rev_valid) begin
+          if (strip[r][s].fwd_valid || (strip[r][s].rev_valid != '0)) begin
             $display("xfm: strip slot still valid during reset");
             failed++;
           end
@@ -928,10 +943,14 @@ module fdb_xfm_tb;
                                            KIND_NAME[k]));
       end
     end
-    report_span(first_forward[0], "cycles from take to first strip forward maps, strips off");
-    report_span(first_reverse[0], "cycles from take to first strip reverse maps, strips off");
-    report_span(first_forward[1], "cycles from take to first strip forward maps, strips on");
-    report_span(first_reverse[1], "cycles from take to first strip reverse maps, strips on");
+    for (int on = 0; on < 2; on++) begin
+      report_span(first_forward[on], $sformatf("cycles from take to first strip forward maps, %s",
+                                               STRIPS_NAME[on]));
+      for (int m = 0; m < 4; m++) begin
+        report_span(first_reverse[on][m], $sformatf(
+                    "cycles from take to first strip reverse map %0d, %s", m, STRIPS_NAME[on]));
+      end
+    end
     report_span(strip_forward, "cycles from strip start to its forward maps");
     report_span(strip_span, "cycles per strip");
     for (int m = 0; m < 4; m++) begin

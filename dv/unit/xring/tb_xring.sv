@@ -79,7 +79,7 @@ module tb_xring;
   logic         [               3:0]                  wr_entry;
   map_entry_t                                         wr_data;
   logic                                               pub_fwd;
-  logic                                               pub_rev;
+  logic         [               3:0]                  pub_rev;
   logic                                               pose_valid;
   logic                                               pose_ref;
   logic                                               pose_beat;
@@ -190,12 +190,12 @@ module tb_xring;
   // Slots, as the reference expects them
   longint        slot_strip      [STRIP_SLOTS];
   longint        pub_fwd_at      [STRIP_SLOTS];
-  longint        pub_rev_at      [STRIP_SLOTS];
+  longint        pub_rev_at      [          4] [STRIP_SLOTS];
   map_t    [1:0] exp_fwd         [          2] [STRIP_SLOTS];
   map_t    [1:0] exp_rev         [          2] [STRIP_SLOTS];
   qconst_t [1:0] exp_qc          [          2] [STRIP_SLOTS];
   bit            was_fwd         [          2] [STRIP_SLOTS];
-  bit            was_rev         [          2] [STRIP_SLOTS];
+  bit      [1:0] was_rev         [          2] [STRIP_SLOTS];
   bit            gone            [          2] [STRIP_SLOTS];
 
   // Releases
@@ -274,7 +274,7 @@ module tb_xring;
     strip_field_e field;
     int           entry;
     bit           pub_fwd;
-    bit           pub_rev;
+    bit [3:0]     pub_rev;
     bit           done;
   } item_t;
 
@@ -292,7 +292,8 @@ module tb_xring;
     return 1'b1;
   endfunction
 
-  function automatic void add_writes(bit reverse);
+  // Reverse writes cover map 2e + r alone, forward writes all four maps.
+  function automatic void add_writes(bit reverse, int map);
     item_t list[$];
     item_t item;
     int    fields[$];
@@ -304,6 +305,9 @@ module tb_xring;
     item = '{write: 1'b1, field: FIELD_FWD_H0, default: 0};
     for (int r = 0; r < 2; r++) begin
       for (int e = 0; e < 2; e++) begin
+        if (reverse && map != 2 * e + r) begin
+          continue;
+        end
         foreach (fields[f]) begin
           item.ref_index = 1'(r);
           item.eye = 1'(e);
@@ -336,9 +340,10 @@ module tb_xring;
   // the end of the strip with the last publish or after it.
   function automatic void plan_strip();
     item_t item;
+    int    maps[$];
     items.delete();
     item = '{field: FIELD_FWD_H0, default: 0};
-    add_writes(1'b0);
+    add_writes(1'b0, 0);
     if (chance(30)) begin
       items[$].pub_fwd = 1'b1;
     end else begin
@@ -346,14 +351,18 @@ module tb_xring;
       items.push_back(item);
     end
     item.pub_fwd = 1'b0;
-    add_writes(1'b1);
-    if (chance(30)) begin
-      items[$].pub_rev = 1'b1;
-    end else begin
-      item.pub_rev = 1'b1;
-      items.push_back(item);
+    maps = '{0, 1, 2, 3};
+    maps.shuffle();
+    foreach (maps[k]) begin
+      add_writes(1'b1, maps[k]);
+      if (chance(30)) begin
+        items[$].pub_rev[maps[k]] = 1'b1;
+      end else begin
+        item.pub_rev[maps[k]] = 1'b1;
+        items.push_back(item);
+      end
+      item.pub_rev = '0;
     end
-    item.pub_rev = 1'b0;
     if (chance(50)) begin
       items[$].done = 1'b1;
     end else begin
@@ -453,7 +462,9 @@ module tb_xring;
         held_use_job     = next_use_job;
         slot_strip[slot] = form_run;
         pub_fwd_at[slot] = -1;
-        pub_rev_at[slot] = -1;
+        for (int m = 0; m < 4; m++) begin
+          pub_rev_at[m][slot] = -1;
+        end
         for (int r = 0; r < 2; r++) begin
           gone[r][slot] = 1'b0;
         end
@@ -536,9 +547,11 @@ module tb_xring;
       pub_fwd = 1'b1;
       pub_fwd_at[slot] = cycle;
     end
-    if (item.pub_rev) begin
-      pub_rev = 1'b1;
-      pub_rev_at[slot] = cycle;
+    pub_rev = item.pub_rev;
+    for (int m = 0; m < 4; m++) begin
+      if (item.pub_rev[m]) begin
+        pub_rev_at[m][slot] = cycle;
+      end
     end
     if (item.done) begin
       form_done = 1'b1;
@@ -767,9 +780,9 @@ module tb_xring;
       for (int s = 0; s < STRIP_SLOTS; s++) begin
         slot = strip[r][s];
         run  = slot_strip[s];
-        if ((was_fwd[r][s] || was_rev[r][s]) && !slot.fwd_valid && !slot.rev_valid) begin
-          `CHECK(was_fwd[r][s] && was_rev[r][s], $sformatf(
-                 "%s: strip %0d of reference %0d released before both valid bits", name, run, r));
+        if ((was_fwd[r][s] || was_rev[r][s] != '0) && !slot.fwd_valid && slot.rev_valid == '0) begin
+          `CHECK(was_fwd[r][s] && was_rev[r][s] == '1, $sformatf(
+                 "%s: strip %0d of reference %0d released before every valid bit", name, run, r));
           `CHECK(run == rel_next[r], $sformatf(
                  "%s: strip %0d of reference %0d released, expected strip %0d next",
                  name,
@@ -789,13 +802,16 @@ module tb_xring;
         end else begin
           `CHECK(slot.fwd_valid == was_fwd[r][s] || !was_fwd[r][s], $sformatf(
                  "%s: forward valid of strip %0d of reference %0d fell alone", name, run, r));
-          `CHECK(slot.rev_valid == was_rev[r][s] || !was_rev[r][s], $sformatf(
+          `CHECK((slot.rev_valid & was_rev[r][s]) == was_rev[r][s], $sformatf(
                  "%s: reverse valid of strip %0d of reference %0d fell alone", name, run, r));
         end
         check_half("forward", r, s, slot.fwd_valid, slot.run, slot.fwd == exp_fwd[r][s],
                    pub_fwd_at[s]);
-        check_half("reverse", r, s, slot.rev_valid, slot.run,
-                   slot.rev == exp_rev[r][s] && slot.qc == exp_qc[r][s], pub_rev_at[s]);
+        for (int e = 0; e < 2; e++) begin
+          check_half($sformatf("reverse %0d", 2 * e + r), r, s, slot.rev_valid[e], slot.run,
+                     slot.rev[e] == exp_rev[r][s][e] && slot.qc[e] == exp_qc[r][s][e],
+                     pub_rev_at[2*e+r][s]);
+        end
         was_fwd[r][s] = slot.fwd_valid;
         was_rev[r][s] = slot.rev_valid;
       end
@@ -883,7 +899,7 @@ module tb_xring;
     form_done  = 1'b0;
     wr_en      = 1'b0;
     pub_fwd    = 1'b0;
-    pub_rev    = 1'b0;
+    pub_rev    = '0;
     pose_valid = 1'b0;
     pose_err   = 1'b0;
     if (rst_n && running) begin
@@ -932,7 +948,9 @@ module tb_xring;
     for (int s = 0; s < STRIP_SLOTS; s++) begin
       slot_strip[s] = -1;
       pub_fwd_at[s] = -1;
-      pub_rev_at[s] = -1;
+      for (int m = 0; m < 4; m++) begin
+        pub_rev_at[m][s] = -1;
+      end
     end
     for (int r = 0; r < 2; r++) begin
       rel_next[r]   = 0;
@@ -943,7 +961,7 @@ module tb_xring;
       credits[r] = POSE_BUF_ENTRIES;
       for (int s = 0; s < STRIP_SLOTS; s++) begin
         was_fwd[r][s] = 1'b0;
-        was_rev[r][s] = 1'b0;
+        was_rev[r][s] = '0;
         gone[r][s] = 1'b0;
       end
     end
@@ -978,7 +996,7 @@ module tb_xring;
     wr_entry = '0;
     wr_data = '0;
     pub_fwd = 1'b0;
-    pub_rev = 1'b0;
+    pub_rev = '0;
     pose_valid = 1'b0;
     pose_ref = 1'b0;
     pose_beat = 1'b0;
@@ -1017,7 +1035,7 @@ module tb_xring;
     `CHECK(!busy, $sformatf("%s: busy at the end", name));
     for (int r = 0; r < 2; r++) begin
       for (int s = 0; s < STRIP_SLOTS; s++) begin
-        `CHECK(!strip[r][s].fwd_valid && !strip[r][s].rev_valid, $sformatf(
+        `CHECK(!strip[r][s].fwd_valid && strip[r][s].rev_valid == '0, $sformatf(
                "%s: slot %0d of reference %0d valid at the end", name, s, r));
       end
     end
