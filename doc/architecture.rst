@@ -793,18 +793,19 @@ maximum of the helper unit likewise compares in 16-bit chunks in its first
 cycle and selects in its second. The table conversion takes five.
 
 Each program runs in phases, in this order of priority: the forward maps of
-both references, g and the reverse maps with their eye inverse-depth
-constants, the blend items, and the bounds. A program has only the phases of
-its part. The blend items of eye e are its weight and the expansion directions
-of reverse maps 2e and 2e + 1. Each phase ends with a PUBLISH
-instruction that names its tables. The microcode generator issues in every
-cycle the ready operation of the earliest phase, and within a phase the one
-with the longest dependent path to the end of the part, so later phases fill
-the issue slots in which no earlier operation is ready and the long
+both references, reverse maps 0 to 3 one phase each with their eye inverse-
+depth constants (g goes with map 0), the blend items, and the bounds. A
+program has only the phases of its part. The blend items of eye e are its
+weight and the expansion directions of reverse maps 2e and 2e + 1. Each phase
+ends with a PUBLISH instruction that names its tables, so each reverse warper
+can start as soon as its own map is final. The microcode generator issues in
+every cycle the ready operation of the earliest phase, and within a phase the
+one with the longest dependent path to the end of the part, so later phases
+fill the issue slots in which no earlier operation is ready and the long
 reciprocal and bound chains start early. The schedule never waits on data
 longer than planned, so every job and every strip takes the same number of
-cycles to each step, except where a pose word waits for its entry. Section
-7.6 lists them.
+cycles to each step, except where a pose word waits for its entry. Section 7.6
+lists them.
 
 The reverse path does not need its map before reference row BAND + 5 has
 been warped. The bounds, which only the pose event reads, come last in a
@@ -1530,10 +1531,10 @@ release 1.1.
 The generator keeps the strip maps of each reference in a ring of four slots,
 addressed by a running strip number that continues across frames like the
 running rows. Both references have the same number of strips in a frame, so
-strip s has the same running number in both. A slot holds the two forward
-maps of its strip, the two reverse maps with their c0 and c1, the two
-displacement bounds, the running strip number, the strip's first and last
-running rows and its tag, and a valid bit for the forward and for the reverse
+strip s has the same running number in both. A slot holds the two forward maps
+of its strip, the two reverse maps with their c0 and c1, the two displacement
+bounds, the running strip number, the strip's first and last running rows and
+its tag, a valid bit for the forward maps and one per eye for the reverse
 maps. The slot of a running strip number is kept by an increment-and-wrap
 counter. The frame-level results stay in the two ping-pong banks, which no
 longer hold maps.
@@ -1738,24 +1739,24 @@ part. Their sizes, without the PUBLISH and END words, are listed below.
    * - Strip part of both references
      - 2,296
 
-The strip part reads the twelve rotation and translation words of reference
-r through job operand codes 96 + 16r + 4 to 96 + 16r + 15, which select the
-head entry of that reference's pose buffer, or the job's pose of r where the
-ring reports strips disabled or a failed entry. Every other input of the strip
-part is a value that the frame part leaves in a register: the converted
-intrinsics, the reciprocals and principal-point products of all four cameras,
-the eye rotations and translations, w_far, Δw and the frame's last column and
-row, 60 values in all. The microcode generator keeps these registers out of
-the allocation of the strip part. Within a part it schedules as before, by
-phase and then by the longest dependent path, and it holds back an operation
-whose result would need more than the 256 registers. Within a strip the
-forward maps of both references come first, then the reverse maps with c0
-and c1, then the four bounds. The same operations in the same grouping
-give a strip whose pose equals the job's exactly the maps, constants and
-bounds of release 1.1.
+The strip part reads the twelve rotation and translation words of reference r
+through job operand codes 96 + 16r + 4 to 96 + 16r + 15, which select the head
+entry of that reference's pose buffer, or the job's pose of r where the ring
+reports strips disabled or a failed entry. Every other input of the strip part
+is a value that the frame part leaves in a register: the converted intrinsics,
+the reciprocals and principal-point products of all four cameras, the eye
+rotations and translations, w_far, Δw and the frame's last column and row, 60
+values in all. The microcode generator keeps these registers out of the
+allocation of the strip part. Within a part it schedules as before, by phase
+and then by the longest dependent path, and it holds back an operation whose
+result would need more than the 256 registers. Within a strip the forward maps
+of both references come first, then reverse maps 0 to 3 in turn, each with its
+c0 and c1, then the four bounds. The same operations in the same grouping give
+a strip whose pose equals the job's exactly the maps, constants and bounds of
+release 1.1.
 
 ``fdb_xfm_ucode.py`` places three programs in the microcode table, which has
-5,355 words and a 13-bit program counter. They are listed below.
+5,356 words and a 13-bit program counter. They are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1770,21 +1771,21 @@ bounds of release 1.1.
      - At a take while an earlier frame has strips left to form
    * - Frame part with the first strip
      - 379
-     - 2,677
+     - 2,675
      - At any other take
    * - Strip part
-     - 3,056
-     - 2,299
+     - 3,054
+     - 2,302
      - For every later strip
 
-The second program holds the operations of both parts scheduled together,
-with the forward maps of the first strip as the first phase, then g and the
-reverse maps, then the blend items, then the bounds, as release 1.1 orders
-them. It leaves the 60 values that later strips read in the same registers as
-the frame part alone does. Its reads of pose words wait in the issue stage
-until the ring offers the frame's first strip, which then starts, so with
-strips enabled the operations that need no pose entry go ahead while the
-entries are read.
+The second program holds the operations of both parts scheduled together, with
+the forward maps of the first strip as the first phase, then each reverse map
+in turn with g in the first, then the blend items, then the bounds, as release
+1.1 orders them. It leaves the 60 values that later strips read in the same
+registers as the frame part alone does. Its reads of pose words wait in the
+issue stage until the ring offers the frame's first strip, which then starts,
+so with strips enabled the operations that need no pose entry go ahead while
+the entries are read.
 
 The frame part of job n + 1 can run between two strips of job n, and it
 rewrites the registers that the strips of job n still read. The register file
@@ -1811,19 +1812,25 @@ the bank. Its PUBLISH words set the bank's forward bit and the four reverse
 bits once g is stored, and each eye's blend bit once that eye's items are
 stored, and its END word makes the bank valid. The strip part writes the map
 entries and c0 and c1 into the slots of the strip being formed through the
-ring, and its two PUBLISH words, marked by entry 1, make the ring set the
-forward valid bits and then the reverse valid bits of both references. The
-four bounds of the strip are kept in the core. At the strip's END write back
-the generator tells the ring that the strip is complete, and in the next cycle it raises one pose
-event with the strip's bank if any bound exceeds BAND. The bank's pose flag is
-the OR of the events of its strips. The strip ring of section 7.3 holds the
-pose buffers, the slots and their releases, and it chooses the next strip.
+ring. Its five PUBLISH words, marked by entry bit 0, make the ring set the
+forward valid bit of both references and then, one map at a time, bit e of
+``rev_valid`` in the slot of reference r for reverse map 2e + r. In the
+program of a frame and its first strip these words also carry entry bit 1,
+which sets the bank's forward bit or reverse bit k in the same cycle. That
+program therefore has no PUBLISH words of its own for g, which would each take
+an issue slot ahead of reverse map 0. The four bounds of the strip are kept in
+the core. At the strip's END write back the generator tells the ring that the
+strip is complete, and in the next cycle it raises one pose event with the
+strip's bank if any bound exceeds BAND. The bank's pose flag is the OR of the
+events of its strips. The strip ring of section 7.3 holds the pose buffers,
+the slots and their releases, and it chooses the next strip.
 
 Every item takes the same number of cycles unless a pose word waits for its
 entry, because the schedule never waits on data longer than planned. The
 figures below were measured by ``make test-xfm`` at both of its builds, on an
-idle generator with strips disabled, with a behavioural model of the strip
-ring in the testbench. Release 1.1 is given for comparison.
+idle generator with strips disabled. Release 1.1 is given for comparison. A
+slot's valid bits are set two cycles after the bank's bits would be, because
+the publish passes the two write registers of the ring (section 7.10.2).
 
 .. list-table::
    :header-rows: 1
@@ -1832,16 +1839,16 @@ ring in the testbench. Release 1.1 is given for comparison.
      - Cycles
      - Release 1.1
    * - Take to first strip's forward maps valid
+     - 669
      - 667
-     - 667
-   * - Take to first strip's reverse maps valid
-     - 1,244
-     - 877 to 1,242
+   * - Take to first strip's reverse maps 0, 1, 2 and 3 valid
+     - 879, 968, 1,165 and 1,244
+     - 877, 966, 1,163 and 1,242
    * - Take to blend items of eye 0 and of eye 1
-     - 1,719 and 1,721
+     - 1,717 and 1,719
      - 1,691 and 1,695
    * - Take to bank valid and first strip complete
-     - 2,709
+     - 2,707
      - 2,669
    * - Take to bank valid, frame part alone
      - 502
@@ -1853,26 +1860,31 @@ ring in the testbench. Release 1.1 is given for comparison.
      - 540
      -
    * - Strip start to strip complete
-     - 2,330
+     - 2,333
      -
+
+The blend items come 26 and 24 cycles later than in release 1.1, because the
+frame part forms the expansion directions and the distances of the weights
+from the job's poses. These 38 operations, which release 1.1 shared with its
+maps, run in the blend phase after reverse map 3.
 
 With strips enabled the first strip's maps come later by the time that its
 entries arrive after the take, less the operations that need none. In the
 test, with the first bursts 50 to 600 cycles after the take, its forward maps
-were valid 810 cycles after the take at the earliest.
+were valid 1,016 cycles after the take at the earliest.
 
 The forward path spends at least STRIP_ROWS · W cycles in a strip, at one
 pixel per clock. Section 7.4 gives the generator that whole time to form the
 next strip, and in it the generator may also have to form the frame part of
-the next job, 2,330 + 502 = 2,832 cycles measured, or 3,115 with a margin of
+the next job, 2,333 + 502 = 2,835 cycles measured, or 3,119 with a margin of
 10%. STRIP_ROWS · W is a multiple of 2,048, because STRIP_ROWS is a power of
 two of at least 32 and W a multiple of 64, so STRIP_PIX_MIN is set to 4,096.
 The push check then refuses exactly the jobs whose strips hold 2,048 pixels,
 which at STRIP_MIN occur only at the layout build on 64-pixel frames
 (interface document, section 6.6.1). The first strip boundary of a frame is
 the exception, because strip 1 starts only when the combined program ends,
-2,709 + 2,330 = 5,039 cycles after the take, while the forward path may
-reach it 667 + 4,096 = 4,763 cycles after the take (see the known issues).
+2,707 + 2,333 = 5,040 cycles after the take, while the forward path may
+reach it 669 + 4,096 = 4,765 cycles after the take (see the known issues).
 
 The pose buffer holds eight entries per reference in running strip order,
 each with its twelve words and a failed bit, and an entry is freed once the
@@ -2160,7 +2172,7 @@ through keep their names there.
      - One map entry, c0 or c1 of the strip being formed (``strip_field_e``, entry 0 to 8 for maps)
    * - ``i_pub_fwd``, ``i_pub_rev``
      - in
-     - The forward maps, or the reverse maps with c0 and c1, of both references are final
+     - The forward maps of both references are final, or (bit 2e + r of ``i_pub_rev``) reverse map 2e + r with its c0 and c1 is final
    * - ``i_pose_*``, ``o_pose_free``
      - in, out
      - Pose stream from the read engine, and one pulse per entry freed and reference
@@ -2208,7 +2220,7 @@ The release inputs are registered on entry. For the oldest formed strip s of
 reference r that is not yet released, the ring forms the four ROW_BITS
 differences i_fwd_rows[2r + e] − end(s) and i_rev_need[2e + r] − end(s) for
 both eyes e from those registers, and releases the strip when none is
-negative. A release clears both valid bits of the slot one cycle later, and the
+negative. A release clears every valid bit of the slot one cycle later, and the
 next decision of that reference waits for it. Releases of one reference
 therefore follow running order, never repeat and come at most every other
 cycle. The two references release independently, and a slot is offered again
@@ -2243,14 +2255,16 @@ first cycle in which it shows the effect.
      - Earliest release of the strip
      - 5
    * - Release inputs past a formed strip
-     - Both valid bits clear, slot offered again at the earliest
+     - Every valid bit clear, slot offered again at the earliest
      - 3, 4
 
-The slot contents leave the ring straight from their flops. With 3,658 bits
+The slot contents leave the ring straight from their flops. With 3,659 bits
 per slot (four maps of 864 bits, two pairs of c0 and c1 of 96 bits, the
-run number and two valid bits), the slots hold 29,264 flops and the pose
+run number and three valid bits), the slots hold 29,272 flops and the pose
 buffers 6,160. Synthesized alone at the slow corner (``make synth-unit
-UNIT=fdb_xfm_ring``), the ring meets 2222 ps with the results below. Both
+UNIT=fdb_xfm_ring``), the ring meets 2222 ps with the results below. They
+were measured with one reverse valid bit per slot, and the second bit was
+not synthesized again. Both
 worst paths start at ``i_take`` under the port budget of the constraints.
 
 .. list-table::

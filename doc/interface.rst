@@ -896,11 +896,11 @@ will fill is not valid. The job with sequence number n fills bank n mod 2. A
 job pushed into an empty queue can be taken three cycles after its push takes
 effect at the earliest. At the take the job's parameters are shadowed into the
 bank. On an idle generator with strips disabled the bank becomes valid with g,
-the blend weights and the expansion directions final 2,709 cycles later,
+the blend weights and the expansion directions final 2,707 cycles later,
 together with the frame's first strip. A job taken while an earlier frame
 still has strips to form gets its frame part alone, and its bank becomes
 valid 502 cycles after the take. The generator forms every later strip in
-2,330 cycles (section 6.6.5) and can take the next job between two strips if
+2,333 cycles (section 6.6.5) and can take the next job between two strips if
 its bank is free. The queue level
 in STATUS counts the job offered to the generator until it is taken.
 
@@ -1165,11 +1165,11 @@ table bank, and the forward warpers start frame n + 1 while the later stages
 drain frame n. The read engine may fetch rows of frame n from the take of job
 n, and the write engine may take its pixels from the take as well. The
 forward warpers start frame n once the forward maps of its first strip are
-final, 667 cycles after the take on an idle generator with strips disabled.
-The reverse warpers start once the reverse maps of the first strip are final,
-1,244 cycles after the take, and the blender and hole filler of eye e once the
-blend items of eye e are final, 1,719 cycles after the take for eye 0 and
-1,721 for eye 1. The read engine fetches a mesh and the pose tables from
+final, 669 cycles after the take on an idle generator with strips disabled.
+Reverse warper 2e + r starts once its own reverse map of the first strip is
+final, 879, 968, 1,165 and 1,244 cycles after the take for warpers 0 to 3,
+and the blender and hole filler of eye e once the blend items of eye e are
+final, 1,717 cycles after the take for eye 0 and 1,719 for eye 1. The read engine fetches a mesh and the pose tables from
 the take as well. With strips enabled a forward warper starts each strip once
 the forward maps of the strip are final, and a reverse warper starts each
 output row once the reverse maps of the row's strips are final (section 6.6).
@@ -1599,7 +1599,9 @@ reference (architecture document, section 7.3). It takes the entries from a
 pose buffer that the read engine fills ahead of it from the take on. A
 frame's first strip follows its frame part with its forward maps issued
 first. With strips disabled a frame that starts on an idle block therefore
-waits 667 cycles for the forward maps of its first rows, as in release 1.1.
+waits 669 cycles for the forward maps of its first rows, two more than in
+release 1.1, and each reverse warper waits for its own reverse map, which is
+published as soon as it is final.
 With strips enabled it also waits for the first entries of its pose tables,
 less the operations that need none. Every later strip is formed while the forward path works on the
 strip before it. The generator takes a job only between two strips, and the

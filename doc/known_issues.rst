@@ -128,9 +128,9 @@ verification.
    * - Strip refusals pushed ahead of the first job only
      - ``--strip-refusals`` pushes its six broken jobs before the first job of the run, with the queue empty, so a refusal that meets a full queue or a take in the same cycle is not exercised at the top level.
    * - Second strip of a frame at STRIP_PIX_MIN
-     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,709 + 2,330 = 5,039 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,763 cycles after the take, so it may wait up to about 280 cycles at that boundary. Not measured at the top level.
+     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,707 + 2,333 = 5,040 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,765 cycles after the take, so it may wait up to about 280 cycles at that boundary. Not measured at the top level.
    * - Frame taken between two strips starts later
-     - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 667 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
+     - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 669 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
    * - Generator tested with a stand-in strip ring
      - ``make test-xfm`` runs the generator core with a behavioural model of ``fdb_xfm_ring`` from its testbench folder, which it uses only while ``rtl/xfm/fdb_xfm_ring.sv`` does not exist. The core has not been run with the ring itself, at the top level, in synthesis or in the layout.
    * - Generator register file and microcode table doubled
