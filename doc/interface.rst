@@ -1163,29 +1163,30 @@ rows beyond the short frame are read as they are.
 Rows are processed once, in order. Two frames may be in flight, one in each
 table bank, and the forward warpers start frame n + 1 while the later stages
 drain frame n. The read engine may fetch rows of frame n from the take of job
-n, and the write engine may take its pixels from the take as well. The
-forward warpers start frame n once the forward maps of its first strip are
-final, 669 cycles after the take on an idle generator with strips disabled.
-Reverse warper 2e + r starts once its own reverse map of the first strip is
-final, 879, 968, 1,165 and 1,244 cycles after the take for warpers 0 to 3,
-and the blender and hole filler of eye e once the blend items of eye e are
-final, 1,717 cycles after the take for eye 0 and 1,719 for eye 1. The read engine fetches a mesh and the pose tables from
-the take as well. With strips enabled a forward warper starts each strip once
-the forward maps of the strip are final, and a reverse warper starts each
-output row once the reverse maps of the row's strips are final (section 6.6).
-A frame is complete when both eyes have written every output row, every write
-response has returned, bank n mod 2 is valid, and the read engine and the
-four post-filters have finished the frame (the read engine has issued every
-burst of it, and each post-filter has read its last row from the depth band).
-``o_frame_done`` pulses for one cycle two cycles after the later of the two
-responses that complete the last row of each eye, or one cycle after the
-first cycle in which the bank valid bit shows in STATUS, or up to four cycles
-after the last of those forward-side events, whichever is latest, and never
-in the cycle after another frame's pulse. The forward side decides only for a
-frame whose output needs none of the last reference rows, such as a frame
-whose rows are all unlit. The frame's table bank is
-released and the completion entry is queued in the same cycle, so the generator
-can take the job for that bank from the next cycle. Frames complete in order.
+n, and the write engine may take its pixels from the take as well. The forward
+warpers start frame n once the forward maps of its first strip are final, 669
+cycles after the take on an idle generator with strips disabled. Reverse
+warper 2e + r starts once its own reverse map of the first strip is final,
+879, 968, 1,165 and 1,244 cycles after the take for warpers 0 to 3, and the
+blender and hole filler of eye e once the blend items of eye e are final,
+1,717 cycles after the take for eye 0 and 1,719 for eye 1. The read engine
+fetches a mesh and the pose tables from the take as well. With strips enabled
+a forward warper starts each strip once the forward maps of the strip are
+final, and a reverse warper starts each output row once the reverse maps of
+the row's strips are final (section 6.6). A frame is complete when both eyes
+have written every output row, every write response has returned, bank n mod 2
+is valid, and the read engine and the four post-filters have finished the
+frame (the read engine has issued every burst of it, and each post-filter has
+read its last row from the depth band). ``o_frame_done`` pulses for one cycle
+two cycles after the later of the two responses that complete the last row of
+each eye, or one cycle after the first cycle in which the bank valid bit shows
+in STATUS, or up to four cycles after the last of those forward-side events,
+whichever is latest, and never in the cycle after another frame's pulse. The
+forward side decides only for a frame whose output needs none of the last
+reference rows, such as a frame whose rows are all unlit. The frame's table
+bank is released and the completion entry is queued in the same cycle, so the
+generator can take the job for that bank from the next cycle. Frames complete
+in order.
 
 6.2 Pixels
 ----------

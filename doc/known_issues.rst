@@ -133,8 +133,12 @@ verification.
      - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 669 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
    * - Generator tested with a stand-in strip ring
      - ``make test-xfm`` runs the generator core with a behavioural model of ``fdb_xfm_ring`` from its testbench folder, which it uses only while ``rtl/xfm/fdb_xfm_ring.sv`` does not exist. The core has not been run with the ring itself, at the top level, in synthesis or in the layout.
+   * - First strip's maps two cycles behind release 1.1
+     - A slot's valid bits pass the two write registers of the strip ring, so with strips disabled the forward maps of a frame's first strip are valid 669 cycles after the take and reverse maps 0 to 3 after 879, 968, 1,165 and 1,244, two cycles later than in release 1.1. The blend items follow at 1,717 and 1,719 (release 1.1: 1,691 and 1,695) and the bank at 2,707 (2,669), because the frame part computes the expansion directions and weight distances on its own (architecture document, section 7.6, ``make test-xfm``). The eye-row latency of ``test-top-random104``, ``-random106``, ``-random119``, ``-random408``, ``-random420``, ``-general`` and ``-identity`` is 47.56, 47.02, 47.19, 47.16, 46.29, 43.26 and 47.17 row times against 48, so seed 104 has 0.44 row times to spare.
+   * - Unit test builds with coverage stop on the strip cover points
+     - With COVERAGE=1, the default, the Verilator builds of ``make test-xfm`` stop on ``dv/coverage/fdb_cov_strip.sv``, which declares ``fdb_cov_strip_fwd`` in a file of another name (DECLFILENAME) and uses the ring's ``row_t`` before its declaration (line 107). The ``test-xfm`` figures of the architecture document (section 7.6) and the latencies in the row above were measured with COVERAGE=0, as were ``test-xring`` and ``test-rev``. The other coverage builds were not tried.
    * - Generator register file and microcode table doubled
-     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1, and its microcode table holds 5,355 words against 2,637. Area and timing of the generator with them have not been measured by a target of the project, because the strip ring it instantiates is not yet in the tree.
+     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1, and its microcode table holds 5,356 words against 2,637. Area and timing of the generator with them have not been measured by a target of the project, because the strip ring it instantiates is not yet in the tree.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
    * - Strip of a row from the package function under lint
