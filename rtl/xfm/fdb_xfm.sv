@@ -232,6 +232,12 @@ module fdb_xfm
   fp_t                 rdata_a;
   fp_t                 rdata_b;
   logic                wb_wen;
+
+  // The register file reads its addresses from its own copy of the head
+  // word's sources. At the layout build the macro address pins load these
+  // bits enough that, shared with the hazard check, the issue misses the clock.
+  (* keep *)logic [REG_BITS-1:0] raddr_a_r;
+  (* keep *)logic [REG_BITS-1:0] raddr_b_r;
   logic [REG_BITS-1:0] wb_addr;
   fp_t                 wb_data;
 
@@ -244,7 +250,7 @@ module fdb_xfm
       .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr({bank_sel_r, word_r.src_a[REG_BITS-1:0]}),
+      .i_raddr({bank_sel_r, raddr_a_r}),
       .o_rdata(rdata_a)
   );
 
@@ -257,7 +263,7 @@ module fdb_xfm
       .i_waddr({bank_sel_r, wb_addr}),
       .i_wdata(wb_data),
       .i_ren  (issue),
-      .i_raddr({bank_sel_r, word_r.src_b[REG_BITS-1:0]}),
+      .i_raddr({bank_sel_r, raddr_b_r}),
       .o_rdata(rdata_b)
   );
 
@@ -566,6 +572,8 @@ module fdb_xfm
       fetched_r  <= 1'b0;
       count_r    <= '0;
       word_r     <= '0;
+      raddr_a_r  <= '0;
+      raddr_b_r  <= '0;
       busy_r     <= 1'b0;
     end else begin
       pc_r      <= pc_nxt;
@@ -580,17 +588,25 @@ module fdb_xfm
             bank_sel_r   <= strip_start ? next_bank : i_job.seq[0];
             count_r      <= 2'd1;
             if (strip_start) begin
-              word_r <= ucode_word(PC_STRIP);
+              word_r    <= ucode_word(PC_STRIP);
+              raddr_a_r <= ucode_word(PC_STRIP).src_a[REG_BITS-1:0];
+              raddr_b_r <= ucode_word(PC_STRIP).src_b[REG_BITS-1:0];
             end else if (use_first) begin
-              word_r <= ucode_word(PC_FIRST);
+              word_r    <= ucode_word(PC_FIRST);
+              raddr_a_r <= ucode_word(PC_FIRST).src_a[REG_BITS-1:0];
+              raddr_b_r <= ucode_word(PC_FIRST).src_b[REG_BITS-1:0];
             end else begin
-              word_r <= ucode_word(PC_FRAME);
+              word_r    <= ucode_word(PC_FRAME);
+              raddr_a_r <= ucode_word(PC_FRAME).src_a[REG_BITS-1:0];
+              raddr_b_r <= ucode_word(PC_FRAME).src_b[REG_BITS-1:0];
             end
           end
         end
         ST_RUN: begin
           count_r <= count_nxt;
-          word_r  <= issue ? word_advance : word_hold;
+          word_r    <= issue ? word_advance : word_hold;
+          raddr_a_r <= issue ? word_advance.src_a[REG_BITS-1:0] : word_hold.src_a[REG_BITS-1:0];
+          raddr_b_r <= issue ? word_advance.src_b[REG_BITS-1:0] : word_hold.src_b[REG_BITS-1:0];
           if (issue && (word_r.op == XOP_END)) begin
             state_r <= ST_DRAIN;
           end
@@ -988,6 +1004,11 @@ module fdb_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_RUN) && (word_r.op == XOP_END) |-> ##[1:CTL_STAGES+1] (state_r == ST_IDLE))
   else $error("drain did not finish");
+  a_raddr_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (raddr_a_r == word_r.src_a[REG_BITS-1:0]) && (raddr_b_r == word_r.src_b[REG_BITS-1:0]))
+  else $error("xfm: register file address copy differs from the head word");
+
 `endif
 
 endmodule
