@@ -9,7 +9,7 @@ COV_TARGET   := 90
 
 # Cover points of the test plan, bound into the RTL of every build that has
 # the module
-COV_BINDS    := $(addprefix $(COV_DV)/fdb_cov_,$(addsuffix .sv,fwd dband rd rev hfill blend wr mesh outside strip))
+COV_BINDS    := $(addprefix $(COV_DV)/fdb_cov_,$(addsuffix .sv,fwd dband rd rev hfill blend wr mesh outside strip_fwd strip_rev strip_xfm strip_ring))
 
 # Flags the test fragments add to their builds and runs. The tests of make test
 # run instrumented, and COVERAGE=0 builds them without the counters.
