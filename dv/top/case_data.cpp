@@ -143,11 +143,9 @@ std::vector<int> Job::row_strips(int index, int row) const {
   const int eye = (index - 4) / 2;
   std::vector<int> found;
   if (!strip_en) return {0};
-  int first = 0, last = height - 1;
-  if (row < int(ranges[eye].size()) && ranges[eye][row].lit) {
-    first = std::max(0, ranges[eye][row].y_lo - FDB_BAND - 1);
-    last = std::min(height - 1, ranges[eye][row].y_hi + FDB_BAND + 1);
-  }
+  if (row >= int(ranges[eye].size()) || !ranges[eye][row].holds()) return found;
+  const int first = std::max(0, ranges[eye][row].lo_eff - FDB_BAND - 1);
+  const int last = std::min(height - 1, ranges[eye][row].y_top + FDB_BAND + 1);
   for (int s = strip_of_row(first); s <= strip_of_row(last); s++) found.push_back(s);
   return found;
 }
@@ -249,6 +247,17 @@ std::vector<MeshRow> mesh_rows(const std::vector<uint8_t>& knots, int columns, i
     row.y_hi = int(std::min<int64_t>(std::max<int64_t>(hi, 0), height - 1));
   }
   return rows;
+}
+
+// Release before each lit row, and the rows from it that the ring holds
+void hold_rows(std::vector<MeshRow>& rows, int zrows) {
+  int release = 0;
+  for (MeshRow& row : rows) {
+    if (!row.lit) continue;
+    row.lo_eff = std::max(row.y_lo, release);
+    row.y_top = std::min(row.y_hi, row.lo_eff + zrows - 1);
+    release = row.lo_eff;
+  }
 }
 
 // Output pixels of one eye whose p rounds outside the W x H view
@@ -541,6 +550,7 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
       for (int y = 0; y < job.height; y++) job.ranges[e][y] = MeshRow{true, y, y};
     }
   }
+  for (int e = 0; e < 2; e++) hold_rows(job.ranges[e], FDB_MESH_ROWS + 4);
   if (!need_expected) return true;
 
   // expected outputs and true views

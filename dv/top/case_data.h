@@ -30,11 +30,14 @@ struct PlaneDesc {
   uint32_t stride = 0;
 };
 
-// Clamped, rounded pinhole row range of one output row
+// Clamped, rounded pinhole row range of one output row, and the ring rows it holds
 struct MeshRow {
   bool lit = false;
   int y_lo = 0;
   int y_hi = 0;
+  int lo_eff = 0;
+  int y_top = -1;
+  bool holds() const { return lit && y_top >= lo_eff; }
 };
 
 // Double-precision map of one evaluator: (X, Y, W) = (h0 + d * h1) * (x, y, 1)
@@ -105,7 +108,7 @@ struct Job {
   void build_maps(int depth_bits);
   int strip_of_row(int row) const { return strip_en && strip_rows > 0 ? std::min(row / strip_rows, strips - 1) : 0; }
   // Strips whose maps evaluator INDEX may use in row ROW: the strip of a source row, or the strips
-  // of the rows an output row can read
+  // of the rows an output row holds. An output row that holds no rows has none while strips are on.
   std::vector<int> row_strips(int index, int row) const;
   const fdb::Map& model_map(int index, int strip) const {
     return index < 4 ? strip_bank[strip].fwd[index] : strip_bank[strip].rev[index - 4];
@@ -121,5 +124,6 @@ bool load_job(const std::string& dir, const std::string& expect_dir, int j, Job&
 bool read_raw(const std::string& path, std::vector<uint8_t>& bytes, size_t expected_size);
 std::vector<MeshRow> mesh_rows(const std::vector<uint8_t>& knots, int columns, int row_bytes, int out_height,
                                int height);
+void hold_rows(std::vector<MeshRow>& rows, int zrows);
 double psnr_y(const std::vector<uint16_t>& a, const std::vector<uint16_t>& b);
 std::vector<uint16_t> bytes_to_u16(const std::vector<uint8_t>& bytes);

@@ -97,6 +97,13 @@ void PosMonitor::check_exact(int index, int row_y, const Job& job, const uint32_
   }
 }
 
+uint64_t PosMonitor::announced_rows(int index, int slot) const {
+  uint64_t total = 0;
+  if (slot < int(announced[index].size()))
+    for (uint16_t n : announced[index][slot]) total += n;
+  return total;
+}
+
 // Nearest job by map distance. Jobs with the same map, such as repeated poses, are told apart by
 // taking the oldest one whose frame still lacks rows on this evaluator.
 int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distance) {
@@ -112,13 +119,23 @@ int PosMonitor::match_job(int index, const DoubleMap& seen, double& best_distanc
   for (int slot = tracker->first_live(); slot < tracker->num_jobs(); slot++) {
     if (distance[slot] > best_distance + 1e-9) continue;
     if (best < 0) best = slot;
-    const auto& counts = announced[index];
-    uint64_t seen_rows = 0;
-    if (slot < int(counts.size()))
-      for (uint16_t n : counts[slot]) seen_rows += n;
-    if (seen_rows < uint64_t(tracker->job(slot)->eye_rows(index))) return slot;
+    if (announced_rows(index, slot) < uint64_t(tracker->job(slot)->eye_rows(index))) return slot;
   }
   return best;
+}
+
+// The frame that evaluator INDEX is on, when its row ROW_Y holds no rows with strips on. Frames
+// run in order, so it is the oldest live job still short of that row on this evaluator.
+int PosMonitor::stripless_job(int index, int row_y) const {
+  for (int slot = tracker->first_live(); slot < tracker->num_jobs(); slot++) {
+    const Job& job = *tracker->job(slot);
+    const auto& counts = announced[index];
+    if (slot < int(counts.size()) && row_y < int(counts[slot].size()) && counts[slot][size_t(row_y)] > 0) continue;
+    if (announced_rows(index, slot) >= uint64_t(job.eye_rows(index))) continue;
+    return index >= 4 && job.strip_en && row_y < job.eye_rows(index) && job.row_strips(index, row_y).empty() ? slot
+                                                                                                             : -1;
+  }
+  return -1;
 }
 
 // Every evaluator must announce each row of a frame exactly once.
@@ -155,21 +172,31 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
     TB_ERROR("position monitor: evaluator index %d out of range", index);
     return;
   }
-  DoubleMap seen = decode_map(map_words, format);
-  double best_distance = 1e18;
-  int best = match_job(index, seen, best_distance);
-  if (best < 0) {
-    TB_ERROR("evaluator %d row %d: map announced with no job pushed", index, row_y);
-    return;
+  // A row that holds no rows reads no code, so its map and positions are not checked. Its job is
+  // taken from the frame order, because the map may match no job.
+  int best = stripless_job(index, row_y);
+  const bool has_strip = best < 0;
+  if (has_strip) {
+    DoubleMap seen = decode_map(map_words, format);
+    double best_distance = 1e18;
+    best = match_job(index, seen, best_distance);
+    if (best < 0) {
+      TB_ERROR("evaluator %d row %d: map announced with no job pushed", index, row_y);
+      return;
+    }
+    if (best_distance > 0.5 && reported.insert({index, best}).second)
+      TB_ERROR("evaluator %d row %d: map is %.3f px from the nearest job (%d), positions are checked against it",
+               index, row_y, best_distance, best);
+  } else {
+    stats[index].rows_without_strip++;
   }
   const Job& job = *tracker->job(best);
-  if (best_distance > 0.5 && reported.insert({index, best}).second)
-    TB_ERROR("evaluator %d row %d: map is %.3f px from the nearest job (%d), positions are checked against it",
-             index, row_y, best_distance, best);
 
   // table entries against the model's generator, bit for bit, for the strip of the row or one of
-  // the strips an output row can read
-  const std::vector<int> strips = job.row_strips(index, row_y);
+  // the strips that the output row holds
+  const std::vector<int> strips = has_strip ? job.row_strips(index, row_y) : std::vector<int>();
+  if (has_strip && strips.empty() && reported.insert({index + 200, best}).second)
+    TB_ERROR("evaluator %d job %d row %d: map announced for a row that holds no rows", index, best, row_y);
   for (size_t n = 0; n < strips.size(); n++) {
     const fdb::Map& want = job.model_map(index, strips[n]);
     int k = 0;
@@ -184,7 +211,7 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
       TB_ERROR("evaluator %d job %d row %d: %s[%d] = %lld, model %lld (strip %d)", index, best, row_y,
                k < 9 ? "h0" : "h1", k % 9, (long long)seen, (long long)expected, strips[n]);
   }
-  check_exact(index, row_y, job, map_words, format);
+  if (has_strip) check_exact(index, row_y, job, map_words, format);
 
   auto& counts = announced[index];
   if (int(counts.size()) <= best) counts.resize(best + 1);
@@ -193,7 +220,7 @@ void PosMonitor::row(int index, int row_y, const uint32_t* map_words, const MapF
   if (row_y < height) counts[best][row_y]++;
   else TB_ERROR("evaluator %d job %d: row %d announced in a %d-row frame", index, best, row_y, height);
 
-  rows[index].push_back(Announced{row_y, best});
+  rows[index].push_back(Announced{row_y, best, has_strip});
   if (rows[index].size() > 64) rows[index].pop_front();
 }
 
@@ -211,6 +238,10 @@ void PosMonitor::position(int index, bool ok, int32_t u, int32_t v, int x, int y
   queue.erase(queue.begin(), queue.begin() + (found - 1));
 
   Stats& s = stats[index];
+  if (!queue.front().has_strip) {
+    s.positions_without_strip++;
+    return;
+  }
   if (!ok) {
     s.not_ok++;
     return;

@@ -29,6 +29,7 @@ public:
 
   struct Stats {
     uint64_t checked = 0, not_ok = 0, double_behind = 0, failures = 0;
+    uint64_t rows_without_strip = 0, positions_without_strip = 0;
     double max_error = 0;
   };
   Stats stats[NUM_EVALUATORS];
@@ -48,11 +49,14 @@ private:
   struct Announced {
     int row;
     int slot;
+    bool has_strip;
   };
   std::deque<Announced> rows[NUM_EVALUATORS];
   std::vector<std::vector<uint16_t>> announced[NUM_EVALUATORS];  // per job slot, announcements of each row
   std::set<std::pair<int, int>> reported;  // evaluator and job already reported for a table mismatch
   int match_job(int index, const DoubleMap& seen, double& best_distance);
+  int stripless_job(int index, int row_y) const;
+  uint64_t announced_rows(int index, int slot) const;
   void check_exact(int index, int row_y, const Job& job, const uint32_t* map_words, const MapFormat& format);
 };
 

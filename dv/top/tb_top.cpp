@@ -1260,10 +1260,12 @@ void Harness::check_wraps() {
 void Harness::summary() {
   Log::get().summary();
   double max_pos = 0;
-  uint64_t checked = 0;
+  uint64_t checked = 0, stripless_rows = 0, stripless_positions = 0;
   for (auto& s : pos_monitor().stats) {
     max_pos = std::max(max_pos, s.max_error);
     checked += s.checked;
+    stripless_rows += s.rows_without_strip;
+    stripless_positions += s.positions_without_strip;
   }
   char margin[32] = "none";
   if (worst_psnr_margin < 1e9) std::snprintf(margin, sizeof(margin), "%.3f", worst_psnr_margin);
@@ -1280,7 +1282,8 @@ void Harness::summary() {
                 "frames_planned %zu\nrunning_rows_before_reset %llu\nrunning_rows_since_reset %llu\n"
                 "running_knot_rows_before_reset %llu\nrunning_knot_rows_since_reset %llu\nisp_rows_ignored %llu\n"
                 "pose_bursts %llu\npose_read_errors %llu\nrefused_pushes %d\ncover_strip_frames %llu\n"
-                "cover_long_last_strip %llu\ncover_frame_below_strip %llu\nerrors %d\n",
+                "cover_long_last_strip %llu\ncover_frame_below_strip %llu\nrows_without_strip %llu\n"
+                "positions_without_strip %llu\nerrors %d\n",
                 (unsigned long long)cycle, done, (unsigned long long)frame_time_max,
                 double(frame_time_max) / (double(jobs[0].width) * jobs[0].height), worst_latency,
                 (unsigned long long)checked, max_pos, margin, (unsigned long long)mem.stats.read_bursts,
@@ -1297,7 +1300,8 @@ void Harness::summary() {
                 (unsigned long long)knot_rows_before_reset, (unsigned long long)running_knot_rows,
                 (unsigned long long)isp.orphan_rows, (unsigned long long)mem.stats.pose_bursts,
                 (unsigned long long)mem.stats.pose_errors, refused, (unsigned long long)cover_strip_frames,
-                (unsigned long long)cover_long_last, (unsigned long long)cover_one_strip, Log::get().errors);
+                (unsigned long long)cover_long_last, (unsigned long long)cover_one_strip,
+                (unsigned long long)stripless_rows, (unsigned long long)stripless_positions, Log::get().errors);
   std::fputs(text, stdout);
   if (!opt.report.empty()) {
     std::ofstream out(opt.report);
