@@ -122,7 +122,7 @@ verification.
    * - Eye-row latency of a mesh at the ring's limit on 128-pixel frames
      - The zrows mesh (row range ZROWS − 1, 11 rows) on the 128 × 128 yaw scene of the layout build, with its strip keys removed, wrote output row 64 of each eye 48.5 row times after its last reference row was ready, and every later row later still, up to 77.19 row times, with a paced ISP and planes equal to the model. The rule of section 2 for wide row ranges (R + BAND + 5 under 48 row times) predicts a pass here, so the eyes fall behind by more than the foot of the frame explains. It was run by hand with the harness and is not in the suite, so ``test-top-strip-zrows-layout`` does not check latency.
    * - Reverse positions of output rows that meet two strips
-     - The position monitor does not see the tag of the code that a reverse evaluator maps, so for an output row that can read two strips it accepts the map of either strip and compares each position with the nearer of the two double-path positions. A pixel that used the wrong strip's map passes this check where the two strips' positions lie close together. The eye planes are still compared exactly with the model, which selects the strip by the tag. For a mesh job the candidate strips are taken from the rows y_lo − BAND − 1 to y_hi + BAND + 1, which contain those of lo_eff and y_top.
+     - The position monitor does not see the tag of the code that a reverse evaluator maps, and it sees only the even strip's map input. For an output row that can read two strips it accepts that map when it equals the map of either strip, and compares each position with the nearer of the two double-path positions. A pixel that used the wrong strip's map passes this check where the two strips' positions lie close together, and the odd strip's map input is not checked. The eye planes are still compared exactly with the model, which selects the strip by the tag. The candidate strips are those of rows lo_eff − BAND − 1 to y_top + BAND + 1 (interface document, section 6.6.4). With strips enabled, an unlit row and a lit row that holds no rows have no strip, so their maps and positions are not checked. The harness report counts them as ``rows_without_strip`` and ``positions_without_strip``.
    * - Identity and shared-centre map checks use the job's poses
      - The position monitor's exact checks of identity maps and zero increments compare the job's reference and eye registers. A strip table whose poses differ from the job's for a job whose reference and eye coincide would be held to the job's relation. No test has such a job.
    * - Strip refusals pushed ahead of the first job only
