@@ -16,10 +16,8 @@ reviewer who had no part in its plan, and its cases are rows M1 to M5. Rows
 M6 to M8 were found in its tests, and M9 by reading the RTL while the running
 row widths were derived.
 Per-strip poses were reviewed the same way before their design, and their
-cases are rows P1 to P4. Of that feature only the depth path is built. The
-z-test proof on the key and the forward path's unit test of ties pass, and the
-top-level tests named for these rows are in the suite as known failures until
-the rest of the feature is built (verification plan, section 12).
+cases are rows P1 to P4. The tests named for these rows pass
+(verification plan, section 12).
 The table below records each fault, its severity, the change made and the
 test or run that covers it.
 
@@ -201,19 +199,19 @@ The findings and their resolution are listed below.
      - The reverse warper took its strips from the texture window round(y_lo) to round(y_hi), which the rows it holds do not bound. A mesh read error zeroes knot row 32 of an identity mesh at the default build with STRIP_ROWS 128, so output row 1000 gets the range 744 to 1000 while the release is already at 992. Its window meets strips 5 to 8, strip 5 was reloaded long before, and the warper waits for it forever. At the layout build a range of rows 60 to 100 meets strips 1, 2 and 3, of which 1 and 3 share a parity, so codes take the wrong pose.
      - Hang
      - The strips of an output row come from the source rows of the rows it holds, lo_eff − BAND − 1 to y_top + BAND + 1 clamped to the frame. That is at most ZROWS + 2 · BAND + 2 rows and so at most two consecutive strips, and a row that holds no rows waits for none (interface document, section 6.6.4).
-     - Proof ``p_strip_pair`` at the default, layout and middle builds (``make formal``), assertion ``a_strip_pair`` and strip frames with rolled and offset meshes in ``make test-rev``. ``test-top-strip-mesherror-default``, ``test-top-strip-knotback-default``, ``test-top-strip-zrows-layout``, ``test-top-strip-rolled-layout`` and ``test-top-strip-back-layout``, with positions and planes equal to the model (known failures)
+     - Proof ``p_strip_pair`` at the default, layout and middle builds (``make formal``), assertion ``a_strip_pair`` and strip frames with rolled and offset meshes in ``make test-rev``. ``test-top-strip-mesherror-default``, ``test-top-strip-knotback-default``, ``test-top-strip-zrows-layout``, ``test-top-strip-rolled-layout`` and ``test-top-strip-back-layout``, with positions and planes equal to the model
    * - P2
      - No strip was released at a frame's end. Eye 1 with the mesh p = (X, Y − 1100) on 2048 rows ends its frame holding strip 7, strips 8 to 10 fill the other slots, strip 11 never loads and the frame never completes. Two crop meshes with OUT_H 1024 stop the forward path at row 1408 the same way.
      - Hang
      - Slots are released by the texture need of the reverse warpers, which moves to the frame's end when a warper finishes its frame, so every strip of a frame is released once both eyes have finished it (architecture document, section 7.3).
-     - Assertion ``a_need_end`` and the end-of-run release check of ``make test-rev``.. ``test-top-strip-offset-layout`` and ``test-top-strip-crop-layout``, three frames back to back, completing equal to the model (known failures)
+     - Assertion ``a_need_end`` and the end-of-run release check of ``make test-rev``. ``test-top-strip-offset-layout`` and ``test-top-strip-crop-layout``, three frames back to back, completing equal to the model
    * - P3
      - The tag was the parity of the running strip number, so the tie between equal codes of two strips depended on the jobs before and on resets. A job run after a job of 16 strips and after one of 15 strips keeps the codes of different strips in the same pixel and gives different planes.
      - High
      - The tag is the parity of the strip's index within its frame, with strip 0 even in every frame. Running strip numbers only address slots.
-     - ``make test-fwd`` checks equal codes of two strips in one target pixel in both arrival orders against its own model of the key. ``test-top-strip-tie`` and ``test-top-strip-tie-reset``, with planes equal to the model after jobs of 16 and of 15 strips and after a reset (known failures)
+     - ``make test-fwd`` checks equal codes of two strips in one target pixel in both arrival orders against its own model of the key. ``test-top-strip-tie`` and ``test-top-strip-tie-reset``, with planes equal to the model after jobs of 16 and of 15 strips and after a reset
    * - P4
      - The z-test compares codes of two strips as if they came from one pose. With 5° of yaw across the readout, a point 45° off axis at 0.5 m changes its code by about 4 between neighbouring strips, so two surfaces that close can be ordered wrongly at a strip boundary.
      - Low
      - None in the order. The specification states that the z-test and the median order by the key {code, inverted tag}, and the nearest-wins invariant, the model and the proofs are stated on that key (interface document, section 6.6.3). The weakness is listed as a known issue.
-     - The z-test proof on the key (``make formal``). ``test-top-strip-headturn-default``, ``test-top-strip-headturn-layout``, ``test-top-strip-pitch-layout`` and ``test-top-strip-combined-layout``, which report the Y-PSNR against the true view with and without strip poses (known failures)
+     - The z-test proof on the key (``make formal``). ``test-top-strip-headturn-default``, ``test-top-strip-headturn-layout``, ``test-top-strip-pitch-layout`` and ``test-top-strip-combined-layout``, which report the Y-PSNR against the true view with and without strip poses

@@ -8,24 +8,22 @@ Farandole-DIBR known issues
 Every unit is built and passes its own testbench (``make test``). The
 top-level tests run the whole block against the reference model at five
 builds that span the parameter range, and a random regression runs on fixed
-seeds. Each known failing test, missed target, unbuilt feature and weakness is
-listed below with its reason. Per-strip poses are specified, and of their
-units only the depth path, which carries the strip tag, and the control unit
-are built (section 4). A listed failing test stays in the suite and is
-reported by it, and it does not fail the per-change suite.
+seeds. Each known failing test, missed target and weakness is listed below
+with its reason. Per-strip poses are built in every unit that the
+architecture document (section 7) names and are tested at the top level. A
+listed failing test stays in the suite and is reported by it, and it does not
+fail the per-change suite.
 
 No known data corruption or hang remains. A hang after frames whose output
 rows are all unlit was found by reading the RTL and fixed (design review, row
 M9). Every top-level test and random seed gives eye planes, counters, flags
-and completion entries equal to the fixed-point model, apart from the strip
-tests, which wait for the RTL of per-strip poses. This includes the other
-listed failures, which miss a latency figure on 64-pixel frames at BAND 32,
-or a latency or frame time figure with a radial mesh at the ring's limit or a
-row range of ZROWS rows. The RTL of release 1.1 met 2222 ps in every unit layout
-of the layout build (``make pnr``). Since then the changed units were
-synthesized again (``make synth-unit``) and the whole default and layout
-builds (``make synth``), with the results in the README. ``make pnr`` was run
-again only for the four units of the depth path.
+and completion entries equal to the fixed-point model, the strip tests and
+strip seeds included. This includes the listed failures, which miss a latency
+figure on 64-pixel frames at BAND 32, or a latency or frame time figure with a
+radial mesh at the ring's limit or a row range of ZROWS rows. The RTL of
+release 1.1 met 2222 ps in every unit layout of the layout build
+(``make pnr``). The whole default and layout builds of this tree were
+synthesized again (``make synth``), with the results in the README.
 
 2 Missed targets and failing tests
 ==================================
@@ -42,10 +40,6 @@ The open items that miss a stated target are listed below.
      - With the job pushed as its ISP frame starts, 64 × 128 frames at BAND 32 write their eye rows up to 60.82 row times after the matching reference row is ready, against 48 (93.0 while each read ID was held until its burst left the reorder buffer, and 92.78 on the RTL of release 1.0). Two changes were made for these frames. The read engine frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought their frame time under its target (1.019 × W × H, ``test-top-narrow-throughput``). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, instead of the whole table bank at 2669. Together they brought BAND 8 to 38.07 row times (``test-top-narrow-latency8``) and random seed 201 to 43.04 (``test-top-random201``), and both now pass. BAND 32 did not move with the second change. At this width a row time is 70.4 cycles, so the 37 reference rows that eye row t waits for (through t + BAND + 5) take 37 of the 48 row times, and a read latency of up to 600 cycles is another 8.5. The remaining excess lies in the pipeline from the last of those rows to the write response, which was not traced again. Frames of 256 pixels meet the target at BAND 32 (``test-top-general``, 43.14 row times).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8). The eye planes, counters and flags equal the model.
-   * - Top-level strip tests (``test-top-strip-same``, ``-longlast``, ``-pose``, ``-readerror``, ``-mesherror-default``, ``-change``, ``-reset``, ``-refused``, known failures)
-     - The control unit of this tree decodes none of the strip registers (section 4), so every strip case fails from the first job. BUILD_STRIP reads zero with SLVERR, the writes of STRIP and POSEr return SLVERR, no pose table is read, and every push runs with the job's poses. The test then fails on the unread table bytes, and wherever the table differs from the job's poses also on the map and position checks and the eye planes. strip-refused fails because the block accepts all six broken pushes. The cases and the model checks of every test pass. The tests must pass once the RTL of per-strip poses is in place.
-   * - Per-strip scene tests and strip seeds (the tests of verification plan section 12.1, ``test-top-random408``, ``-random409``, ``-random414`` and ``-random420``, known failures)
-     - They fail for the reason of the row above. Each job runs with the job's poses on references rendered from strip poses, so the eye planes differ from the model and the positions miss their strips' maps by up to 8.5 pixels. The yaw turn at the layout build, for example, gives a Y-PSNR of 17.0 dB against 28.3 dB for the model with strip poses (``test-top-strip-headturn-layout``). The scenes and the model-side checks of every test pass.
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
      - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The eye planes, counters and flags equal the model. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
 
@@ -61,8 +55,8 @@ verification.
 
    * - Item
      - Reason
-   * - Unit timing margin
-     - Every unit and both whole builds meet 2222 ps in synthesis (``make synth-units``, ``make synth``, ``make synth SYN_BUILD=layout``), the default build with +78.8 ps and the layout build with +54.9 ps, against +41.0 and +63.5 ps at release 1.0. The least unit slack is +49.3 ps, in the depth band at the layout build, where it was +248.2 ps before the strip tag. Its worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable, which with the tag loads 208 bits of the wrapper's side register and four macro columns. The depth band meets 2222 ps in its own layout with the tag (``make pnr-layout-fdb_dband``, WC setup +367.9 ps), and the forward warper with the tag and the strip slots (``make pnr-layout-fdb_fwd``, WC setup +733.2 ps, equal to its RTL by the equivalence checker). The whole ``make pnr`` run was not repeated on this RTL.
+   * - Timing margin
+     - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +67.2 ps and the layout build with +98.0 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue. The register file now reads its addresses from a copy of those fields of its own. The unit figures of the README table are those measured by the designers of each changed unit (``make synth-unit``), and ``make synth-units`` was not run again as a whole. Before per-strip poses the least unit slack was +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable.
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 70.8 minutes on two cores (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build.
    * - Gaps in the proofs and mutants of the mesh
@@ -111,14 +105,12 @@ verification.
      - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
-   * - Strip tags other than 0 checked below the top level only
-     - Until the strip ring exists every tag in the block is 0, so tags of 1, ties between strips and median windows over two strips are checked only by the forward path and filtered depth ring unit tests and the z-test and ring proofs. The forward warper's waits on the strip slots and the release through ``o_done_rows`` are checked against the testbench's own ring (``make test-fwd``), not yet against the transform generator.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
-     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take. With reads of 600 cycles they are estimated final about 1,200 cycles after the take, against 667 in release 1.1 (architecture document, section 7.6). A frame pushed as its ISP frame starts then writes its rows up to about two row times later at MAX_WIDTH 256, where the design review records 43.1 of 48 row times for ``test-top-general`` (row R10). Not measured.
+     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take, so a frame pushed as its ISP frame starts writes its first rows about one read latency later than with strips disabled. At STRIP_MIN the eye-row latency is 41.22 row times on 1024 × 256 frames at the default build and 33.12 on 128 × 256 frames at the layout build (``test-top-strip-latency-default``, ``-layout``). On 64-pixel frames at BAND 32 with strips, ``test-top-strip-same`` and ``-pose`` write rows up to 69 row times after their reference rows, where the same frames miss the target with strips disabled too (section 2, 60.82 row times); these two tests do not check latency.
    * - Eye-row latency of 256-pixel frames at the default build
-     - The 256 × 512 yaw scene of the default build, with its strip keys removed, wrote eye rows 12 to 14 up to 49.06 row times after their reference rows were ready, against 48, with a paced ISP. This is a release 1.1 job at MAX_WIDTH 2048, where 256-pixel frames at MAX_WIDTH 256 meet the target (``test-top-general``). It was run by hand with the harness and is not in the suite, so ``test-top-strip-headturn-default`` does not check latency.
+     - The 256 × 512 yaw scene of the default build, with its strip keys removed, wrote eye rows 12 to 14 up to 49.06 row times after their reference rows were ready, against 48, with a paced ISP, and with strips at STRIP_MIN up to 53.59 row times (``test-top-strip-headturn-default``, which reports the figure and does not check it). The job without strips is a release 1.1 job at MAX_WIDTH 2048, where 256-pixel frames at MAX_WIDTH 256 meet the target (``test-top-general``).
    * - Eye-row latency of a mesh at the ring's limit on 128-pixel frames
      - The zrows mesh (row range ZROWS − 1, 11 rows) on the 128 × 128 yaw scene of the layout build, with its strip keys removed, wrote output row 64 of each eye 48.5 row times after its last reference row was ready, and every later row later still, up to 77.19 row times, with a paced ISP and planes equal to the model. The rule of section 2 for wide row ranges (R + BAND + 5 under 48 row times) predicts a pass here, so the eyes fall behind by more than the foot of the frame explains. It was run by hand with the harness and is not in the suite, so ``test-top-strip-zrows-layout`` does not check latency.
    * - Reverse positions of output rows that meet two strips
@@ -128,59 +120,25 @@ verification.
    * - Strip refusals pushed ahead of the first job only
      - ``--strip-refusals`` pushes its six broken jobs before the first job of the run, with the queue empty, so a refusal that meets a full queue or a take in the same cycle is not exercised at the top level.
    * - Second strip of a frame at STRIP_PIX_MIN
-     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,707 + 2,333 = 5,040 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,765 cycles after the take, so it may wait up to about 280 cycles at that boundary. Not measured at the top level.
+     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,707 + 2,333 = 5,040 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,765 cycles after the take, so it may wait up to about 280 cycles at that boundary. Two frames of eight such strips (128 × 256 at the layout build) take 1.0093 × W × H (``test-top-strip-throughput-layout``).
    * - Frame taken between two strips starts later
      - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 669 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
-   * - Generator tested with a stand-in strip ring
-     - ``make test-xfm`` runs the generator core with a behavioural model of ``fdb_xfm_ring`` from its testbench folder, which it uses only while ``rtl/xfm/fdb_xfm_ring.sv`` does not exist. The core has not been run with the ring itself, at the top level, in synthesis or in the layout.
    * - First strip's maps two cycles behind release 1.1
      - A slot's valid bits pass the two write registers of the strip ring, so with strips disabled the forward maps of a frame's first strip are valid 669 cycles after the take and reverse maps 0 to 3 after 879, 968, 1,165 and 1,244, two cycles later than in release 1.1. The blend items follow at 1,717 and 1,719 (release 1.1: 1,691 and 1,695) and the bank at 2,707 (2,669), because the frame part computes the expansion directions and weight distances on its own (architecture document, section 7.6, ``make test-xfm``). The eye-row latency of ``test-top-random104``, ``-random106``, ``-random119``, ``-random408``, ``-random420``, ``-general`` and ``-identity`` is 47.56, 47.02, 47.19, 47.16, 46.29, 43.26 and 47.17 row times against 48, so seed 104 has 0.44 row times to spare.
-   * - Unit test builds with coverage stop on the strip cover points
-     - With COVERAGE=1, the default, the Verilator builds of ``make test-xfm`` stop on ``dv/coverage/fdb_cov_strip.sv``, which declares ``fdb_cov_strip_fwd`` in a file of another name (DECLFILENAME) and uses the ring's ``row_t`` before its declaration (line 107). The ``test-xfm`` figures of the architecture document (section 7.6) and the latencies in the row above were measured with COVERAGE=0, as were ``test-xring`` and ``test-rev``. The other coverage builds were not tried.
    * - Generator register file and microcode table doubled
-     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1, and its microcode table holds 5,356 words against 2,637. Area and timing of the generator with them have not been measured by a target of the project, because the strip ring it instantiates is not yet in the tree.
+     - The generator keeps one set of 256 registers per bank (architecture document, section 7.6), so both copies of its register file are 512 × 64 bits, twice the macros of release 1.1, and its microcode table holds 5,356 words against 2,637. With its strip ring the whole default build grew from 875,847 to 1,015,403 cells and the layout build from 1,025,660 to 1,168,954 (``make synth``), about 115,000 of them in the ring, whose slots are flip-flops.
    * - Narrowest strips refused at the layout build
      - At STRIP_MIN (32 rows) a 64-pixel frame has strips of 2,048 pixels, below STRIP_PIX_MIN, so such a job must use STRIP_ROWS of 64 or more. Every other build under test accepts STRIP_MIN at every width.
-   * - Strip of a row from the package function under lint
-     - ``strip_of_row`` in the package takes a whole job but reads only ``strip_log2`` and ``strips``, so Verilator -Wall reports the rest of its argument as unused (UNUSEDSIGNAL, in the package) wherever it is called, as in the forward warper. The unit tests waive warnings of the shared files. The top-level lint was not run, because the top level does not yet connect the strip slots.
-   * - Strip selection of the reverse warper checked at unit level only
-     - ``make test-rev`` judges every pixel of its strip frames against the testbench's own bit-exact reverse model, with the strip of each code chosen by the testbench within the rule of the interface document (section 6.6.4). The reference model's strip selection is not linked into that test, and no top-level test runs strips yet. The position monitor of the top-level harness checks each reverse row with the even strip's map, which is the frame's map while strips are disabled, so with strips enabled it would judge the pixels of odd strips against the wrong map.
    * - Later first row of a frame in the reverse warper
      - A frame's first output row is announced seven cycles after its header is taken, because the strips of its window are found first, so a frame start costs PROJ_ROW_SETUP + 9 cycles instead of PROJ_ROW_SETUP + 2 (architecture document, section 7.8). Between rows the strip steps run under the walk of the row before.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
-   * - Strip slots hold fewer fields than the architecture lists
-     - The architecture document (section 7.3) has a slot hold the strip's displacement bounds, first and last running rows and tag besides its maps. The slot type of the package and the strip ring hold the maps, c0 and c1, the run number and both valid bits, and the ring keeps only each slot's end row for its releases. The bounds stay with the generator's core, which raises the pose events, and every warper forms the tag from the strip index of its own row.
    * - Strip ring trusts the strip fields of the job
-     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit's push checks guard them, and those are not built.
+     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
    * - Strip ring ordering checked in simulation only
      - Slot ownership, release order and the pose buffer bounds of the strip ring are concurrent assertions that run in its unit test (``make test-xring``). No proof covers them.
 
 4 Features not yet built
 ========================
 
-The specified features that the RTL does not yet contain are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - Per-strip poses for rolling-shutter cameras (interface document, section 6.6, architecture document, section 7, accuracy document, section 9)
-     - Specified and reviewed. Of the units only the depth path is built. The
-       forward warpers take the strip slots of their reference
-       (``i_strip``), wait for the forward maps of each source row's strip and
-       take its tag, and the z-test, depth bands, post-filters and filtered
-       depth rings hold each code with its tag and order them by the key
-       {code, inverted tag} (``make test-fwd``, ``make test-zring``,
-       ``make formal``). ``fdb_top`` does not yet connect the generator's
-       slots to the forward warpers, and the top-level tests were not run on
-       the forward warper with slots. With strips disabled every tag is 0,
-       keys order as codes do, and the eye planes of release 1.1 were equal
-       to the model (``test-top-general``, ``test-top-identity`` and the
-       other top-level tests of the depth path).
-       The filtered depth rings give the tag of each read on ``o_rd_tag``,
-       which ``fdb_top`` wires as ``zr_tag``, but ``fdb_rev`` does not take it.
-       Choosing a pixel's strip maps by its tag belongs to the reverse
-       evaluator's part of the feature. The control unit maps BUILD_STRIP, STRIP and POSEr_LO and POSEr_HI, applies the strip push checks and offers the strip fields with each job (``make test-ctrl``), but no other unit takes those fields yet. A job pushed with STRIP.ENABLE set therefore runs as a release 1.1 job whose rows all use the job's reference poses, and no pose table is read. The transform generator raises POSE once per frame, when the bank becomes valid, and its cycle figures are those of release 1.1. The top-level strip tests and the strip seeds (verification plan, section 12) are in the suite and fail as listed in section 2. The strip cover points are not in the suite.
+Every feature that the interface document specifies is built.

@@ -18,7 +18,8 @@ views with full projective warping, at one pixel per clock per warper on one
              +---------+  (x2)   +---------+                       |
  AXI write <-- fdb_wr <-- fdb_hfill (x2) <-- fdb_blend (x2) <------+
 
- AXI4-Lite --> fdb_ctrl (job queue, ISP rows) --> fdb_xfm (table banks)
+ AXI4-Lite --> fdb_ctrl (job queue, ISP rows) --> fdb_xfm (table banks, strip slots)
+                                                    ^  pose entries from fdb_rd
 ```
 
 ## Features
@@ -41,17 +42,16 @@ views with full projective warping, at one pixel per clock per warper on one
   delivers them in request order. AXI4 256-bit write master, AXI4-Lite
   registers, four-deep job queue, row-ready gating from the ISP, per-eye
   output row counters, per-frame completion status.
+- Per-strip poses for rolling-shutter cameras: each reference can take a
+  camera pose per strip of STRIP_ROWS rows from a table in DRAM, and every
+  source row is warped with the pose of its strip. The generator forms each
+  strip's maps into a ring of four slots per reference while the warpers use
+  the strips before it, and the depth codes carry a strip tag so that a pixel
+  is mapped back with its own strip's map. With strips disabled the eye planes
+  are those of release 1.1, bit for bit.
 - Running row numbers of 14 bits (13 for CbCr rows, 3 for knot rows), the
   widths that their largest distances need, compared only modulo their width,
   and tested across their wrap.
-
-Per-strip poses for rolling-shutter cameras are specified (interface document,
-section 6.6) and not yet built. Of that feature only the depth path carries
-the strip tag, which is 0 for every row, and the block runs every job with
-the job's single pose per reference (`doc/known_issues.rst`, section 4). The
-top-level harness already runs strip cases, and the strip tests that need no
-rolling-shutter scene are in the suite as known failures until the rest of
-the feature is built (`doc/verification.rst`, section 12).
 
 The documents in `doc/` specify the block: `interface.rst` (ports, registers,
 memory formats), `architecture.rst`, `accuracy.rst` (arithmetic and error
