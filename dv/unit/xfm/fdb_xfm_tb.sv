@@ -119,6 +119,15 @@ module fdb_xfm_tb;
   a_busy_after_take : assert property (@(posedge clk) disable iff (!rst_n) job_take |=> busy)
     else $error("generator not busy after a take");
 
+  // Take only into a free bank, and never idle past a job whose bank is free
+  a_take_free_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    job_take |-> !bank[job.seq[0]].valid)
+    else $error("job taken while its bank is valid");
+  a_take_when_free : assert property (@(posedge clk) disable iff (!rst_n)
+    (u_dut.state_r == u_dut.ST_IDLE) && job_valid && !bank[job.seq[0]].valid
+      |-> job_take || u_dut.strip_start)
+    else $error("generator idle with a job whose bank is free");
+
   // Loaded from the take, frame-level forward results before the whole bank
   a_loaded_after_take : assert property (@(posedge clk) disable iff (!rst_n)
     job_take |=> bank_loaded[$past(job.seq[0])])
@@ -161,6 +170,8 @@ module fdb_xfm_tb;
   typedef struct {
     int                  due;
     int                  seq;
+    int                  run;
+    logic                lost;
     logic [ROW_BITS-1:0] row;
   } release_t;
 
@@ -478,14 +489,26 @@ module fdb_xfm_tb;
     strip_flags[rec.seq] = strip_flags[rec.seq] | flag;
     flagged_strips += int'(flag);
     releases.push_back('{due: cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(1500, 4000) :
-                                       $urandom_range(0, 300)), seq: rec.seq,
-                         row: rec.last_row + 1'b1});
+                                       $urandom_range(0, 300)), seq: rec.seq, run: checked,
+                         lost: 1'b0, row: rec.last_row + 1'b1});
     void'(expected.pop_front());
     bounds.delete(checked);
     formed_cycle.delete(checked);
     checked++;
     strip_fwd_seen = 1'b0;
     strip_rev_seen = '0;
+  endtask
+
+  // A checked strip keeps its slot until the warpers pass its last row
+  task automatic check_held();
+    for (int k = 0; k < releases.size(); k++) begin
+      if (!releases[k].lost && !slot_holds(releases[k].run, 1'b1)) begin
+        $display("xfm: strip run %0d left its slot before the warpers passed row %0d",
+                 releases[k].run, releases[k].row);
+        releases[k].lost = 1'b1;
+        failed++;
+      end
+    end
   endtask
 
   // Releases in running order, both eyes and both references at once
@@ -626,6 +649,7 @@ module fdb_xfm_tb;
         check_blend_publish();
         record_blend_stores();
         check_strips();
+        check_held();
         drive_releases();
         for (int b = 0; b < 2; b++) begin
           if (bank_forward[b] && !forward_seen[b]) begin
