@@ -808,6 +808,107 @@ join the existing groups of ``rev-small`` and ``test-ctrl-sim``, so that the
 ten ``rev-small`` rows run in one group after one unchanged run. The proof of
 m036 takes about 40 s.
 
+A third draw of twelve rows (m048 to m059) covers the lines that per-strip
+poses added or changed after release 1.1 in the transform generator with its
+strip ring and strip logic, the read engine with its pose stream, the forward
+warper and projection, the reverse warper's row walk and queue, and the
+control unit's stage. It has a seed line of its own and was narrowed with
+one ``--file`` option of ``draw.py`` per file and ``--since`` on the release
+1.1 commit. The strip ring belongs to the ``xfm`` test under the
+naming rule of the draw, whose testbench contains the ring. The draw put eight
+rows in the generator and its ring, three in the read engine and one in the
+projection, and none in the strip logic, the pose stream, the reverse warper
+or the control unit. The rows were run by ``make mutants`` with their ids in
+``MUTANTS_FLAGS``, and the outcomes are listed below with the wall time of
+each row's test on a loaded machine (and of its proof after the plus sign).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Block
+     - Target
+     - Outcome
+     - Time (s)
+   * - m048
+     - Read engine burst grant
+     - ``test-rd-sim``
+     - Killed (order table overflow)
+     - 4
+   * - m049
+     - Generator item end
+     - ``test-xfm``
+     - Killed in ``test-xfm-d12``
+     - 37
+   * - m050
+     - Generator first-word read address
+     - ``test-xfm``
+     - Survived, proved equivalent by ``mutants-equiv-rtl``
+     - 36 + 162
+   * - m051
+     - Generator job take
+     - ``test-xfm``
+     - Survived (83 s), killed once the testbench checks the take
+     - 36
+   * - m052
+     - Read engine row-end tag
+     - ``test-rd-sim``
+     - Killed (luma row count)
+     - 2
+   * - m053
+     - Strip ring pose write
+     - ``test-xfm``
+     - Killed in ``test-xfm-d12``
+     - 38
+   * - m054
+     - Projection row load
+     - ``fwd-proj-small``
+     - Killed (projection checks)
+     - 59
+   * - m055
+     - Read engine output select
+     - ``test-rd-sim``
+     - Killed (cycle watchdog)
+     - 4
+   * - m056
+     - Strip ring slot write
+     - ``test-xfm``
+     - Killed in ``test-xfm-d12``
+     - 37
+   * - m057
+     - Strip ring slot end row
+     - ``test-xfm``
+     - Survived (85 s), killed once the testbench checks slot holding
+     - 37
+   * - m058
+     - Strip ring write data copies
+     - ``test-xfm``
+     - Survived, proved equivalent by ``mutants-equiv-rtl``
+     - 88 + 43
+   * - m059
+     - Generator pose event bank
+     - ``test-xfm``
+     - Killed in ``test-xfm-d12``
+     - 33
+
+Rows m051 and m057 exposed two checks that the generator's testbench lacked.
+Under m051 the generator reads the valid bit of the other bank before a take
+for half of the sequence numbers, so it holds a job back while the frame
+before it is valid. The testbench now asserts that a job is taken only into a
+bank that is not valid, and that an idle generator with a waiting job whose
+bank is free either takes it or starts a strip in the same cycle. Under m057
+the ring frees a strip's slot once the strip is formed, before the warpers
+have passed its last row. The testbench now checks, every cycle, that each
+checked strip stays in its slot until its release rows are driven. The
+unchanged tree passes every build of ``test-xfm`` with these checks, and
+``test-xfm-d12`` kills both rows.
+
+Rows m050 and m058 widen a value that its assignment truncates again, so
+they cannot change the design. Both were proved by ``mutants-equiv-rtl``, and
+``dv/mutants/README.rst`` lists the proofs. With the rows of this draw, the
+table holds 52 rows, of which 46 are killed, four are proved equivalent
+(m027, m036, m050, m058) and two are waived (m034, m042).
+
 9 Coverage and proofs
 =====================
 
