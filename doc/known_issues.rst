@@ -135,6 +135,8 @@ verification.
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
    * - Strip ring trusts the strip fields of the job
      - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
+   * - Generator unit test log keeps only its own lines
+     - The Verilator builds of ``make test-xfm`` pass their output through a filter for lines that start with ``xfm:``, so the simulator's assertion messages are not in the log. A failing build still fails the target, but the cause must be found by running the test binary again.
    * - Strip ring ordering checked in simulation only
      - Slot ownership, release order and the pose buffer bounds of the strip ring are concurrent assertions that run in its unit test (``make test-xring``). No proof covers them.
 
