@@ -9,7 +9,8 @@ FORMAL_OUT     := $(BUILD)/formal
 # Proofs: script:task, each a k-induction that must complete
 FORMAL_PROOFS  := ztest:row64 ztest:row128 dband:row128 dband:row256 tband:row64 tband:row128 \
                   queue:job queue:done queue:refuse queue:held rd:ids4 rd:ids8 wr:prove wr:pack \
-                  hold:ring hold:release rev_strip:default rev_strip:layout rev_strip:middle
+                  hold:ring hold:release rev_strip:default rev_strip:layout rev_strip:middle \
+                  ring:slots
 
 # Induction depth of a task, from its own line or the script's common one
 formal_depth    = $(shell sed -n -e 's/^$(2): *depth  *//p' -e 's/^depth  *//p' $(FORMAL_DV)/$(1).sby | head -n 1)
@@ -61,8 +62,11 @@ FORMAL_TOP_release := tb_fdb_rev_rel_fv
 FORMAL_SRC_strip := $(FORMAL_COMMON) $(ROOT)/rtl/rev/fdb_rev_pkg.sv \
                     $(FORMAL_DV)/fdb_rev_strip_fv.sv $(FORMAL_DV)/tb_fdb_rev_strip_fv.sv
 FORMAL_TOP_strip := tb_fdb_rev_strip_fv
+FORMAL_SRC_xring := $(FORMAL_COMMON) $(addprefix $(ROOT)/rtl/xfm/,fdb_xfm_pkg.sv fdb_xfm_ring.sv) \
+                    $(FORMAL_DV)/fdb_xfm_ring_fv.sv $(FORMAL_DV)/tb_fdb_xfm_ring_fv.sv
+FORMAL_TOP_xring := tb_fdb_xfm_ring_fv
 
-FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr pack ring release strip
+FORMAL_BENCHES := ztest dband tband queue done ctrl held rd wr pack ring release strip xring
 
 # The proof sizes and the shipped builds
 FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
@@ -74,7 +78,8 @@ FORMAL_SIM     := $(addprefix ztest:,row64:64:1:2 row128:128:2:2 $(BUILDS)) \
                   $(addprefix pack:,row128:128:2:2 $(BUILDS)) \
                   $(addprefix ring:,row64:64:1:2 $(BUILDS)) \
                   $(addprefix release:,row64:64:1:2 $(BUILDS)) \
-                  $(addprefix strip:,$(BUILDS))
+                  $(addprefix strip:,$(BUILDS)) \
+                  $(addprefix xring:,row64:64:1:2 $(BUILDS))
 
 .PHONY: formal formal-proof formal-sim
 
@@ -117,7 +122,7 @@ formal-sim:
 	    ctrl) top=$(FORMAL_TOP_ctrl) ;; held) top=$(FORMAL_TOP_held) ;; \
 	    rd) top=$(FORMAL_TOP_rd) ;; wr) top=$(FORMAL_TOP_wr) ;; pack) top=$(FORMAL_TOP_pack) ;; \
 	    ring) top=$(FORMAL_TOP_ring) ;; release) top=$(FORMAL_TOP_release) ;; \
-	    strip) top=$(FORMAL_TOP_strip) ;; \
+	    strip) top=$(FORMAL_TOP_strip) ;; xring) top=$(FORMAL_TOP_xring) ;; \
 	  esac; \
 	  status=0; \
 	  $(call team_sim_run,$(FORMAL_OUT)/sim/$$bench.f,$$top,$(FORMAL_SEED),-D FDB_MAX_WIDTH=$$width -D FDB_BAND=$$band -D FDB_DEPTH_BITS=$$depth -D FDB_MESH_ROWS=$${mesh:-8} $${ids:+-D FDB_FV_RD_IDS=$$ids}) \
