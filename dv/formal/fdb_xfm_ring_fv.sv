@@ -60,7 +60,7 @@ module fdb_xfm_ring_fv
   logic [               1:0] pose_free;
   logic                      busy;
 
-  // Pose and map data stay out of the proof, only a few distinct bits are fed
+  // Only 4 bits of map and pose data are fed, because no property reads them
   fdb_xfm_ring u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -273,7 +273,8 @@ module fdb_xfm_ring_fv
     assign start_owned[r]   = !i_form_start || run_t'(run_r - rel_r[r]) < run_t'(STRIP_SLOTS);
     assign write_owned[r]   = written[r] == '0
                            || (written[r] == STRIP_SLOTS'(1) << slot_t'(run_b_r)
-                               && run_t'(run_b_r - rel_r[r]) < run_t'(STRIP_SLOTS));
+                               && run_t'(run_b_r - rel_r[r]) < run_t'(STRIP_SLOTS)
+                               && !(rel_apply[r] && rel_r[r] == run_b_r));
     assign release_order[r] = !rel_apply[r]
                            || (u_dut.rel_run_r[r] == rel_r[r]
                                && run_t'(run_r - rel_r[r] - 1'b1) < run_t'(STRIP_SLOTS));
