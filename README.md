@@ -19,7 +19,7 @@ views with full projective warping, at one pixel per clock per warper on one
  AXI write <-- fdb_wr <-- fdb_hfill (x2) <-- fdb_blend (x2) <------+
 
  AXI4-Lite --> fdb_ctrl (job queue, ISP rows) --> fdb_xfm (table banks, strip slots)
-                                                    ^  pose entries from fdb_rd
+ pose tables: fdb_rd --> fdb_xfm (pose buffers)
 ```
 
 ## Features
@@ -106,17 +106,16 @@ has changed since in these ways:
 - A table bank is released only once the read engine and the post-filters
   have finished its frame, which removes a hang after frames whose output rows
   are all unlit.
-- The depth path carries the strip tag of per-strip poses, and the read
-  engine reads their pose tables (specified, not yet built otherwise).
+- Per-strip poses are built: the control unit's strip registers and checks,
+  the read engine's pose stream, the generator's frame and strip programs
+  with its strip ring, the strip tag in the depth path, and the reverse
+  warpers' two strips per output row.
 
 The changed RTL passes `.ci/run` (lint, every unit and top-level test,
 elaboration checks, proofs, coverage and the mutation campaign), with the
-results in the table below. Each changed unit was synthesized at both builds
-(`make synth-unit`) and the whole default and layout builds with `make synth`.
-`make pnr` was run again only for the four units of the depth path
-(`make pnr-layout-<module>`), and `make measure-full` and the gate-level
-checks were not run again, so this tree is not a release. The figures of the
-other unit layouts below are those of release 1.1.
+results in the table below. Both whole builds were synthesized again
+(`make synth`). `make pnr`, `make measure-full` and the gate-level checks were
+not completed on this RTL, so this tree is not a release.
 
 Four top-level tests are known failures, each a missed latency or frame time
 target with eye planes equal to the model: one on frames 64 pixels wide at
@@ -181,25 +180,29 @@ register file macros (64x64 and 32x46) at the layout build.
 
 | Unit | Default build | Layout build |
 |---|---|---|
-| `fdb_ctrl` | +94.5, 19,768, 3,078 | +307.2, 42,066, 11,744 |
-| `fdb_xfm` | +282.2, 100,999, 15,673 | +132.2, 102,064, 16,543 |
+| `fdb_ctrl` | +188.1, 20,460, 3,184 | +261.1, 43,475, 12,065 |
+| `fdb_xfm` (with its strip ring) | +434.7, 174,984, 26,620 | +311.2, 178,661, 28,592 |
 | `fdb_rd` | +216.0, 28,445, 7,848 | +181.4, 33,965, 11,260 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +265.1, 49,159, 7,308 | +317.5, 48,295, 7,258 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
 | `fdb_median` | +539.5, 12,197, 3,686 | +380.2, 15,331, 3,178 |
 | `fdb_tband` | +747.0, 11,226, 265,841 | +414.3, 30,266, 48,410 |
-| `fdb_rev` | +270.6, 87,613, 12,905 | +251.4, 87,139, 12,857 |
+| `fdb_rev` | +215.7, 107,563, 15,998 | +244.3, 107,236, 15,969 |
 | `fdb_zring` | +222.3, 1,300, 32,390 | +334.4, 3,358, 5,993 |
 | `fdb_mesh` | +506.9, 14,122, 2,542 | +289.4, 29,297, 4,298 |
 | `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
 | `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
 | `fdb_wr` | +376.5, 24,380, 4,626 | +398.6, 26,946, 5,780 |
 
-The table is of the RTL of this tree (`make synth-units`, and for the read
-engine with its pose stream `make synth-unit UNIT=fdb_rd`). The figures before
-and after the running row numbers were narrowed are in `syn/README.rst`,
-section 5.1.
+The table is of the RTL of this tree. The rows of the units that per-strip
+poses changed (`fdb_ctrl`, `fdb_xfm`, `fdb_rd`, `fdb_fwd`, `fdb_rev`) were
+measured with `make synth-unit` on their final RTL, the layout-build row of
+`fdb_xfm` by the unit synthesis of `make pnr`. The other rows were measured
+with `make synth-units` before the strip ring, pose stream, strip registers
+and warpers' strip logic were added, which left those units unchanged apart
+from the evaluator, whose forward use (`fdb_proj`) keeps its size and slack. The figures before and after the running row numbers were narrowed are
+in `syn/README.rst`, section 5.1.
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
 because the whole build has 1,025,693 cells). Hold buffers are those that
