@@ -2125,8 +2125,8 @@ which adds about one read latency to the latency of a frame pushed as its
 ISP frame starts. The tests include a fast head turn of several degrees across
 one frame's readout. Corrected with its strip poses, such a frame must come
 out closer to the true view than the same frame warped with the job's pose
-alone, and the tests report both. None of this has been run, because the
-feature is not built.
+alone, and the tests report both. The measured figures are in the
+verification plan (section 12.1).
 
 7.10 Strip ring
 ---------------
