@@ -156,8 +156,16 @@ release 1.1.
 | Running row numbers across two wraps, reset in mid-frame between them, jobs with and without a mesh | equal to the model | 1,041 frames equal at the narrow build, 1,032 at the default build | `test-top-wrap8`, `test-top-wrap-default` |
 | Two frames with every output row unlit queued ahead of ordinary ones, ISP late | complete, equal to the model | equal, frame done after the forward path | `test-top-mesh-unlit` |
 | Read engine, bursts in flight with IDs returned at the last beat | up to 64 short bursts, 32 IDs | 63 bursts and 32 IDs at peak (responses reversed) | `test-rd` |
-| Transform generator, strips disabled, take to first strip's forward maps, reverse maps, blend items and whole bank | | 667, 1244, 1719 and 1721, and 2709 cycles | `test-xfm` |
-| Transform generator, cycles per later strip, and to its forward maps | | 2330 and 540 cycles | `test-xfm` |
+| Transform generator, strips disabled, take to first strip's forward maps, reverse maps 0 to 3, blend items and whole bank | release 1.1: 667, 877 to 1242, 1691 and 1695, 2669 | 669, 879, 968, 1165 and 1244, 1717 and 1719, and 2707 cycles | `test-xfm` |
+| Transform generator, cycles per later strip, and to its forward maps | fewer than the strip's pixels (STRIP_PIX_MIN 4096) | 2333 and 540 cycles | `test-xfm` |
+| Per-strip poses: eye planes, counters and flags against the bit-exact model | equal | equal in every strip test and strip seed | `test-top-strip-*`, `test-top-random408`, `-409`, `-414`, `-420` |
+| Table of the job's own poses at STRIP_MIN and as one strip of H rows, and strips disabled with fields an enabled push would refuse | equal to strips disabled | equal | `test-top-strip-same`, `test-top-strip-off` |
+| Mapped position error with strips, against the double path with each strip's pose | 1/32 px | 0.00220 px worst | `test-top-strip-*` |
+| Y-PSNR with strips below the double-precision path | at most 0.1 dB | 0.064 dB worst (`strip-change`) | `test-top-strip-*` |
+| Fast head turn at STRIP_MIN, 256 x 512, default build: Y-PSNR with strip poses, and with the job's pose alone | closer with strips | 30.70 and 30.84 dB, against 16.90 and 16.86 dB | `test-top-strip-headturn-default` |
+| Pitch and combined motion at STRIP_MIN, layout build: Y-PSNR with strip poses, and with the job's pose alone | closer with strips | 29.39 and 29.49 dB against 20.70 and 20.70 dB, and 31.03 and 31.11 dB against 16.84 and 16.77 dB | `test-top-strip-pitch-layout`, `-combined-layout` |
+| Frame time at STRIP_MIN, 2 x 1024 x 256 (default build) and 2 x 128 x 256 (layout build) | 1.1 x W x H | 1.0017 and 1.0094 x W x H | `test-top-strip-throughput-default`, `-layout` |
+| Eye-row latency at STRIP_MIN, 1024 x 256 (default build) and 128 x 256 (layout build) | 48 row times | 41.23 and 29.03 row times | `test-top-strip-latency-default`, `-layout` |
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
