@@ -169,15 +169,15 @@ release 1.1.
 | Reverse warper rate, 256 x 64 | 1 px/clk | 0.9968 px/clk end to end | `test-rev` |
 | Hole filler rate, 256-wide frames | 1 px/clk | 0.996 px/clk | `test-hfill` |
 | Mesh unit rate, header and seeds of a row, consumers always ready | within OUT_W cycles | 9, 11 and 23 cycles per row at OUT_W 64, 128 and 512 | `test-mesh` |
-| RTL line and branch coverage, unit and top-level tests | 90% | 98.9% and 97.5%, 47 of 47 cover points hit | `coverage` |
-| Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, m016 removed when its line was replaced) | all caught | 41 rows: 37 killed, m027 and m036 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
-| Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases | proved | 16 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-units` |
-| Synthesis of the default build at 2222 ps | no negative slack | 875,847 cells, 1,204,159 um2, worst slack +78.8 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,025,660 cells, 356,596 um2, worst slack +54.9 ps (`make pnr` not run again on this RTL) | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, table below | `pnr` |
-| Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved by the equivalence checker | `pnr` |
-| Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| RTL line and branch coverage, unit and top-level tests | 90% | 99.2% and 98.0%, 55 of 55 cover points hit | `coverage` |
+| Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, 12 more over the lines of per-strip poses, m016 and m017 removed when their lines were replaced) | all caught | 52 rows: 46 killed, m027, m036, m050 and m058 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
+| Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases, the strips of a held window (at most two, consecutive), strip ring slot ownership, releases in order and once, and offers | proved | 20 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-unit`, `synth-units` |
+| Synthesis of the default build at 2222 ps | no negative slack | 1,015,403 cells, 1,225,043 um2, worst slack +67.2 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,168,954 cells, 378,911 um2, worst slack +98.0 ps | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | release 1.1: 14 of 14; this RTL: 11 of 11 laid out so far signed off (`fdb_xfm` WC setup +186.5 ps, hold +6.4 ps), known issues | `pnr` |
+| Routed unit netlists equal to their RTL | 14 of 14 | release 1.1: 14 of 14; this RTL: 10 proved, `fdb_rev` inconclusive (memory), known issues | `pnr` |
+| Gate-level netlist of the layout build, release 1.1 (not run on this RTL) | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
 | CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 70.8 minutes on 2 cores, 129 minutes of CPU, and 29.1 minutes on 6 cores (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
@@ -237,3 +237,26 @@ with its pose stream (`make pnr-layout-fdb_rd`), proved equal to its RTL.
 | `fdb_blend` | 11,126 | 12 | 0 | 748.4 / 40.0 | 794.7 / 11.6 |
 | `fdb_hfill` | 35,946 | 1,097 | 0 | 713.2 / 35.8 | 1095.9 / 9.6 |
 | `fdb_wr` | 32,291 | 603 | 0 | 755.0 / 42.3 | 987.3 / 7.3 |
+
+`make pnr PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2` was started on the RTL of this
+tree on two cores of a machine that ran CI at the same time. The units it had
+laid out when this file was written are listed below, each with every net
+routed, no router DRC violation and the sign-off check passed, as worst slack
+in ps. Each routed netlist was proved equal to its RTL except `fdb_rev`,
+whose equivalence check ran out of memory and is inconclusive. The units not
+listed and the gate-level checks had not finished, so for them the table
+above remains that of release 1.1 (known issues).
+
+| Unit | Signal nets | DRC | WC setup / hold | BC setup / hold |
+|---|---|---|---|---|
+| `fdb_ctrl` | 63,053 | 0 | 531.6 / 56.9 | 911.2 / 7.5 |
+| `fdb_xfm` | 258,803 | 0 | 186.5 / 6.4 | 651.7 / 9.3 |
+| `fdb_rd` | 50,319 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 |
+| `fdb_proj` | 45,260 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
+| `fdb_fwd` | 61,831 | 0 | 666.3 / 39.0 | 756.4 / 11.0 |
+| `fdb_dband` | 17,554 | 0 | 367.9 / 56.6 | 639.4 / 28.7 |
+| `fdb_median` | 17,933 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 |
+| `fdb_zring` | 7,782 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 |
+| `fdb_tband` | 88,923 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 |
+| `fdb_mesh` | 32,123 | 0 | 742.5 / 36.6 | 999.5 / 21.3 |
+| `fdb_rev` | 134,201 | 0 | 577.0 / 20.5 | 748.8 / 7.3 |
