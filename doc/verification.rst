@@ -1222,19 +1222,23 @@ strip tag changes and the wrap tests.
      - 2 cores (min)
      - 6 cores, final tree (min)
      - 2 cores, release 1.1 (min)
+     - 6 cores, per-strip poses (min)
    * - Lint
      - ``lint``
      - 3.0
      - 0.8
      - 2.1
+     - 1.4
    * - Tests
      - ``test``
      - 55.5
      - 16.5
      - 37.3
+     - 25.9
    * - Structural checks
      - ``elab``
      - 0.1
+     - 0.0
      - 0.0
      - 0.0
    * - Proofs
@@ -1242,25 +1246,32 @@ strip tag changes and the wrap tests.
      - 2.2
      - 1.9
      - 1.6
+     - 2.4
    * - Coverage report
      - ``coverage``
      - 0.0
      - 0.1
      - 0.0
+     - 0.1
    * - Mutation campaign
      - ``mutants-parallel``
      - 9.9
      - 9.8
      - 10.6
+     - 12.5
    * - All parts, with the package installation
      - ``.ci/run``
      - 70.8
      - 29.1
      - 51.7
+     - 42.3
 
-Every part passed on two cores in 70.8 minutes with 129 minutes of CPU (122
-user and 7 system), inside the two-hour limit of a CI run and above the hour
-aimed at. The six-core run of the final tree used 112 minutes of CPU. The
+The last column is the tree with per-strip poses, pinned to six cores while
+the other two ran a layout of the same RTL, with 182 minutes of CPU (173 user
+and 9 system). It was not run on two cores, where that CPU alone would take
+at least 91 minutes. Every part passed on two cores in 70.8 minutes with 129
+minutes of CPU (122 user and 7 system) on the tree before per-strip poses,
+inside the two-hour limit of a CI run and above the hour aimed at. The six-core run of the final tree used 112 minutes of CPU. The
 tests grew by 18 minutes on two cores, most of it the two wrap tests of
 section 2.4, which run about three million cycles each, with about 29 minutes
 of CPU between them including the build of the default harness.

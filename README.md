@@ -178,7 +178,7 @@ release 1.1.
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | release 1.1: 14 of 14; this RTL: 11 of 11 laid out so far signed off (`fdb_xfm` WC setup +186.5 ps, hold +6.4 ps), known issues | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | release 1.1: 14 of 14; this RTL: 10 proved, `fdb_rev` inconclusive (memory), known issues | `pnr` |
 | Gate-level netlist of the layout build, release 1.1 (not run on this RTL) | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 70.8 minutes on 2 cores, 129 minutes of CPU, and 29.1 minutes on 6 cores (verification plan, section 11.1) | `.ci/run` |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | this tree: 42.3 minutes on 6 cores, 182 minutes of CPU, not run on 2 cores; before per-strip poses 70.8 minutes on 2 cores (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
