@@ -59,8 +59,8 @@ verification.
      - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +67.2 ps and the layout build with +98.0 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue. The register file now reads its addresses from a copy of those fields of its own. The unit figures of the README table are those measured by the designers of each changed unit (``make synth-unit``), and ``make synth-units`` was not run again as a whole. Before per-strip poses the least unit slack was +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable.
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 70.8 minutes on two cores before per-strip poses were built (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. With per-strip poses the run was measured on six cores only, in 42.3 minutes with 182 minutes of CPU on a machine that ran a layout at the same time, so its two-core time is not known and is at least 91 minutes.
-   * - Layout of this RTL not complete
-     - ``make pnr`` was started on the RTL of this tree on two cores while CI ran on the others. Its whole-build synthesis met 2222 ps (+98.0 ps), and eleven unit layouts, ``fdb_xfm`` with its strip ring among them, had every net routed, no router DRC violation and positive setup and hold slack at WC and BC (README). The equivalence check of the routed ``fdb_rev`` ran out of memory on the loaded machine and gave no answer, which counts as a failure. ``fdb_blend``, ``fdb_hfill``, ``fdb_wr``, the gate-level checks and a gate-level strip scene were not completed, and ``make measure-full`` was not run on this RTL.
+   * - Equivalence of the routed reverse warper not proved
+     - ``make pnr`` on the RTL of this tree laid out all 14 units with every net routed, no router DRC violation and positive setup and hold slack at WC and BC, proved 13 routed netlists equal to their RTL and passed every gate-level check (README). The equivalence check of the routed ``fdb_rev`` ran out of memory after about 16 minutes on a machine of 23 GB that ran CI at the same time and gave no answer, which counts as a failure, so ``make pnr`` ended with an error. It was not run again alone. The gate-level checks have no strip scene yet, and ``make measure-full`` was not run on this RTL.
    * - Gaps in the proofs and mutants of the mesh
      - The ring and release proofs of ``make formal`` (tasks ``hold:ring`` and ``hold:release``) leave three gaps. The release proof drives the release unit from a model of the reverse warper's row unit, so that ``fdb_rev_row`` admits a row only after its release and reads only between lo_eff and y_top is checked in simulation only. The ring proof checks the data of reads that keep to the interface rule, and that the reverse warper keeps to it is checked by ``a_read_held`` in simulation. The mutation rows over the mesh (m036 to m047) include none in ``fdb_zring``, ``fdb_rd`` or ``fdb_median``, where the draw landed no line.
    * - Pace flag raised for every mesh whose ranges exceed the ring slack

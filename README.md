@@ -175,9 +175,9 @@ release 1.1.
 | Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-unit`, `synth-units` |
 | Synthesis of the default build at 2222 ps | no negative slack | 1,015,403 cells, 1,225,043 um2, worst slack +67.2 ps | `synth` |
 | Synthesis of the layout build at 2222 ps | no negative slack | 1,168,954 cells, 378,911 um2, worst slack +98.0 ps | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | release 1.1: 14 of 14; this RTL: 11 of 11 laid out so far signed off (`fdb_xfm` WC setup +186.5 ps, hold +6.4 ps), known issues | `pnr` |
-| Routed unit netlists equal to their RTL | 14 of 14 | release 1.1: 14 of 14; this RTL: 10 proved, `fdb_rev` inconclusive (memory), known issues | `pnr` |
-| Gate-level netlist of the layout build, release 1.1 (not run on this RTL) | pass | general, error, BAND 8 and mesh scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC (`fdb_xfm` with its strip ring: WC setup +186.5 ps, hold +6.4 ps), table below | `pnr` |
+| Routed unit netlists equal to their RTL | 14 of 14 | 13 of 14 proved; `fdb_rev` inconclusive, its check ran out of memory (known issues) | `pnr` |
+| Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model (no strip scene yet), every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
 | CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | this tree: 42.3 minutes on 6 cores, 182 minutes of CPU, not run on 2 cores; before per-strip poses 70.8 minutes on 2 cores (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
@@ -238,25 +238,28 @@ with its pose stream (`make pnr-layout-fdb_rd`), proved equal to its RTL.
 | `fdb_hfill` | 35,946 | 1,097 | 0 | 713.2 / 35.8 | 1095.9 / 9.6 |
 | `fdb_wr` | 32,291 | 603 | 0 | 755.0 / 42.3 | 987.3 / 7.3 |
 
-`make pnr PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2` was started on the RTL of this
-tree on two cores of a machine that ran CI at the same time. The units it had
-laid out when this file was written are listed below, each with every net
-routed, no router DRC violation and the sign-off check passed, as worst slack
-in ps. Each routed netlist was proved equal to its RTL except `fdb_rev`,
-whose equivalence check ran out of memory and is inconclusive. The units not
-listed and the gate-level checks had not finished, so for them the table
-above remains that of release 1.1 (known issues).
+`make pnr PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2` was run on the RTL of this
+tree on two cores of a machine that ran CI at the same time, in 89 minutes.
+It synthesized the whole layout build (1,168,954 cells, +98.0 ps), laid out
+each of the 14 units alone and ran the gate-level checks, all of which
+passed. Every layout below has every net routed, no router DRC violation and
+the sign-off check passed, with slacks in ps. The equivalence check of the
+routed `fdb_rev` ran out of memory and gave no answer, so `make pnr` ended
+with an error (known issues). The table above is that of release 1.1.
 
-| Unit | Signal nets | DRC | WC setup / hold | BC setup / hold |
-|---|---|---|---|---|
-| `fdb_ctrl` | 63,053 | 0 | 531.6 / 56.9 | 911.2 / 7.5 |
-| `fdb_xfm` | 258,803 | 0 | 186.5 / 6.4 | 651.7 / 9.3 |
-| `fdb_rd` | 50,319 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 |
-| `fdb_proj` | 45,260 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
-| `fdb_fwd` | 61,831 | 0 | 666.3 / 39.0 | 756.4 / 11.0 |
-| `fdb_dband` | 17,554 | 0 | 367.9 / 56.6 | 639.4 / 28.7 |
-| `fdb_median` | 17,933 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 |
-| `fdb_zring` | 7,782 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 |
-| `fdb_tband` | 88,923 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 |
-| `fdb_mesh` | 32,123 | 0 | 742.5 / 36.6 | 999.5 / 21.3 |
-| `fdb_rev` | 134,201 | 0 | 577.0 / 20.5 | 748.8 / 7.3 |
+| Unit | Signal nets | DRC | WC setup / hold | BC setup / hold | Equivalence |
+|---|---|---|---|---|---|
+| `fdb_ctrl` | 63,053 | 0 | 531.6 / 56.9 | 911.2 / 7.5 | proved |
+| `fdb_xfm` | 258,803 | 0 | 186.5 / 6.4 | 651.7 / 9.3 | proved |
+| `fdb_rd` | 50,319 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 | proved |
+| `fdb_proj` | 45,260 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 | proved |
+| `fdb_fwd` | 61,831 | 0 | 666.3 / 39.0 | 756.4 / 11.0 | proved |
+| `fdb_dband` | 17,554 | 0 | 367.9 / 56.6 | 639.4 / 28.7 | proved |
+| `fdb_median` | 17,933 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 | proved |
+| `fdb_zring` | 7,782 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 | proved |
+| `fdb_tband` | 88,923 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 | proved |
+| `fdb_mesh` | 32,123 | 0 | 742.5 / 36.6 | 999.5 / 21.3 | proved |
+| `fdb_rev` | 134,201 | 0 | 577.0 / 20.5 | 748.8 / 7.3 | inconclusive |
+| `fdb_blend` | 11,065 | 0 | 748.1 / 46.2 | 794.6 / 13.7 | proved |
+| `fdb_hfill` | 35,297 | 0 | 682.7 / 37.9 | 1085.6 / 6.4 | proved |
+| `fdb_wr` | 32,089 | 0 | 748.9 / 34.0 | 1021.8 / 14.2 | proved |
