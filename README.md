@@ -114,8 +114,10 @@ has changed since in these ways:
 The changed RTL passes `.ci/run` (lint, every unit and top-level test,
 elaboration checks, proofs, coverage and the mutation campaign), with the
 results in the table below. Both whole builds were synthesized again
-(`make synth`). `make pnr`, `make measure-full` and the gate-level checks were
-not completed on this RTL, so this tree is not a release.
+(`make synth`), and `make pnr` laid out and signed off every unit and passed
+the gate-level checks, but left the equivalence of the routed reverse warper
+unproved. `make measure-full` was not run on this RTL, and the gate-level
+checks have no strip scene yet, so this tree is not a release.
 
 Four top-level tests are known failures, each a missed latency or frame time
 target with eye planes equal to the model: one on frames 64 pixels wide at
