@@ -304,7 +304,11 @@ module fdb_rev_row
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      strip_log2_r <= '0;
+      strips_r     <= '0;
+      strip_base_r <= '0;
+    end else if (start) begin
       strip_log2_r <= start_strip_log2;
       strips_r     <= start_strips;
       strip_base_r <= start_strip_base;
