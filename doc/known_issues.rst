@@ -92,7 +92,7 @@ verification.
    * - Coverage of a function arm that ends in ``return``
      - Verilator 5.052 places the counter after the jump, so a reachable ``if`` arm that ends in ``return`` inside a function (the reverse warper's ``clamp`` and ``wrap``) is reported as missed. These arms are not excluded.
    * - Proofs cover parts of the block only
-     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's ID rules, retire order and the data of a watched beat (at 4 and 8 IDs, where an induction at the shipped 32 IDs had not finished after 35 minutes and was stopped), the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, and the reverse warper's row releases. Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the reverse warper, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
+     - The proofs of ``make formal`` cover the z-test with forwarding, the depth band's grant bound and row window, the job and completion queues with refused-push counting and the held job input, the read engine's ID rules, retire order and the data of a watched beat (at 4 and 8 IDs, where an induction at the shipped 32 IDs had not finished after 35 minutes and was stopped), the texture band's footprints against a watched luma and CbCr word, and the write engine's bursts and packer lanes, the filtered depth ring's held rows and reads, the reverse warper's row releases, the strips of a held window at the default, layout and middle builds (``rev_strip``), and the strip ring's slot ownership, releases and offers (``ring:slots``). Burst addresses and lengths, the pairing of descriptors with beats inside the packer, frame done, the error outputs and ``o_eye_seq`` are covered by simulation only, as are the streams and depth FIFOs, the rest of the reverse warper and of the transform generator, the blender and the hole filler. The proof harnesses read internal register names of the units they wrap.
    * - Equivalence proofs treat unknown RTL values as free
      - The RTL reference of some units reports reads that can go out of range (the read engine's slot metadata selected by a stream index and the FIFO read pointer at depths that are not a power of two), so the equivalence checker runs with unknown reference values taken as free.
    * - Read engine unit test stricter than the interface on error pulses
@@ -110,7 +110,7 @@ verification.
    * - Pose flag of a strip taken over the whole frame
      - A strip's displacement bound covers every row of the frame, as the frame bound of release 1.1 does, so a strip whose pose would exceed the band only on rows of other strips still raises POSE although its own rows drop nothing. CNT_BAND and the BAND_DROP flag count the real drops.
    * - First strip waits for its pose entries
-     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take, so a frame pushed as its ISP frame starts writes its first rows about one read latency later than with strips disabled. At STRIP_MIN the eye-row latency is 41.22 row times on 1024 × 256 frames at the default build and 33.12 on 128 × 256 frames at the layout build (``test-top-strip-latency-default``, ``-layout``). On 64-pixel frames at BAND 32 with strips, ``test-top-strip-same`` and ``-pose`` write rows up to 69 row times after their reference rows, where the same frames miss the target with strips disabled too (section 2, 60.82 row times); these two tests do not check latency.
+     - With strips enabled the forward maps of a frame's first strip wait for their pose entries, which the read engine requests at the take, so a frame pushed as its ISP frame starts writes its first rows about one read latency later than with strips disabled. At STRIP_MIN the eye-row latency is 41.23 row times on 1024 × 256 frames at the default build and 29.03 on 128 × 256 frames at the layout build (``test-top-strip-latency-default``, ``-layout``). On 64-pixel frames at BAND 32 with strips, ``test-top-strip-same`` and ``-pose`` write rows up to 69 row times after their reference rows, where the same frames miss the target with strips disabled too (section 2, 60.82 row times); these two tests do not check latency.
    * - Eye-row latency of 256-pixel frames at the default build
      - The 256 × 512 yaw scene of the default build, with its strip keys removed, wrote eye rows 12 to 14 up to 49.06 row times after their reference rows were ready, against 48, with a paced ISP, and with strips at STRIP_MIN up to 53.59 row times (``test-top-strip-headturn-default``, which reports the figure and does not check it). The job without strips is a release 1.1 job at MAX_WIDTH 2048, where 256-pixel frames at MAX_WIDTH 256 meet the target (``test-top-general``).
    * - Eye-row latency of a mesh at the ring's limit on 128-pixel frames
@@ -122,7 +122,7 @@ verification.
    * - Strip refusals pushed ahead of the first job only
      - ``--strip-refusals`` pushes its six broken jobs before the first job of the run, with the queue empty, so a refusal that meets a full queue or a take in the same cycle is not exercised at the top level.
    * - Second strip of a frame at STRIP_PIX_MIN
-     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,707 + 2,333 = 5,040 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,765 cycles after the take, so it may wait up to about 280 cycles at that boundary. Two frames of eight such strips (128 × 256 at the layout build) take 1.0093 × W × H (``test-top-strip-throughput-layout``).
+     - A frame's first strip is formed together with its frame part, and strip 1 starts only when that program ends, 2,707 + 2,333 = 5,040 cycles after the take (``make test-xfm``). With strips of 4,096 pixels at full speed the forward path can reach strip 1 from 4,765 cycles after the take, so it may wait up to about 280 cycles at that boundary. Two frames of eight such strips (128 × 256 at the layout build) take 1.0094 × W × H (``test-top-strip-throughput-layout``).
    * - Frame taken between two strips starts later
      - A job taken while the frame before it still has strips to form runs its frame part alone, and its first strip follows the strips of that frame. Its first forward maps are then valid at the earliest 502 + 540 cycles after the take, against 669 for a job taken on an idle generator. This happens only while the frame before waits for a slot or for its pose entries.
    * - First strip's maps two cycles behind release 1.1
@@ -136,11 +136,11 @@ verification.
    * - Four units laid out whole above 40,000 cells
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
    * - Strip ring trusts the strip fields of the job
-     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, H / STRIP_ROWS). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
+     - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, ⌊H / STRIP_ROWS⌋). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
    * - Generator unit test log keeps only its own lines
      - The Verilator builds of ``make test-xfm`` pass their output through a filter for lines that start with ``xfm:``, so the simulator's assertion messages are not in the log. A failing build still fails the target, but the cause must be found by running the test binary again.
-   * - Strip ring ordering checked in simulation only
-     - Slot ownership, release order and the pose buffer bounds of the strip ring are concurrent assertions that run in its unit test (``make test-xring``). No proof covers them.
+   * - Strip ring proof takes rounded-up strip counts
+     - The proof ``ring:slots`` of ``make formal`` covers slot ownership, release order, offers and the pose buffer bounds of the strip ring for frames of up to 4 · STRIP_MIN rows. Its harness and simulation bench give a job ceil(H / STRIP_ROWS) strips, whereas the control unit forms max(1, ⌊H / STRIP_ROWS⌋) (interface document, section 6.6.1). A frame whose last strip is longer than STRIP_ROWS is therefore outside the proof, and the ring's ordering for such frames is checked only by its assertions in the unit test (``make test-xring``).
 
 4 Features not yet built
 ========================
