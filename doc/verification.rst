@@ -974,6 +974,12 @@ are described in ``dv/formal/README.rst``.
    * - Reverse warper releases
      - Every row of every frame is released exactly once and in its own frame, for the ring and both texture needs, a frame retires only after all its reads, and the release never passes the lo_eff of a lit row whose reads are issuing
      - Any height up to MAX_HEIGHT, BAND 1, depth 3, 41 s on one core (``make formal``, task ``hold:release``)
+   * - Strips of a held window
+     - The source rows lo − BAND − 1 to top + BAND + 1 of an output row, clamped to the frame, meet one strip or two consecutive ones, and the last of them is below the strip count
+     - Default, layout and middle builds, depth 1 (``make formal``, tasks ``rev_strip:default``, ``rev_strip:layout`` and ``rev_strip:middle``)
+   * - Strip ring of the transform generator
+     - A slot is started or written only once the strip four before it is released in both references, and never in the cycle in which its own strip's release takes effect. Every strip is released once, in running order, and only after all four release inputs of its reference have passed its end row. A strip is offered only with a free slot and, with strips enabled, a pose entry of each reference, and the start flags, take base and ``o_pose_free`` pulses match the frames taken
+     - MAX_WIDTH 64, BAND 1, MESH_ROWS 8 (STRIP_MIN 16), frames of up to 64 rows, depth 4 (``make formal``, task ``ring:slots``)
 
 Some parts are left out. The write engine proofs cover every sample from
 the pixel port to the bus, but not the burst addresses and lengths, which
@@ -984,7 +990,10 @@ beat, and it frees the stream sequencers, so the pose stream's addresses,
 alternation and credit gate are checked by the unit test only. The release proof drives the release unit from a model of the
 reverse warper's row unit. The ring proof checks only the reads that the
 interface allows, and that the reverse warper keeps to that rule is checked
-in simulation.
+in simulation. The strip ring proof gives each job ceil(H / STRIP_ROWS)
+strips, while the control unit forms max(1, ⌊H / STRIP_ROWS⌋), so a frame
+whose last strip is longer than STRIP_ROWS is checked by ``make test-xring``
+only.
 
 10 Parameter range
 ==================
@@ -1412,7 +1421,7 @@ a long last strip and frames shorter than STRIP_ROWS. Strips of 4096 and 2048
 pixels occur only where a legal width meets them, so the test runs at the
 default build and again at the layout build (STRIP_MIN 32). The read engine
 test checks the pose stream's order, burst lengths, credit gate and error
-flags (``test-rd``, section 2.3).
+flags (``test-rd``, interface document, section 2.3).
 
 The generator test (``make test-xfm``, at both of its builds and in the
 simulator) feeds pose entries on the pose ports, with random gaps between
