@@ -114,7 +114,7 @@ The findings and their resolution are listed below.
      - With a valid bit per reverse map, a reverse warper could start while its inverse-depth constants and g were still being written, because those stores followed the map's last entry in the microcode.
      - Medium
      - Each map's publish step issues after its entries, its constants and g. The blend items of each eye (weights and expansion directions) are published the same way, after their last store, and the blender and hole filler of an eye start on them. Frame done and the bank release still wait for the whole-bank valid, because the bounds and the pose flag are written last.
-     - Assertions in the generator (``a_reverse_final``, ``a_reverse_g``, ``a_reverse_hold``, ``a_blend_final``, ``a_blend_once``), in the blender (``a_bank_held``) and in ``fdb_top`` (``a_reverse_held``, ``a_reverse_before_bank``); the generator testbench copies each map and blend item when it is published and compares it with the bank at bank valid (``test-xfm``), and the write engine test completes banks late (``test-wr``)
+     - Assertions in the generator (``a_reverse_stored_before_publish``, ``a_reverse_whole``, ``a_reverse_g``, ``a_reverse_hold``, ``a_blend_final``, ``a_blend_once``), in the blender (``a_bank_held``) and in ``fdb_top`` (``a_reverse_held``, ``a_reverse_before_bank``); the generator testbench copies each map and blend item when it is published and compares it with the bank at bank valid (``test-xfm``), and the write engine test completes banks late (``test-wr``)
    * - L3
      - Loading the evaluator's map entries one cycle after the row announcement, to cut the announcement's fan-out, took a map that had changed in that cycle.
      - High
