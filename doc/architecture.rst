@@ -34,7 +34,7 @@ p(X, Y) = (X, Y) and the eye planes are bit for bit those of release 1.0.
 
 Each reference camera can also carry a camera-to-rig pose per strip of rows,
 read from a table in DRAM, so that the rolling-shutter readout of a moving
-head is corrected (section 7). This feature is specified and not yet built.
+head is corrected (section 7).
 
 The build parameters and their tested ranges are listed below. The frame size
 is set per job and may be smaller than the build maximum.
