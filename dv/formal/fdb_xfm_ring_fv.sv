@@ -302,16 +302,20 @@ module fdb_xfm_ring_fv
 
   localparam int FV_MAX_HEIGHT = 4 * STRIP_MIN;
 
+  // Strip count of the control unit
+  function automatic int strip_count(input int height, input int log2);
+    return (height >> log2 == 0) ? 1 : height >> log2;
+  endfunction
+
   // Jobs as the controller checks them, at most FV_MAX_HEIGHT rows, with
-  // NS = ceil(H / STRIP_ROWS) or one strip of Y_BITS when strips are off
+  // NS = max(1, H >> log2) or one strip of Y_BITS when strips are off
   always_comb begin
     if (i_rst_n && i_take) begin
       assume (frames_r != 2'd2 && !next_valid && !forming_r && !i_form_start);
       assume (i_take_job.height != '0 && int'(i_take_job.height) <= FV_MAX_HEIGHT);
       if (i_take_job.strip_en) begin
         assume (int'(i_take_job.strip_log2) >= STRIP_MIN_LOG2 && int'(i_take_job.strip_log2) <= Y_BITS);
-        assume (int'(i_take_job.strips)
-                == (int'(i_take_job.height) + (1 << i_take_job.strip_log2) - 1) >> i_take_job.strip_log2);
+        assume (int'(i_take_job.strips) == strip_count(int'(i_take_job.height), int'(i_take_job.strip_log2)));
       end else begin
         assume (int'(i_take_job.strip_log2) == Y_BITS && i_take_job.strips == index_t'(1));
       end
@@ -384,8 +388,8 @@ module fdb_xfm_ring_fv
           && record_r[i].height != '0 && int'(record_r[i].height) <= FV_MAX_HEIGHT
           && (record_r[i].strip_en ? (int'(record_r[i].strip_log2) >= STRIP_MIN_LOG2
                                       && int'(record_r[i].strip_log2) <= Y_BITS
-                                      && int'(record_r[i].strips) == (int'(record_r[i].height)
-                                         + (1 << record_r[i].strip_log2) - 1) >> record_r[i].strip_log2)
+                                      && int'(record_r[i].strips)
+                                         == strip_count(int'(record_r[i].height), int'(record_r[i].strip_log2)))
                                    : (int'(record_r[i].strip_log2) == Y_BITS && record_r[i].strips == index_t'(1)))));
   end
   for (genvar s = 0; s < STRIP_SLOTS; s++) begin : g_lemma_slot

@@ -61,14 +61,17 @@ module tb_fdb_xfm_ring_fv;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  // Frames of 1 to 8 STRIP_MIN rows, a quarter of them without strips. Each
-  // release input steps forward by up to four rows or jumps to the end of
-  // the frames taken, and is pushed forward before it trails by ROW_SPAN.
+  // Frames of 1 to 8 STRIP_MIN rows, a quarter of them without strips, and
+  // NS = max(1, H >> log2) as the control unit forms it. Each release input
+  // steps forward by up to four rows or jumps to the end of the frames
+  // taken, and is pushed forward before it trails by ROW_SPAN.
   int resets;
   int frames;
   int strips;
   int releases;
   int full_starts;
+  int long_lasts;
+  int short_frames;
   int event_weight;
   int row_weight;
 
@@ -81,7 +84,7 @@ module tb_fdb_xfm_ring_fv;
     if (take_job.strip_en) begin
       log2                = STRIP_MIN_LOG2 + $urandom_range(0, 2);
       take_job.strip_log2 = STRIP_LOG2_BITS'(log2);
-      take_job.strips     = STRIP_IDX_BITS'((int'(take_job.height) + (1 << log2) - 1) >> log2);
+      take_job.strips     = STRIP_IDX_BITS'(int'(take_job.height) < (1 << log2) ? 1 : int'(take_job.height) >> log2);
     end else begin
       take_job.strip_log2 = STRIP_LOG2_BITS'(Y_BITS);
       take_job.strips     = STRIP_IDX_BITS'(1);
@@ -185,8 +188,11 @@ module tb_fdb_xfm_ring_fv;
     if (releases == 0 || full_starts == 0) begin
       $error("xring sim: no release, or no strip started into a full ring");
     end
-    $display("xring sim: %0d cycles, %0d resets, %0d frames, %0d strips, %0d releases, %0d starts into a full ring",
-             CYCLES, resets, frames, strips, releases, full_starts);
+    if (long_lasts == 0 || short_frames == 0) begin
+      $error("xring sim: no long last strip, or no frame below STRIP_ROWS, formed");
+    end
+    $display("xring sim: %0d cycles, %0d resets, %0d frames, %0d strips, %0d releases, %0d starts into a full ring, %0d long last strips, %0d frames below STRIP_ROWS",
+             CYCLES, resets, frames, strips, releases, full_starts, long_lasts, short_frames);
     $finish;
   end
 
@@ -194,10 +200,12 @@ module tb_fdb_xfm_ring_fv;
   // Counts
   // ==========================================================================
   initial begin
-    frames      = 0;
-    strips      = 0;
-    releases    = 0;
-    full_starts = 0;
+    frames       = 0;
+    strips       = 0;
+    releases     = 0;
+    full_starts  = 0;
+    long_lasts   = 0;
+    short_frames = 0;
   end
 
   always @(posedge clk) begin
@@ -213,6 +221,15 @@ module tb_fdb_xfm_ring_fv;
     if (rst_n && form_start && (STRIP_RUN_BITS'(u_fv.run_r - u_fv.rel_r[0]) == STRIP_RUN_BITS'(STRIP_SLOTS - 1)
                                 || STRIP_RUN_BITS'(u_fv.run_r - u_fv.rel_r[1]) == STRIP_RUN_BITS'(STRIP_SLOTS - 1))) begin
       full_starts <= full_starts + 1;
+    end
+
+    // Last strips of strip frames, by their length
+    if (rst_n && form_done && u_fv.last && u_fv.head.strip_en) begin
+      if (int'(u_fv.head.height) < (1 << u_fv.head.strip_log2)) begin
+        short_frames <= short_frames + 1;
+      end else if ((int'(u_fv.head.height) & ((1 << u_fv.head.strip_log2) - 1)) != 0) begin
+        long_lasts <= long_lasts + 1;
+      end
     end
   end
 
