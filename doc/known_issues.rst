@@ -139,8 +139,6 @@ verification.
      - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, ⌊H / STRIP_ROWS⌋). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
    * - Generator unit test log keeps only its own lines
      - The Verilator builds of ``make test-xfm`` pass their output through a filter for lines that start with ``xfm:``, so the simulator's assertion messages are not in the log. A failing build still fails the target, but the cause must be found by running the test binary again.
-   * - Strip ring proof takes rounded-up strip counts
-     - The proof ``ring:slots`` of ``make formal`` covers slot ownership, release order, offers and the pose buffer bounds of the strip ring for frames of up to 4 · STRIP_MIN rows. Its harness and simulation bench give a job ceil(H / STRIP_ROWS) strips, whereas the control unit forms max(1, ⌊H / STRIP_ROWS⌋) (interface document, section 6.6.1). A frame whose last strip is longer than STRIP_ROWS is therefore outside the proof, and the ring's ordering for such frames is checked only by its assertions in the unit test (``make test-xring``).
 
 4 Features not yet built
 ========================

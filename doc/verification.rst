@@ -979,7 +979,7 @@ are described in ``dv/formal/README.rst``.
      - Default, layout and middle builds, depth 1 (``make formal``, tasks ``rev_strip:default``, ``rev_strip:layout`` and ``rev_strip:middle``)
    * - Strip ring of the transform generator
      - A slot is started or written only once the strip four before it is released in both references, and never in the cycle in which its own strip's release takes effect. Every strip is released once, in running order, and only after all four release inputs of its reference have passed its end row. A strip is offered only with a free slot and, with strips enabled, a pose entry of each reference, and the start flags, take base and ``o_pose_free`` pulses match the frames taken
-     - MAX_WIDTH 64, BAND 1, MESH_ROWS 8 (STRIP_MIN 16), frames of up to 64 rows, depth 4 (``make formal``, task ``ring:slots``)
+     - MAX_WIDTH 64, BAND 1, MESH_ROWS 8 (STRIP_MIN 16), frames of up to 64 rows with the control unit's strip counts, depth 4, 22 s on one core (``make formal-proof-one PROOF=ring:slots``)
 
 Some parts are left out. The write engine proofs cover every sample from
 the pixel port to the bus, but not the burst addresses and lengths, which
@@ -990,10 +990,7 @@ beat, and it frees the stream sequencers, so the pose stream's addresses,
 alternation and credit gate are checked by the unit test only. The release proof drives the release unit from a model of the
 reverse warper's row unit. The ring proof checks only the reads that the
 interface allows, and that the reverse warper keeps to that rule is checked
-in simulation. The strip ring proof gives each job ceil(H / STRIP_ROWS)
-strips, while the control unit forms max(1, ⌊H / STRIP_ROWS⌋), so a frame
-whose last strip is longer than STRIP_ROWS is checked by ``make test-xring``
-only.
+in simulation.
 
 10 Parameter range
 ==================
