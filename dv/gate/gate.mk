@@ -115,6 +115,13 @@ $(eval $(call gate_test,band8,general,$(TOP_PACED),$(MESH_LAYOUT),value["cnt_ban
 $(eval $(call gate_test,mesh,mesh,$(TOP_PACED),--mesh minify$$(comma)radial $(MESH_LAYOUT),\
   value["mesh_bursts"] > 0 && value["cover_mesh_ring_limit_rows"] > 0 && value["cover_mesh_smaller_frames"] > 0))
 
+# A fast head turn at STRIP_MIN: two frames of eight strips at 128 x 256, the
+# first turning in yaw and the second in pitch across the readout, each strip
+# with poses of its own. The timing scene of the strip tests, checked here for
+# eye-row latency against the paced ISP.
+$(eval $(call gate_test,strip,strips_frames,$(TOP_PACED),$(STRIP_TIME_LAYOUT) --frames 2,\
+  value["pose_bursts"] > 0 && value["cover_strip_frames"] == 2 && value["model_ztests"] > 0))
+
 # ----------------------------------------------------------------------------
 # Reset from X in the simulator
 # ----------------------------------------------------------------------------
