@@ -132,7 +132,6 @@ module fdb_proj_seed
   end
 
   mpos_t issue_op;
-  mpos_t op_r;
 
   always_comb begin
     case (job_phase_r)
@@ -141,10 +140,6 @@ module fdb_proj_seed
       PH_ROW_Y:  issue_op = seed_r.y;
       default:   issue_op = seed_r.dy;
     endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    op_r <= issue_op;
   end
 
   // ==========================================================================
@@ -159,6 +154,7 @@ module fdb_proj_seed
   for (genvar strip = 0; strip < 2; strip++) begin : g_strip
     map_entry_t             issue_coef;
     map_entry_t             coef_r;
+    (* keep *)mpos_t                  op_r;
     wide_t                  job_prod;
     wide_t                  job_sum;
     wide_t                  addend_r;
@@ -174,7 +170,11 @@ module fdb_proj_seed
       end
     end
 
+    // Each multiplier takes the seed from a register of its own. One register
+    // for both let synthesis share their Booth encoders, whose select nets
+    // then missed the clock in the whole layout build.
     always_ff @(posedge i_clk) begin
+      op_r   <= issue_op;
       coef_r <= issue_coef;
     end
 
