@@ -21,9 +21,9 @@ and completion entries equal to the fixed-point model, the strip tests and
 strip seeds included. This includes the listed failures, which miss a latency
 figure on 64-pixel frames at BAND 32, or a latency or frame time figure with a
 radial mesh at the ring's limit or a row range of ZROWS rows. The RTL of
-release 1.1 met 2222 ps in every unit layout of the layout build
-(``make pnr``). The whole default and layout builds of this tree were
-synthesized again (``make synth``), with the results in the README.
+this tree meets 2222 ps in synthesis at both builds, whole and unit by unit,
+and in every unit layout of the layout build (``make synth``,
+``make synth-units``, ``make pnr``), with the results in the README.
 
 2 Missed targets and failing tests
 ==================================
@@ -56,7 +56,7 @@ verification.
    * - Item
      - Reason
    * - Timing margin
-     - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +67.2 ps and the layout build with +98.0 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue. The register file now reads its addresses from a copy of those fields of its own. The unit figures of the README table are those measured by the designers of each changed unit (``make synth-unit``), and ``make synth-units`` was not run again as a whole. Before per-strip poses the least unit slack was +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable.
+     - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +97.1 ps and the layout build with +87.1 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. Two paths of the strip work missed the clock and were fixed in the RTL. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue, and the register file now reads its addresses from a copy of those fields of its own. The whole layout build then missed by 24.9 ps in the mesh seed unit of the reverse warpers, where one operand register fed the Booth encoder that synthesis shared between the two strip multipliers, and each multiplier now has a register of its own. The least unit slack is +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable (``make synth-units``).
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 70.8 minutes on two cores before per-strip poses were built (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. With per-strip poses the run was measured on six cores only, in 42.3 minutes with 182 minutes of CPU on a machine that ran a layout at the same time, so its two-core time is not known and is at least 91 minutes.
    * - Equivalence of the routed reverse warper not proved
@@ -100,11 +100,11 @@ verification.
    * - Read engine unit test reads a signal inside the engine
      - The count of cycles with a full depth FIFO, and the texture ring session's check that the FIFOs filled, read ``dep_space`` of the read engine by its hierarchical name, so a rebuilt engine must keep that signal or the testbench does not compile.
    * - Gate-level top-level test checks no positions
-     - The position monitor binds into the evaluators, which the flat netlist no longer has, so the gate-level scenes (``pnr-gate-general``, ``pnr-gate-band8``, ``pnr-gate-mesh``) run with positions unchecked.
+     - The position monitor binds into the evaluators, which the flat netlist no longer has, so the gate-level scenes (``pnr-gate-general``, ``pnr-gate-band8``, ``pnr-gate-mesh``, ``pnr-gate-strip``) run with positions unchecked.
    * - Gate-level general scene dominated by band drops
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Hold buffers on paths from the block ports
-     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` keeps 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made.
+     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` on release 1.1 this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` kept 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made. On the RTL of this tree hold repair inserted 23,983 buffers in ``fdb_xfm``, 19,105 in ``fdb_tband``, 6,144 in ``fdb_ctrl`` and 5,202 in ``fdb_rd`` (``make pnr``). Most chains in ``fdb_xfm`` end at the table bank registers and at the strip ring's pose offer and pose data registers, whose data come from the read engine's pose port. Why these paths need so much delay was not traced.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
    * - Pose flag of a strip taken over the whole frame

@@ -1112,7 +1112,8 @@ forward pixels to the band at BAND 8. The two scenes below are sized for the
 layout build so that the z-test and the mesh path carry the traffic they are
 for.
 Their frames are 512 × 128, the width of the build with the height of the
-top-level mesh tests.
+top-level mesh tests. The strip scene is the timing scene of the top-level
+strip tests at this build.
 
 .. list-table::
    :header-rows: 1
@@ -1131,6 +1132,12 @@ top-level mesh tests.
        no pace flag
      - Knots were read, a row reached the ring's limit and a frame was
        smaller than its references
+   * - ``pnr-gate-strip``
+     - Two 128 × 256 frames of eight strips at STRIP_MIN, the first turning
+       in yaw and the second in pitch across the readout, each strip with a
+       pose of its own, paced, 48 row time latency limit
+     - Pose bursts were read, both frames ran with strips and the model sends
+       pixels to the z-test
 
 The runs below were made by ``make pnr-gate-band8`` and ``make pnr-gate-mesh``
 on the RTL with the mesh output grid, at the same time on a machine whose load
