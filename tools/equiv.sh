@@ -47,6 +47,12 @@ threads: ${EQUIV_THREADS:-2}
 report_json: equiv.json
 JOB
 
+# With EQUIV_RESET set to the reset input, the netlist is compared from the
+# end of a reset held low for EQUIV_RESET_CYCLES cycles.
+if [ -n "${EQUIV_RESET:-}" ]; then
+  printf 'reset: {%s: 0}\nreset_cycles: %s\n' "$EQUIV_RESET" "${EQUIV_RESET_CYCLES:-2}" >> "$dir/job.yaml"
+fi
+
 # Exit 0 is a proof. 1 is a difference, 2 no answer, 3 to 5 a refused input.
 cd "$dir"
 status=0
