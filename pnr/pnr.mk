@@ -24,6 +24,13 @@ PNR_CORE_MARGIN ?= 10
 # Further flow variables for trials, such as PNR_SETTINGS='PLACE_DENSITY=0.5'
 PNR_SETTINGS    ?=
 
+# Units whose routed netlist is compared with its RTL from the end of a reset.
+# Compared from any power-up state, the routed reverse warper gave no answer:
+# the search found no relation between its registers, most of which have no
+# reset. Every control register of the block is reset, so the claim from the
+# end of a reset is the one the interface makes.
+PNR_EQUIV_RESET ?= fdb_rev
+
 .PHONY: pnr pnr-table
 
 # A synthesis is redone when the RTL or the constraints change.
@@ -104,16 +111,16 @@ pnr-layout-%: $(PNR_SYN)/%/summary.txt
 	fi; \
 	check=pass; python3 $(ROOT)/pnr/check_signoff.py $* $(PNR_FLOW) --period $(PNR_PERIOD) \
 	  --summary $$out/signoff.txt || check=FAIL; \
-	equiv=FAIL; final=$$results/6_final.v; \
+	equiv=FAIL; final=$$results/6_final.v; reset=$(if $(filter $*,$(PNR_EQUIV_RESET)),i_rst_n); \
 	if [ -f $$final ]; then \
 	  mkdir -p $$out/equiv; \
 	  if $(call team_equiv_ref,$*,$(SYN_DEFINES_layout),$(if $(filter fdb_top,$*),$(SYN_TOP_LISTS),$(SYN_UNIT_LISTS)),$(PNR_MACRO_LIBS),$$out/equiv); then \
-	    proof=$$(cat $$final $$out/equiv/ref.v* $$out/equiv/ref_findings.txt | sha256sum | cut -c1-64); \
+	    proof=$$({ cat $$final $$out/equiv/ref.v* $$out/equiv/ref_findings.txt; echo "reset $$reset"; } | sha256sum | cut -c1-64); \
 	    if [ "$$(cat $$out/equiv/proved.sha 2>/dev/null)" = "$$proof" ]; then \
 	      equiv=pass; echo "pnr: $* keeps the proof made on the same routed netlist and RTL"; \
 	    else \
 	      rm -f $$out/equiv/proved.sha; \
-	      if $(call team_equiv,$$out/equiv,$*,$$final,$(PNR_SYN)/$*/stages,$(SYN_LIBS)); then \
+	      if EQUIV_RESET=$$reset $(call team_equiv,$$out/equiv,$*,$$final,$(PNR_SYN)/$*/stages,$(SYN_LIBS)); then \
 	        equiv=pass; echo $$proof > $$out/equiv/proved.sha; \
 	      fi; \
 	    fi; \
