@@ -1218,12 +1218,15 @@ copies of the job queue's 10,560-bit entries.
 
 ``.ci/run`` was run on clean clones with an empty home folder, so that the
 compiler cache started empty, pinned with ``taskset``. The table below gives
-the wall time of each part. The first column was pinned to two cores
-(``nproc`` gives 2) while the other six cores ran two six-core CI runs and the
-syntheses of the README, on the tree just before the table bank release was
-made to wait for the forward path. That change adds one top-level test of
-four small frames. The second column is the final tree, pinned to six cores
-while two cores ran the end of the two-core run. The third is the tree of
+the wall time of each part. The first column is the tree with per-strip poses
+pinned to two cores (``taskset -c 0,1``, ``nproc`` gives 2), while the other
+six cores ran layouts, syntheses and the two full-frame runs of
+``make measure-full``. It is the tree before the last two changes, the seed
+operand register of each strip multiplier and the strip counts of the strip
+ring proof, which change no test's cycles and no part's work beyond one proof
+of 22 seconds. It ran with the timing shell of section 11.2 given to make. The
+second column is the final tree on @@CORES@@ cores. The third is the tree just
+before per-strip poses were built, on two cores, and the fourth the tree of
 release 1.1 on two cores, before the read engine, row width, blend item and
 strip tag changes and the wrap tests.
 
@@ -1232,62 +1235,65 @@ strip tag changes and the wrap tests.
 
    * - Part
      - Make target
-     - 2 cores (min)
-     - 6 cores, final tree (min)
+     - 2 cores, per-strip poses (min)
+     - @@CORES@@ cores, final tree (min)
+     - 2 cores, before per-strip poses (min)
      - 2 cores, release 1.1 (min)
-     - 6 cores, per-strip poses (min)
    * - Lint
      - ``lint``
+     - 2.3
+     - @@LINT@@
      - 3.0
-     - 0.8
      - 2.1
-     - 1.4
    * - Tests
      - ``test``
+     - 67.6
+     - @@TEST@@
      - 55.5
-     - 16.5
      - 37.3
-     - 25.9
    * - Structural checks
      - ``elab``
      - 0.1
-     - 0.0
-     - 0.0
+     - @@ELAB@@
+     - 0.1
      - 0.0
    * - Proofs
      - ``formal``
+     - 3.2
+     - @@FORMAL@@
      - 2.2
-     - 1.9
      - 1.6
-     - 2.4
    * - Coverage report
      - ``coverage``
-     - 0.0
      - 0.1
+     - @@COV@@
      - 0.0
-     - 0.1
+     - 0.0
    * - Mutation campaign
      - ``mutants-parallel``
+     - 25.9
+     - @@MUT@@
      - 9.9
-     - 9.8
      - 10.6
-     - 12.5
    * - All parts, with the package installation
      - ``.ci/run``
+     - 99.1
+     - @@ALL@@
      - 70.8
-     - 29.1
      - 51.7
-     - 42.3
 
-The last column is the tree with per-strip poses, pinned to six cores while
-the other two ran a layout of the same RTL, with 182 minutes of CPU (173 user
-and 9 system). It was not run on two cores, where that CPU alone would take
-at least 91 minutes. Every part passed on two cores in 70.8 minutes with 129
-minutes of CPU (122 user and 7 system) on the tree before per-strip poses,
-inside the two-hour limit of a CI run and above the hour aimed at. The six-core run of the final tree used 112 minutes of CPU. The
-tests grew by 18 minutes on two cores, most of it the two wrap tests of
-section 2.4, which run about three million cycles each, with about 29 minutes
-of CPU between them including the build of the default harness.
+Every part passed on two cores in 99.1 minutes, inside the two-hour limit of
+a CI run with 21 minutes to spare and above the hour aimed at. The tests took
+12 minutes more than before per-strip poses. Their longest runs are the two
+wrap tests of section 2.4, 9.1 and 12.1 minutes of CPU for about three
+million cycles each, and the default build's latency, frame time, full-pose
+and mesh tests at 1.9 to 3.1 minutes each. The 30 top-level strip tests and
+strip seeds add little, because their frames are small. The C++ compile and
+verilation of the five harness builds take about 25 minutes of CPU before any
+top-level test can start. The mutation campaign grew from 9.9 to 25.9
+minutes. The twelve rows over the strip lines add a group of generator unit
+tests, and the equivalence proofs of the equivalent rows run again in every
+campaign (m050 alone takes 5.6 minutes of CPU).
 
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of

@@ -49,7 +49,7 @@ MUTANTS_GROUPS := $(sort $(foreach set,$(MUTANTS_SETS),$(firstword $(subst :, ,$
 mutants_ids     = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(MUTANTS_SETS)))))
 
 # The groups of the costliest targets start first
-MUTANTS_FIRST  := rev-small test-fwd-band fwd-proj-small
+MUTANTS_FIRST  := rev-small test-xfm test-fwd-band fwd-proj-small
 MUTANTS_ORDER  := $(foreach target,$(MUTANTS_FIRST),$(filter $(target).%,$(MUTANTS_GROUPS))) \
                   $(filter-out $(addsuffix .%,$(MUTANTS_FIRST)),$(MUTANTS_GROUPS))
 
