@@ -58,7 +58,7 @@ verification.
    * - Timing margin
      - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +97.1 ps and the layout build with +87.1 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. Two paths of the strip work missed the clock and were fixed in the RTL. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue, and the register file now reads its addresses from a copy of those fields of its own. The whole layout build then missed by 24.9 ps in the mesh seed unit of the reverse warpers, where one operand register fed the Booth encoder that synthesis shared between the two strip multipliers, and each multiplier now has a register of its own. The least unit slack is +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable (``make synth-units``).
    * - CI run above the hour aimed at on two cores
-     - ``.ci/run`` took 70.8 minutes on two cores before per-strip poses were built (verification plan, section 11.1), inside the two-hour limit and above the hour aimed at. The two wrap tests add about 29 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. With per-strip poses the run was measured on six cores only, in 42.3 minutes with 182 minutes of CPU on a machine that ran a layout at the same time, so its two-core time is not known and is at least 91 minutes.
+     - ``.ci/run`` took 99.1 minutes on two cores with per-strip poses (verification plan, section 11.1), inside the two-hour limit with 21 minutes to spare and above the hour aimed at (70.8 minutes before per-strip poses, 51.7 at release 1.1). The tests take 67.6 minutes, of which the two wrap tests need about 21 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. The mutation campaign took 25.9 minutes, with the generator's group started last. @@MUTNOTE@@ No test was removed or shortened to save time.
    * - Equivalence of the routed reverse warper not proved
      - ``make pnr`` on the RTL of this tree laid out all 14 units with every net routed, no router DRC violation and positive setup and hold slack at WC and BC, proved 13 routed netlists equal to their RTL and passed every gate-level check (README). The equivalence check of the routed ``fdb_rev`` ran out of memory after about 16 minutes on a machine of 23 GB that ran CI at the same time and gave no answer, which counts as a failure, so ``make pnr`` ended with an error. It was not run again alone. The gate-level checks have no strip scene yet, and ``make measure-full`` was not run on this RTL.
    * - Gaps in the proofs and mutants of the mesh

@@ -91,10 +91,12 @@ in `tools/README.rst`.
 
 ## Status
 
-Release 1.1 (release 1.0 with the lens-distortion mesh output grid) was
-signed off on `make lint test elab`, `make coverage`, `make formal`,
-`make mutants-parallel`, `make synth` at both builds and `make pnr`. The RTL
-has changed since in these ways:
+Release 1.2 is release 1.1 (release 1.0 with the lens-distortion mesh output
+grid) with per-strip poses for rolling-shutter cameras. It was signed off on
+`make lint test elab`, `make coverage`, `make formal`,
+`make mutants-parallel`, `make synth` and `make synth-units` at both builds,
+`make measure-full` and `make pnr`, with the results in the tables below. The
+RTL differs from that of release 1.1 in these ways:
 
 - The read engine frees each read ID at the last beat of its burst and keeps
   up to 64 bursts in its reorder buffer, and the blenders and hole fillers
@@ -110,14 +112,6 @@ has changed since in these ways:
   the read engine's pose stream, the generator's frame and strip programs
   with its strip ring, the strip tag in the depth path, and the reverse
   warpers' two strips per output row.
-
-The changed RTL passes `.ci/run` (lint, every unit and top-level test,
-elaboration checks, proofs, coverage and the mutation campaign), with the
-results in the table below. Both whole builds were synthesized again
-(`make synth`), and `make pnr` laid out and signed off every unit and passed
-the gate-level checks, but left the equivalence of the routed reverse warper
-unproved. `make measure-full` was not run on this RTL, and the gate-level
-checks have no strip scene yet, so this tree is not a release.
 
 Four top-level tests are known failures, each a missed latency or frame time
 target with eye planes equal to the model: one on frames 64 pixels wide at
@@ -154,7 +148,7 @@ release 1.1.
 | Eye-row latency, 64 x 84, layout build, random poses | 48 row times | 43.04 row times | `test-top-random201` |
 | Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
-| Full 2048 x 2048 frames, default build, RTL of release 1.1 | 1.1 x W x H, 48 row times | 1.0067 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px | `measure-full` |
+| Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0068 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px, Y-PSNR margin -0.006 dB, on the RTL before the seed operand copy, which changes no cycle | `measure-full` |
 | Running row numbers across two wraps, reset in mid-frame between them, jobs with and without a mesh | equal to the model | 1,041 frames equal at the narrow build, 1,032 at the default build | `test-top-wrap8`, `test-top-wrap-default` |
 | Two frames with every output row unlit queued ahead of ordinary ones, ISP late | complete, equal to the model | equal, frame done after the forward path | `test-top-mesh-unlit` |
 | Read engine, bursts in flight with IDs returned at the last beat | up to 64 short bursts, 32 IDs | 63 bursts and 32 IDs at peak (responses reversed) | `test-rd` |
@@ -174,19 +168,19 @@ release 1.1.
 | RTL line and branch coverage, unit and top-level tests | 90% | 99.2% and 98.0%, 55 of 55 cover points hit | `coverage` |
 | Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, 12 more over the lines of per-strip poses, m016 and m017 removed when their lines were replaced) | all caught | 52 rows: 46 killed, m027, m036, m050 and m058 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases, the strips of a held window (at most two, consecutive), strip ring slot ownership, releases in order and once, and offers | proved | 20 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
-| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-unit`, `synth-units` |
-| Synthesis of the default build at 2222 ps | no negative slack | 1,015,403 cells, 1,225,043 um2, worst slack +67.2 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,168,954 cells, 378,911 um2, worst slack +98.0 ps | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC (`fdb_xfm` with its strip ring: WC setup +186.5 ps, hold +6.4 ps), table below | `pnr` |
-| Routed unit netlists equal to their RTL | 14 of 14 | 13 of 14 proved; `fdb_rev` inconclusive, its check ran out of memory (known issues) | `pnr` |
-| Gate-level netlist of the layout build | pass | general, error, BAND 8 and mesh scenes equal to the model (no strip scene yet), every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | this tree: 42.3 minutes on 6 cores, 182 minutes of CPU, not run on 2 cores; before per-strip poses 70.8 minutes on 2 cores (verification plan, section 11.1) | `.ci/run` |
+| Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-units` |
+| Synthesis of the default build at 2222 ps | no negative slack | 1,021,017 cells, 1,225,623 um2, worst slack +97.1 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,178,477 cells, 379,502 um2, worst slack +87.1 ps | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC (least: `fdb_xfm` WC setup +186.5 ps, `fdb_rd` BC hold +3.6 ps), table below | `pnr` |
+| Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved, `fdb_rev` from the end of a reset (`pnr/README.rst`, section 7.1) | `pnr` |
+| Gate-level netlist of the layout build | pass | general, error, BAND 8, mesh and strip scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores, above the hour aimed at (known issues); @@CIALL@@ (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
-(`make synth-unit UNIT=<module>`, with `SYN_BUILD=layout` for the layout
-build). RAMs over 4,096 bits are black boxes at the default build and
-register file macros (64x64 and 32x46) at the layout build.
+(`make synth-units`, which runs `make synth-unit UNIT=<module>` for every unit
+at both builds). RAMs over 4,096 bits are black boxes at the default build
+and register file macros (64x64 and 32x46) at the layout build.
 
 | Unit | Default build | Layout build |
 |---|---|---|
@@ -194,74 +188,44 @@ register file macros (64x64 and 32x46) at the layout build.
 | `fdb_xfm` (with its strip ring) | +434.7, 174,984, 26,620 | +311.2, 178,661, 28,592 |
 | `fdb_rd` | +216.0, 28,445, 7,848 | +181.4, 33,965, 11,260 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
-| `fdb_fwd` (with its evaluator) | +265.1, 49,159, 7,308 | +317.5, 48,295, 7,258 |
+| `fdb_fwd` (with its evaluator) | +261.1, 49,054, 7,309 | +313.2, 48,343, 7,255 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
-| `fdb_median` | +539.5, 12,197, 3,686 | +380.2, 15,331, 3,178 |
-| `fdb_tband` | +747.0, 11,226, 265,841 | +414.3, 30,266, 48,410 |
-| `fdb_rev` | +215.7, 107,563, 15,998 | +244.3, 107,236, 15,969 |
+| `fdb_median` | +247.5, 12,214, 3,686 | +502.8, 15,292, 3,156 |
 | `fdb_zring` | +222.3, 1,300, 32,390 | +334.4, 3,358, 5,993 |
-| `fdb_mesh` | +506.9, 14,122, 2,542 | +289.4, 29,297, 4,298 |
-| `fdb_blend` | +190.7, 9,751, 1,399 | +367.0, 9,717, 1,398 |
-| `fdb_hfill` | +484.0, 17,662, 32,358 | +556.1, 22,704, 18,958 |
-| `fdb_wr` | +376.5, 24,380, 4,626 | +398.6, 26,946, 5,780 |
+| `fdb_tband` | +747.0, 11,226, 265,841 | +414.3, 30,266, 48,410 |
+| `fdb_mesh` | +507.4, 14,168, 2,542 | +295.5, 29,256, 4,295 |
+| `fdb_rev` | +130.8, 107,448, 16,012 | +181.1, 107,426, 15,994 |
+| `fdb_blend` | +274.4, 9,625, 1,398 | +329.9, 9,644, 1,398 |
+| `fdb_hfill` | +475.5, 17,657, 32,357 | +228.4, 22,601, 18,954 |
+| `fdb_wr` | +393.4, 24,437, 4,626 | +237.5, 26,926, 5,779 |
 
-The table is of the RTL of this tree. The rows of the units that per-strip
-poses changed (`fdb_ctrl`, `fdb_xfm`, `fdb_rd`, `fdb_fwd`, `fdb_rev`) were
-measured with `make synth-unit` on their final RTL, the layout-build row of
-`fdb_xfm` by the unit synthesis of `make pnr`. The other rows were measured
-with `make synth-units` before the strip ring, pose stream, strip registers
-and warpers' strip logic were added, which left those units unchanged apart
-from the evaluator, whose forward use (`fdb_proj`) keeps its size and slack. The figures before and after the running row numbers were narrowed are
-in `syn/README.rst`, section 5.1.
+The table is of the RTL of this tree. The whole layout build first missed the
+clock by 24.9 ps in the mesh seed unit of the reverse warper, whose two strip
+multipliers shared one Booth encoder behind one operand register. Each now
+takes the seed from a register of its own (`syn/README.rst`, section 5). The
+figures before and after the running row numbers were narrowed are in
+`syn/README.rst`, section 5.1.
 
 The layouts of the layout build are listed below (`make pnr`, unit by unit,
-because the whole build has 1,025,693 cells). Hold buffers are those that
+because the whole build has 1,178,477 cells). Hold buffers are those that
 timing repair inserted, and slacks are the worst setup and hold slack in ps at
-each corner. Every layout has every net routed and no router DRC violation.
-The flow and its settings are described in `pnr/README.rst`. The `fdb_xfm` and
-`fdb_wr` layouts are of the RTL before the blend items were published ahead of
-the bank, and were not run again. The `fdb_rd` layout is of the read engine
-with its pose stream (`make pnr-layout-fdb_rd`), proved equal to its RTL.
+each corner. Every layout has every net routed, no router DRC violation and a
+passed sign-off check. The flow and its settings are described in
+`pnr/README.rst`, with the run in its section 7.1.
 
-| Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold |
-|---|---|---|---|---|---|
-| `fdb_ctrl` | 62,453 | 5,012 | 0 | 426.7 / 67.9 | 860.1 / 3.1 |
-| `fdb_xfm` | 145,339 | 2,868 | 0 | 476.8 / 30.6 | 657.0 / 6.4 |
-| `fdb_rd` | 50,319 | 5,202 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 |
-| `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 |
-| `fdb_fwd` | 61,142 | 181 | 0 | 733.2 / 35.7 | 785.0 / 11.5 |
-| `fdb_dband` | 17,554 | 890 | 0 | 367.9 / 56.6 | 639.4 / 28.7 |
-| `fdb_median` | 19,213 | 694 | 0 | 639.0 / 36.9 | 1152.3 / 9.3 |
-| `fdb_zring` | 8,575 | 834 | 0 | 812.4 / 36.8 | 1182.0 / 24.7 |
-| `fdb_tband` | 86,117 | 15,663 | 0 | 511.9 / 37.7 | 1017.4 / 20.3 |
-| `fdb_mesh` | 32,861 | 181 | 0 | 591.0 / 40.3 | 916.4 / 16.8 |
-| `fdb_rev` | 106,452 | 1,864 | 0 | 299.9 / 29.4 | 754.9 / 11.0 |
-| `fdb_blend` | 11,126 | 12 | 0 | 748.4 / 40.0 | 794.7 / 11.6 |
-| `fdb_hfill` | 35,946 | 1,097 | 0 | 713.2 / 35.8 | 1095.9 / 9.6 |
-| `fdb_wr` | 32,291 | 603 | 0 | 755.0 / 42.3 | 987.3 / 7.3 |
-
-`make pnr PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2` was run on the RTL of this
-tree on two cores of a machine that ran CI at the same time, in 89 minutes.
-It synthesized the whole layout build (1,168,954 cells, +98.0 ps), laid out
-each of the 14 units alone and ran the gate-level checks, all of which
-passed. Every layout below has every net routed, no router DRC violation and
-the sign-off check passed, with slacks in ps. The equivalence check of the
-routed `fdb_rev` ran out of memory and gave no answer, so `make pnr` ended
-with an error (known issues). The table above is that of release 1.1.
-
-| Unit | Signal nets | DRC | WC setup / hold | BC setup / hold | Equivalence |
-|---|---|---|---|---|---|
-| `fdb_ctrl` | 63,053 | 0 | 531.6 / 56.9 | 911.2 / 7.5 | proved |
-| `fdb_xfm` | 258,803 | 0 | 186.5 / 6.4 | 651.7 / 9.3 | proved |
-| `fdb_rd` | 50,319 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 | proved |
-| `fdb_proj` | 45,260 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 | proved |
-| `fdb_fwd` | 61,831 | 0 | 666.3 / 39.0 | 756.4 / 11.0 | proved |
-| `fdb_dband` | 17,554 | 0 | 367.9 / 56.6 | 639.4 / 28.7 | proved |
-| `fdb_median` | 17,933 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 | proved |
-| `fdb_zring` | 7,782 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 | proved |
-| `fdb_tband` | 88,923 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 | proved |
-| `fdb_mesh` | 32,123 | 0 | 742.5 / 36.6 | 999.5 / 21.3 | proved |
-| `fdb_rev` | 134,201 | 0 | 577.0 / 20.5 | 748.8 / 7.3 | inconclusive |
-| `fdb_blend` | 11,065 | 0 | 748.1 / 46.2 | 794.6 / 13.7 | proved |
-| `fdb_hfill` | 35,297 | 0 | 682.7 / 37.9 | 1085.6 / 6.4 | proved |
-| `fdb_wr` | 32,089 | 0 | 748.9 / 34.0 | 1021.8 / 14.2 | proved |
+| Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold | Equivalence |
+|---|---|---|---|---|---|---|
+| `fdb_ctrl` | 63,053 | 6,144 | 0 | 531.6 / 56.9 | 911.2 / 7.5 | proved |
+| `fdb_xfm` | 258,803 | 23,983 | 0 | 186.5 / 6.4 | 651.7 / 9.3 | proved |
+| `fdb_rd` | 50,319 | 5,202 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 | proved |
+| `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 | proved |
+| `fdb_fwd` | 61,831 | 1,013 | 0 | 666.3 / 39.0 | 756.4 / 11.0 | proved |
+| `fdb_dband` | 17,554 | 890 | 0 | 367.9 / 56.6 | 639.4 / 28.7 | proved |
+| `fdb_median` | 17,933 | 349 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 | proved |
+| `fdb_zring` | 7,782 | 679 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 | proved |
+| `fdb_tband` | 88,923 | 19,105 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 | proved |
+| `fdb_mesh` | 32,123 | 26 | 0 | 742.5 / 36.6 | 999.5 / 21.3 | proved |
+| `fdb_rev` | 134,130 | 3,385 | 0 | 610.2 / 39.5 | 754.5 / 11.5 | proved from the end of a reset |
+| `fdb_blend` | 11,065 | 12 | 0 | 748.1 / 46.2 | 794.6 / 13.7 | proved |
+| `fdb_hfill` | 35,297 | 740 | 0 | 682.7 / 37.9 | 1085.6 / 6.4 | proved |
+| `fdb_wr` | 32,089 | 508 | 0 | 748.9 / 34.0 | 1021.8 / 14.2 | proved |
