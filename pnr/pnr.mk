@@ -25,10 +25,10 @@ PNR_CORE_MARGIN ?= 10
 PNR_SETTINGS    ?=
 
 # Units whose routed netlist is compared with its RTL from the end of a reset.
-# Compared from any power-up state, the routed reverse warper gave no answer:
-# the search found no relation between its registers, most of which have no
-# reset. Every control register of the block is reset, so the claim from the
-# end of a reset is the one the interface makes.
+# Compared from any power-up state, the check of the routed reverse warper ran
+# out of memory and then found no relation between its registers, most of
+# which have no reset. Every control register of the block is reset, so the
+# claim from the end of a reset is the one the interface makes.
 PNR_EQUIV_RESET ?= fdb_rev
 
 .PHONY: pnr pnr-table
