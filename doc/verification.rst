@@ -1146,7 +1146,9 @@ The netlist has no z-test counter, so the z-test count is the model's for the
 case, and the run checks the netlist against it through CNT_BAND and the eye
 planes. For comparison, the model counts 62,393 band drops and 159,625 pixels
 to the z-test in the 256 × 256 general scene of ``pnr-gate-general`` at this
-build.
+build. The strip row is the run of ``make pnr`` on the RTL of this tree,
+whose netlist gave the same cycle count as the RTL, with eye-row latency
+at most 29.00 row times.
 
 .. list-table::
    :header-rows: 1
@@ -1168,6 +1170,12 @@ build.
      - 0
      - 505,490
      - 20.2 wall, 9.8 CPU
+     - Pass
+   * - ``pnr-gate-strip``
+     - 75,186
+     - 0
+     - 247,847
+     - 3.5 wall
      - Pass
 
 11 Run time
