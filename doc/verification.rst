@@ -1233,7 +1233,7 @@ six cores ran layouts, syntheses and the two full-frame runs of
 operand register of each strip multiplier and the strip counts of the strip
 ring proof, which change no test's cycles and no part's work beyond one proof
 of 22 seconds. It ran with the timing shell of section 11.2 given to make. The
-second column is the final tree on @@CORES@@ cores. The third is the tree just
+second column is the final tree on 8 cores. The third is the tree just
 before per-strip poses were built, on two cores, and the fourth the tree of
 release 1.1 on two cores, before the read engine, row width, blend item and
 strip tag changes and the wrap tests.
@@ -1244,49 +1244,49 @@ strip tag changes and the wrap tests.
    * - Part
      - Make target
      - 2 cores, per-strip poses (min)
-     - @@CORES@@ cores, final tree (min)
+     - 8 cores, final tree (min)
      - 2 cores, before per-strip poses (min)
      - 2 cores, release 1.1 (min)
    * - Lint
      - ``lint``
      - 2.3
-     - @@LINT@@
+     - 1.3
      - 3.0
      - 2.1
    * - Tests
      - ``test``
      - 67.6
-     - @@TEST@@
+     - 25.3
      - 55.5
      - 37.3
    * - Structural checks
      - ``elab``
      - 0.1
-     - @@ELAB@@
+     - 0.0
      - 0.1
      - 0.0
    * - Proofs
      - ``formal``
      - 3.2
-     - @@FORMAL@@
+     - 2.4
      - 2.2
      - 1.6
    * - Coverage report
      - ``coverage``
      - 0.1
-     - @@COV@@
+     - 0.1
      - 0.0
      - 0.0
    * - Mutation campaign
      - ``mutants-parallel``
      - 25.9
-     - @@MUT@@
+     - 14.1
      - 9.9
      - 10.6
    * - All parts, with the package installation
      - ``.ci/run``
      - 99.1
-     - @@ALL@@
+     - 43.1
      - 70.8
      - 51.7
 
@@ -1301,7 +1301,12 @@ verilation of the five harness builds take about 25 minutes of CPU before any
 top-level test can start. The mutation campaign grew from 9.9 to 25.9
 minutes. The twelve rows over the strip lines add a group of generator unit
 tests, and the equivalence proofs of the equivalent rows run again in every
-campaign (m050 alone takes 5.6 minutes of CPU).
+campaign (m050 alone takes 5.6 minutes of CPU). The generator's group now
+starts together with the reverse warper's, the two longest groups. With that
+order the campaign alone took 23.7 minutes on two cores from an empty
+compiler cache (``make -j2 mutants-parallel``, with layouts running on the
+other cores). The eight-core run of the final tree shared the machine with the
+gate-level checks of a layout run for its first 16 minutes.
 
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of
