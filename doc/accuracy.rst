@@ -17,7 +17,9 @@ mesh adds no error of its own, because its bilinear interpolation is exact in
 fixed point, and the reverse evaluator takes the fractional position exactly
 before it truncates its sums to the formats used without the mesh. Per-strip
 poses add no error either, because every strip's maps are formed and applied
-exactly as the frame's maps are (section 9).
+exactly as the frame's maps are (section 9). The history map of temporal
+filling is a forward map whose depth variable is the eye inverse depth q
+instead of a code, and its positions are bounded the same way (section 10.7).
 
 The arithmetic is bit exact: the reference model reproduces every step below
 and the eye planes are compared exactly.
@@ -52,6 +54,10 @@ the same way, with no guarantee on the error.
      - −4096 to 4096 − 1/256 pixels, to which every knot is saturated on load
    * - Mapped position
      - \|u\|, \|v\| below 2^15 pixels, and W ≥ 2^-6 (the point is at least 1/64 of its reference depth in front of the other camera)
+   * - Pose of the current eye relative to the previous eye (rig motion composed with both eye poses)
+     - Rotation within ±10° about each axis, translation within ±40 mm per axis
+   * - Depth q of a pixel mapped by a history map
+     - Below 2^14 code units, which the history evaluator enforces (section 10.2)
 
 3 Table formats
 ===============
@@ -88,7 +94,19 @@ is exactly zero. Rows 0 and 1 of the increment need 40 fraction bits because
 the reverse evaluator multiplies them by the code and the column together, a
 factor of up to 2^23.
 
-3.2 Other frame constants
+3.2 History maps
+----------------
+
+The history map of each eye has the formats of a forward map in the table
+above. Its increment H1 is non-zero only in its third column and is given per
+code unit of q, so the evaluator multiplies it by q in Q14.4 and shifts the
+product to the base's fraction bits (section 10.2). Because q · Δw is the
+eye's inverse depth in 1/mm, as w(d) is the reference's, an entry of H1 is
+bounded by the same translation and intrinsics as a forward increment, and
+the history map's entries fit these formats with the margins of the forward
+maps over the operating range of section 2.
+
+3.3 Other frame constants
 -------------------------
 
 The frame constants besides the maps are listed below.
@@ -114,6 +132,9 @@ The frame constants besides the maps are listed below.
    * - Displacement bound, per forward map
      - 16-bit rows, rounded up, saturated at 65535
      - Pose flag
+   * - Displacement bound, per history map
+     - 16-bit rows, rounded up, saturated at 65535
+     - History band flag
 
 4 Transform generator
 =====================
@@ -907,3 +928,169 @@ Every mapped position is then held to 1/32 pixel of this path, at every pixel
 and for every STRIP_ROWS. The Y-PSNR target is judged against a true eye view
 that the ray caster renders from references whose rows are each rendered from
 the pose of their strip.
+
+10 Temporal hole filling
+========================
+
+10.1 History word
+-----------------
+
+With temporal filling enabled every eye pixel of a frame writes one history
+word, whether the frame's history was used or skipped. The pixel's depth q is
+the eye inverse depth in Q20.4 that the hole filler passes on, which is the
+blender's q for a pixel that a reference saw and the filled depth of section
+8.3 for any other. With qi = min(8191, rhu(q, 4)) the word is formed as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Pixel
+     - Word {age[2:0], qi[12:0]}
+   * - Seen by a reference (valid blender pixel)
+     - {0, qi}
+   * - Filled from the history
+     - {1 + the largest age of its four luma words, qi}
+   * - Filled spatially
+     - 0
+
+The luma words of a pixel that takes the history have ages below the age
+limit L, which is at most 7, so the new age never exceeds 7. A seen pixel with
+qi = 0 writes a zero word, which serves as no history.
+
+10.2 History evaluator
+----------------------
+
+The temporal filler of eye e maps every filled pixel (x, t) of its eye row t
+into the previous frame of the same eye with the eye's history map (H0, H1)
+of section 7.10, which has the formats of a forward map (section 3.1), so
+only the third column of H1 is non-zero. Its depth input is the pixel's q
+instead of a code, and the steps below follow section 5.1.
+
+1. If q ≥ 2^18 (16384 code units) the pixel is not mapped. Otherwise the
+   evaluator takes qh = q as an 18-bit unsigned value in Q14.4.
+2. A = H0 · (x, t, 1) exactly, as in forward use, and B = (H1[0][2],
+   H1[1][2], H1[2][2]), the 48-bit table entries.
+3. X = A0 + ((qh · B0) >>> 16), Y = A1 + ((qh · B1) >>> 16) and
+   W = A2 + ((qh · B2) >>> 4). Each product of the 18-bit unsigned qh and a
+   48-bit signed entry is exact in 66 bits signed, with 44 fraction bits in
+   rows 0 and 1 and 48 in row 2. X and Y have 28 fraction bits and W has 44,
+   and they are reduced to signed 52 bits as in section 5.1.
+4. Steps 3 to 6 of section 5.1 follow unchanged. A pixel with W ≤ 0 or
+   W ≥ 2^47, with p < 30, or with a position outside the signed 24-bit range
+   is not mapped. Otherwise p′ = (u, v) is the position in the previous frame
+   with 8 fraction bits, u = rhu(Xt · r, p − 6) and v = rhu(Yt · r, p − 6),
+   where each product of a 40-bit Xt or Yt and the 31-bit r is exact.
+5. The previous-eye inverse depth is q′ = min(2^24 − 1, rhu(qh · r, p − 14)),
+   in Q20.4. The product qh · r is exact in 49 bits unsigned, and the shift
+   p − 14 is at least 16.
+
+The reciprocal is that of section 5.2 applied to W. Step 5 uses 1/W ≈
+r · 2^(14 − p), with W in its 44-bit fraction scale, as steps 5 and 6 of
+section 5.1 do.
+
+10.3 Footprints
+---------------
+
+A mapped pixel first passes the frame check. With rx = (u + 128) >>> 8 and
+ry = (v + 128) >>> 8, the pixel has no history when rx < 0, rx > W − 1,
+ry < 0 or ry > H − 1.
+
+The luma footprint follows section 5.4. With px = (u + 2) >>> 2 and
+py = (v + 2) >>> 2, six fraction bits, the integer position is x0 = px >>> 6
+and y0 = py >>> 6 and the weights are fx = px & 63 and fy = py & 63. Its
+columns c0 and c1 are x0 and x0 + 1, and its rows r0 and r1 are y0 and
+y0 + 1, each clamped to 0 to W − 1 or 0 to H − 1. The window of eye row t runs
+from a = t − BAND − 1 to b = t + BAND + 1, and the footprint leaves it when
+r0 < a or r1 > b.
+
+On a chroma site (x and t even) the chroma footprint is formed the same way
+at chroma resolution from (u + 4) >>> 3 and (v + 4) >>> 3, six fraction bits
+in chroma pixels. Its columns cc0 and cc1 are clamped to 0 to W/2 − 1 and its
+rows cr0 and cr1 to 0 to H/2 − 1. The history band holds CbCr rows ⌊a/2⌋ to
+⌊b/2⌋ + 1, and by the argument of section 5.4 a chroma footprint cannot leave
+them when its luma footprint lies inside the window, so no chroma window check
+is made.
+
+The four luma samples and words are those of the previous frame at (c0, r0),
+(c1, r0), (c0, r1) and (c1, r1). The four CbCr pairs are those at (cc0, cr0),
+(cc1, cr0), (cc0, cr1) and (cc1, cr1), and the site word of pair (j, i) is the
+history word of its co-sited luma pixel (2j, 2i) in the previous frame.
+
+10.4 Availability
+-----------------
+
+A history row of the previous frame is available only when every write of it
+returned OKAY and every read of it returned OKAY. With E(r) the write error
+bit of luma row r of the previous frame of the eye (interface document,
+section 6.7.3), the checks are as listed below. A span is a 256-byte burst,
+which covers luma columns 128s to 128s + 127 of a luma or history row and
+CbCr pairs 64s to 64s + 63 of a CbCr row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Fails when
+   * - Luma rows
+     - E(r0) or E(r1) is set
+   * - Luma spans
+     - A read of the luma or the history plane returned an error for span c0 >> 7 or c1 >> 7 of row r0 or r1
+   * - CbCr rows
+     - E(2i) or E(2i + 1) is set for i = cr0 or cr1
+   * - CbCr spans
+     - A read of the CbCr plane returned an error for span cc0 >> 6 or cc1 >> 6 of CbCr row cr0 or cr1, or a read of the history plane did for span cc0 >> 6 or cc1 >> 6 of luma row 2 · cr0 or 2 · cr1
+
+The content that a failed read leaves in the band is never used.
+
+10.5 Word checks
+----------------
+
+A history word h = {age, qi} passes when all of the conditions below hold,
+with L the age limit (AGE_LIMIT, 1 to 7) and T the history depth threshold
+(HIST_THR, Q20.4).
+
+* h ≠ 0.
+* age < L.
+* \|(qi << 4) − q′\| ≤ T, computed exactly.
+
+10.6 Selection
+--------------
+
+A pixel that a reference saw passes the temporal filler unchanged. A filled
+pixel of a frame whose history is not usable (temporal filling disabled, or
+the history skipped at the take) keeps its spatial fill. Every other filled
+pixel is decided in the order below, and the first step that applies ends the
+decision for its luma.
+
+1. A pixel not mapped by the evaluator (section 10.2) keeps its spatial fill.
+2. A pixel that fails the frame check keeps its spatial fill.
+3. A luma footprint outside the window keeps the spatial fill and counts one
+   history drop.
+4. A luma footprint that fails the luma row or luma span check keeps the
+   spatial fill and counts one history drop.
+5. A pixel any of whose four luma words fails the word checks keeps its
+   spatial fill.
+6. Otherwise the pixel takes the history luma, the bilinear sample of the
+   previous frame's luma at its footprint by the formula of section 5.4, and
+   its history word gets the age of section 10.1.
+
+A chroma site whose luma took the history then decides its chroma in the
+order below. Its Cb and Cr are otherwise those of the hole filler, and off
+chroma sites they stay 0.
+
+7. A chroma footprint that fails the CbCr row or CbCr span check keeps the
+   hole filler's chroma and counts one history drop.
+8. A pixel any of whose four site words fails the word checks, against the
+   same q′, keeps the hole filler's chroma.
+9. Otherwise Cb and Cr are the bilinear samples of the previous frame's CbCr
+   pairs at the chroma footprint, by the formula of section 5.4.
+
+A pixel therefore counts at most one history drop, and a drop is counted only
+where the history exists but cannot be read: a footprint outside the window,
+a row whose write failed, or a burst whose read failed. A pixel that is not
+mapped or falls outside the previous frame, or whose words fail their checks,
+is not counted. The hole filler runs before the temporal filler, so its own
+use of the filled row above sees only spatial fills.

@@ -127,10 +127,12 @@ write channels are independent of each other.
      - Read data and response
 
 Every access is to a whole word, and address bits [1:0] are ignored. The mapped
-words are 0x000 to 0x03C, 0x040, 0x048 to 0x05C, 0x100 to 0x1FC, 0x200 to
+words are 0x000 to 0x03C, 0x040, 0x048 to 0x068, 0x100 to 0x1FC, 0x200 to
 0x218, the three words 0x220 + 0x10·p + {0x0, 0x4, 0x8} of every plane p from 0
-to 11, and 0x2E0 to 0x2F8. An access to any other word (0x044, 0x060 to 0x0FC,
-0x21C, 0x22C + 0x10·p, and 0x2FC up) returns SLVERR. A read of it returns zero
+to 11, 0x2E0 to 0x2F8, 0x300, 0x304, the three words 0x310 + 0x10·e + {0x0,
+0x4, 0x8} of each eye e, and 0x330 to 0x35C. An access to any other word
+(0x044, 0x06C to 0x0FC, 0x21C, 0x22C + 0x10·p, 0x2FC, 0x308, 0x30C, 0x31C,
+0x32C, and 0x360 up) returns SLVERR. A read of it returns zero
 and a write to it is ignored. Writes to read-only registers are ignored and
 return OKAY.
 
@@ -404,6 +406,11 @@ stride.
      - H
      - 2W
      - DEPTH_BITS
+   * - History (eye)
+     - W
+     - H
+     - 2W
+     - 16
 
 Beat k of a row holds row bytes 32k to 32k + 31. Sample i of a luma or depth
 beat is in bits [16i +: 16], and pair i of a CbCr beat has Cb in bits
@@ -511,6 +518,35 @@ in the second, word i of a beat in bits [32 (i mod 8) +: 32]. The entry values
 are not checked, and the accuracy figures hold for strip poses inside the
 operating range of the arithmetic and accuracy document (section 2).
 
+3.4 History plane
+-----------------
+
+With TEMPORAL.ENABLE set each eye writes a history plane beside its luma and
+CbCr planes, at the base address in HISTe_LO and HISTe_HI with the stride in
+HISTe_STRIDE. It holds one 16-bit word per eye pixel, W words per row and H
+rows, laid out as a luma plane (section 3.1), and the next job with temporal
+filling reads it back. The fields of a history word are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Value
+   * - 15 to 13
+     - age
+     - 0 for a pixel that a reference saw, 1 to 7 for a pixel filled from the history
+   * - 12 to 0
+     - qi
+     - Eye inverse depth of the pixel in whole code units, rounded half up and saturated at 8191
+
+A word of zero means no history. A pixel filled spatially is written as zero.
+A seen pixel whose depth rounds to zero code units is written as zero too and
+serves as no history. The words are formed as the arithmetic and accuracy
+document states (section 10.1). With TEMPORAL.ENABLE clear no history plane
+is written or read.
+
 4 Registers
 ===========
 
@@ -520,9 +556,9 @@ operating range of the arithmetic and accuracy document (section 2).
 All registers are 32 bits wide. The access types are RO (read only), RW (read
 and write), WO (write only, reads return zero) and W1C (write one to clear).
 Partial writes update the bytes enabled by WSTRB. CTRL, IRQ_STATUS,
-IRQ_ENABLE, MESH_STATUS and MESH keep all their bits in byte 0 and act only
-when WSTRB[0] is set. ERR_FLAGS clears bits [7:0] with WSTRB[0] and bit 8 with
-WSTRB[1].
+IRQ_ENABLE, MESH_STATUS, HIST_STATUS, MESH and TEMPORAL keep all their bits
+in byte 0 and act only when WSTRB[0] is set. ERR_FLAGS clears bits [7:0] with
+WSTRB[0] and bits [11:8] with WSTRB[1].
 Bits not listed in the table read as zero and ignore writes. The access type
 and reset value of a register apply to each of its fields.
 
@@ -559,17 +595,17 @@ and reset value of a register apply to each of its fields.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] FRAME_DONE, [1] QUEUE_SPACE, [2] ERROR, [3] POSE
+     - [0] FRAME_DONE, [1] QUEUE_SPACE, [2] ERROR, [3] POSE, [4] HIST_BAND
    * - 0x014
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0] same bits as IRQ_STATUS
+     - [4:0] same bits as IRQ_STATUS
    * - 0x018
      - ERR_FLAGS
      - W1C
      - 0
-     - [0] RD_ERR, [1] WR_ERR, [2] PUSH_FULL, [3] PUSH_BAD, [4] ISP_SHORT, [5] POSE, [6] BAND_DROP, [7] WIN_DROP, [8] MESH
+     - [0] RD_ERR, [1] WR_ERR, [2] PUSH_FULL, [3] PUSH_BAD, [4] ISP_SHORT, [5] POSE, [6] BAND_DROP, [7] WIN_DROP, [8] MESH, [9] HIST_BAND, [10] HIST_DROP, [11] HIST_RD_ERR
    * - 0x01C
      - JOB_SEQ
      - RO
@@ -619,7 +655,7 @@ and reset value of a register apply to each of its fields.
      - DONE_INFO
      - RO
      - 0
-     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [22] mesh flag, [23] mesh pace, [30] overflow, [31] valid. All zero when the queue is empty
+     - Head of the completion queue: [15:0] job sequence number, [16] read error, [17] write error, [18] ISP short frame, [19] pose beyond band, [20] band drops, [21] window drops, [22] mesh flag, [23] mesh pace, [24] history band, [25] history drops, [26] history read error, [27] history skipped, [30] overflow, [31] valid. All zero when the queue is empty
    * - 0x048
      - EYE0_ROWS
      - RO
@@ -650,6 +686,21 @@ and reset value of a register apply to each of its fields.
      - RO
      - build
      - [15:0] STRIP_MIN, [31:16] STRIP_PIX_MIN
+   * - 0x060
+     - CNT_HIST_DROP
+     - RO
+     - 0
+     - Filled eye pixels refused the history because it was not available (section 6.7.5), one per eye pixel
+   * - 0x064
+     - CNT_HIST_RD_ERR
+     - RO
+     - 0
+     - History read bursts with an error response
+   * - 0x068
+     - HIST_STATUS
+     - W1C
+     - 0
+     - [0] SKIPPED
    * - 0x100 + 0x40·c
      - CAMc_FX, _FY, _CX, _CY
      - RW
@@ -740,6 +791,41 @@ and reset value of a register apply to each of its fields.
      - RW
      - 0
      - [7:0] pose table base address [39:32] of reference r
+   * - 0x300
+     - TEMPORAL
+     - RW
+     - 0
+     - [0] ENABLE, [6:4] AGE_LIMIT (1 to 7)
+   * - 0x304
+     - HIST_THR
+     - RW
+     - 0
+     - [23:0] history depth threshold, Q20.4 code units
+   * - 0x310 + 0x10·e
+     - HISTe_LO
+     - RW
+     - 0
+     - History plane base address [31:0] of eye e
+   * - 0x314 + 0x10·e
+     - HISTe_HI
+     - RW
+     - 0
+     - [7:0] history plane base address [39:32] of eye e
+   * - 0x318 + 0x10·e
+     - HISTe_STRIDE
+     - RW
+     - 0
+     - History plane row stride in bytes of eye e
+   * - 0x330
+     - MOTION_R00 .. MOTION_R22
+     - RW
+     - 0
+     - Rig rotation from the previous frame to this one, nine words row-major, signed Q2.30
+   * - 0x354
+     - MOTION_TX, _TY, _TZ
+     - RW
+     - 0
+     - Rig translation from the previous frame to this one, signed Q12.20 mm
 
 The camera index c of the CAMc registers is given below.
 
@@ -878,13 +964,28 @@ finds the queue full sets both flags.
    * - POSEr address, while STRIP.ENABLE is set
      - Not a multiple of 256 for reference 0 or reference 1
      - PUSH_BAD
+   * - TEMPORAL.ENABLE
+     - Set together with MESH.ENABLE
+     - PUSH_BAD
+   * - HISTe address and stride, while TEMPORAL.ENABLE is set
+     - Not a multiple of 256 for eye 0 or eye 1
+     - PUSH_BAD
+   * - HISTe_STRIDE, while TEMPORAL.ENABLE is set
+     - Below twice the SIZE width for eye 0 or eye 1
+     - PUSH_BAD
+   * - TEMPORAL AGE_LIMIT, while TEMPORAL.ENABLE is set
+     - Outside 1 to 7
+     - PUSH_BAD
 
 With MESH.ENABLE clear, OUT_SIZE and planes 10 and 11 are not checked, and the
 job's output size is its frame size whatever OUT_SIZE holds. With STRIP.ENABLE
 clear, STRIP_ROWS and the POSEr registers are not checked and no pose table is
-read. The principal points, rotations, translations, thresholds, expansion
-width, ISP frame numbers, knot values and pose table entries are not checked,
-and neither is an overlap between planes.
+read. With TEMPORAL.ENABLE clear, AGE_LIMIT and the HISTe registers are not
+checked, and no history plane is read or written. The principal points,
+rotations, translations, thresholds, expansion width, ISP frame numbers, knot
+values, pose table entries and the rig motion are not checked, and neither is
+an overlap between planes. The outcome of an overlap between a job's planes
+and those of the job before it is given in section 6.7.6.
 The accuracy figures hold only inside the operating range of the arithmetic and
 accuracy document (section 2), which the checks do not enforce. A near plane of
 1 mm is accepted, for example. The thresholds and the HOLE fields act as that
@@ -907,7 +1008,7 @@ in STATUS counts the job offered to the generator until it is taken.
 4.3 Completion and interrupts
 -----------------------------
 
-Each table bank has its own set of frame flags, the eight flags of DONE_INFO.
+Each table bank has its own set of frame flags, the twelve flags of DONE_INFO.
 An event sets the flags of the bank of the frame it belongs to, so an error in
 the first rows of frame n + 1 while frame n drains is reported with n + 1 only.
 The take of a job clears the flags of the bank it will fill. An event for that
@@ -922,7 +1023,7 @@ lost and sets the overflow bit, unless a DONE_POP takes effect in the same
 cycle, in which case the entry is kept. The overflow bit stays set until the
 next DONE_POP that removes an entry.
 
-The ERR_FLAGS bits and the pace bits of MESH_STATUS are listed below with the
+The ERR_FLAGS bits and the status bits of MESH_STATUS and HIST_STATUS are listed below with the
 DONE_INFO bit that records the same event for the frame it belongs to. Every
 one of them stays set until software writes one to it.
 
@@ -974,6 +1075,22 @@ one of them stays set until software writes one to it.
      - A lit output row of eye e that falls behind the forward path's pace (section 6.2.3), in bit e
      - DONE_INFO[23]
      - None needed, the frame completes more slowly. The latency limit of section 6.4 does not apply to its eye
+   * - HIST_BAND
+     - A history map whose displacement bound exceeds BAND, once the generator has formed it (section 6.7.4)
+     - DONE_INFO[24]
+     - None needed, the frame runs. Filled pixels whose footprint leaves the history window keep their spatial fill and count in CNT_HIST_DROP
+   * - HIST_DROP
+     - Any filled pixel refused the history because it was not available (section 6.7.5)
+     - DONE_INFO[25]
+     - Read CNT_HIST_DROP for the number of pixels
+   * - HIST_RD_ERR
+     - A history read burst with an error response (section 2.5)
+     - DONE_INFO[26]
+     - None needed, the pixels that would use the burst keep their spatial fill
+   * - SKIPPED (HIST_STATUS)
+     - The take of a job with temporal filling enabled whose history is not usable (section 6.7.2)
+     - DONE_INFO[27]
+     - None needed, the frame is filled spatially and writes its history plane
 
 The IRQ_STATUS bits are listed below. ``o_irq`` is driven from registers, is
 low during reset, and is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
@@ -1002,6 +1119,10 @@ set.
    * - POSE
      - A strip whose displacement bound exceeds BAND in either reference, once the generator has formed its maps
      - As for ERR_FLAGS.POSE
+     - Writing one
+   * - HIST_BAND
+     - A history map whose displacement bound exceeds BAND, once the generator has formed it
+     - As for ERR_FLAGS.HIST_BAND
      - Writing one
 
 ERROR is a level cause that follows ERR_FLAGS. The cycles in which the bits

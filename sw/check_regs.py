@@ -31,6 +31,7 @@ FIELDS = {
     ("IRQ_STATUS", "queue_space"): "FDB_IRQ_QUEUE_SPACE",
     ("IRQ_STATUS", "error"): "FDB_IRQ_ERROR",
     ("IRQ_STATUS", "pose"): "FDB_IRQ_POSE",
+    ("IRQ_STATUS", "hist_band"): "FDB_IRQ_HIST_BAND",
     ("IRQ_ENABLE", "same bits as irq_status"): "FDB_IRQ_ALL",
     ("ERR_FLAGS", "rd_err"): "FDB_ERR_RD",
     ("ERR_FLAGS", "wr_err"): "FDB_ERR_WR",
@@ -41,6 +42,9 @@ FIELDS = {
     ("ERR_FLAGS", "band_drop"): "FDB_ERR_BAND_DROP",
     ("ERR_FLAGS", "win_drop"): "FDB_ERR_WIN_DROP",
     ("ERR_FLAGS", "mesh"): "FDB_ERR_MESH",
+    ("ERR_FLAGS", "hist_band"): "FDB_ERR_HIST_BAND",
+    ("ERR_FLAGS", "hist_drop"): "FDB_ERR_HIST_DROP",
+    ("ERR_FLAGS", "hist_rd_err"): "FDB_ERR_HIST_RD",
     ("MESH_STATUS", "pace eye 0"): "FDB_MESH_STATUS_PACE0",
     ("MESH_STATUS", "pace eye 1"): "FDB_MESH_STATUS_PACE1",
     ("JOB_SEQ", "sequence number of the next accepted push"): "FDB_JOB_SEQ",
@@ -53,6 +57,10 @@ FIELDS = {
     ("DONE_INFO", "window drops"): "FDB_DONE_WIN_DROP",
     ("DONE_INFO", "mesh flag"): "FDB_DONE_MESH",
     ("DONE_INFO", "mesh pace"): "FDB_DONE_MESH_PACE",
+    ("DONE_INFO", "history band"): "FDB_DONE_HIST_BAND",
+    ("DONE_INFO", "history drops"): "FDB_DONE_HIST_DROP",
+    ("DONE_INFO", "history read error"): "FDB_DONE_HIST_RD_ERR",
+    ("DONE_INFO", "history skipped"): "FDB_DONE_HIST_SKIPPED",
     ("DONE_INFO", "overflow"): "FDB_DONE_OVERFLOW",
     ("DONE_INFO", "valid"): "FDB_DONE_VALID",
     ("EYE0_ROWS", "rows written"): "FDB_EYE_ROWS",
@@ -80,6 +88,11 @@ FIELDS = {
     ("STRIP", "enable"): "FDB_STRIP_ENABLE",
     ("STRIP", "strip_rows"): "FDB_STRIP_ROWS",
     ("POSEr_HI", "pose table base address"): "FDB_POSE_HI",
+    ("HIST_STATUS", "skipped"): "FDB_HIST_STATUS_SKIPPED",
+    ("TEMPORAL", "enable"): "FDB_TEMPORAL_ENABLE",
+    ("TEMPORAL", "age_limit"): "FDB_TEMPORAL_AGE_LIMIT",
+    ("HIST_THR", "history depth threshold"): "FDB_THR",
+    ("HISTe_HI", "history plane base address"): "FDB_HIST_HI",
 }
 
 RESETS = {
@@ -223,6 +236,12 @@ def header_offset(name, index, macros):
         if word in ("TX", "TY", "TZ"):
             return macros["FDB_CAM_T"](index, "XYZ".index(word[1])), "FDB_CAM_T"
         macro = "FDB_CAM_" + word
+    elif name.startswith("MOTION_"):
+        # The rig motion has the rotation and translation layout of a camera
+        word = name[7:]
+        if re.fullmatch(r"R\d\d", word):
+            return macros["FDB_MOTION_R"](3 * int(word[1]) + int(word[2])), "FDB_MOTION_R"
+        return macros["FDB_MOTION_T"]("XYZ".index(word[1])), "FDB_MOTION_T"
     elif letter is not None:
         macro = "FDB_" + name.replace(letter + "_", "_", 1)
     else:
@@ -280,7 +299,13 @@ def main():
     checker.expect(macros.get("FDB_NUM_CAMS") == len(cameras), "FDB_NUM_CAMS")
     checker.expect(macros.get("FDB_NUM_PLANES") == len(planes), "FDB_NUM_PLANES")
     references = [index for index, label in cameras if label.startswith("Reference")]
-    ranges = {"c": range(len(cameras)), "p": range(len(planes)), "r": range(len(references))}
+    eyes = [index for index, label in cameras if label.startswith("Eye")]
+    ranges = {
+        "c": range(len(cameras)),
+        "p": range(len(planes)),
+        "r": range(len(references)),
+        "e": range(len(eyes)),
+    }
 
     # Register map
     regmap = find_table(tables, ["Offset", "Name", "Access", "Reset", "Fields"])
@@ -297,7 +322,7 @@ def main():
             used.add(macro)
             shown = f"{value:#05x}" if isinstance(value, int) else "nothing"
             checker.expect(value == expected, f"{name} offset {expected:#05x}, header {macro} gives {shown}")
-    for base, first in (("FDB_CAM", "CAMc_FX"), ("FDB_PLANE", "PLANEp_LO")):
+    for base, first in (("FDB_CAM", "CAMc_FX"), ("FDB_PLANE", "PLANEp_LO"), ("FDB_HIST", "HISTe_LO")):
         used.add(base)
         for index in ranges[index_letter(first)]:
             checker.expect(macros[base](index) == header_offset(first, index, macros)[0], f"{base}({index})")

@@ -31,6 +31,9 @@
 #define FDB_ISP(r)                (0x050u + 0x4u * (r))
 #define FDB_BUILD_MESH            0x058u
 #define FDB_BUILD_STRIP           0x05Cu
+#define FDB_CNT_HIST_DROP         0x060u
+#define FDB_CNT_HIST_RD_ERR       0x064u
+#define FDB_HIST_STATUS           0x068u
 
 #define FDB_ID_VALUE              0x46444230u
 
@@ -71,7 +74,8 @@
 #define FDB_IRQ_QUEUE_SPACE       (1u << 1)
 #define FDB_IRQ_ERROR             (1u << 2)
 #define FDB_IRQ_POSE              (1u << 3)
-#define FDB_IRQ_ALL               0x0000000Fu
+#define FDB_IRQ_HIST_BAND         (1u << 4)
+#define FDB_IRQ_ALL               0x0000001Fu
 
 /* ERR_FLAGS */
 #define FDB_ERR_RD                (1u << 0)
@@ -83,7 +87,10 @@
 #define FDB_ERR_BAND_DROP         (1u << 6)
 #define FDB_ERR_WIN_DROP          (1u << 7)
 #define FDB_ERR_MESH              (1u << 8)
-#define FDB_ERR_ALL               0x000001FFu
+#define FDB_ERR_HIST_BAND         (1u << 9)
+#define FDB_ERR_HIST_DROP         (1u << 10)
+#define FDB_ERR_HIST_RD           (1u << 11)
+#define FDB_ERR_ALL               0x00000FFFu
 
 /* JOB_SEQ */
 #define FDB_JOB_SEQ_MASK          0x0000FFFFu
@@ -92,7 +99,7 @@
 #define FDB_DONE_SEQ_SHIFT        0
 #define FDB_DONE_SEQ_MASK         0x0000FFFFu
 #define FDB_DONE_FLAGS_SHIFT      16
-#define FDB_DONE_FLAGS_MASK       0x00FF0000u
+#define FDB_DONE_FLAGS_MASK       0x0FFF0000u
 #define FDB_DONE_RD_ERR           (1u << 16)
 #define FDB_DONE_WR_ERR           (1u << 17)
 #define FDB_DONE_ISP_SHORT        (1u << 18)
@@ -101,6 +108,10 @@
 #define FDB_DONE_WIN_DROP         (1u << 21)
 #define FDB_DONE_MESH             (1u << 22)
 #define FDB_DONE_MESH_PACE        (1u << 23)
+#define FDB_DONE_HIST_BAND        (1u << 24)
+#define FDB_DONE_HIST_DROP        (1u << 25)
+#define FDB_DONE_HIST_RD_ERR      (1u << 26)
+#define FDB_DONE_HIST_SKIPPED     (1u << 27)
 #define FDB_DONE_OVERFLOW         (1u << 30)
 #define FDB_DONE_VALID            (1u << 31)
 
@@ -121,6 +132,9 @@
 /* MESH_STATUS */
 #define FDB_MESH_STATUS_PACE0     (1u << 0)
 #define FDB_MESH_STATUS_PACE1     (1u << 1)
+
+/* HIST_STATUS */
+#define FDB_HIST_STATUS_SKIPPED   (1u << 0)
 
 /* ============================================================================
  * Job staging registers
@@ -195,6 +209,20 @@
 #define FDB_POSE_HI_MASK          0x000000FFu
 #define FDB_POSE_ALIGN            256u
 #define FDB_POSE_ENTRY_BYTES      64u
+
+/* Temporal filling */
+#define FDB_TEMPORAL              0x300u
+#define FDB_TEMPORAL_ENABLE       (1u << 0)
+#define FDB_TEMPORAL_AGE_LIMIT_SHIFT 4
+#define FDB_TEMPORAL_AGE_LIMIT_MASK  0x00000070u
+#define FDB_HIST_THR              0x304u
+#define FDB_HIST(e)               (0x310u + 0x10u * (e))
+#define FDB_HIST_LO(e)            (FDB_HIST(e) + 0x0u)
+#define FDB_HIST_HI(e)            (FDB_HIST(e) + 0x4u)
+#define FDB_HIST_STRIDE(e)        (FDB_HIST(e) + 0x8u)
+#define FDB_HIST_HI_MASK          0x000000FFu
+#define FDB_MOTION_R(k)           (0x330u + 0x4u * (k))
+#define FDB_MOTION_T(k)           (0x354u + 0x4u * (k))
 
 /* Mesh knots */
 #define FDB_MESH_CELL             32u

@@ -312,6 +312,69 @@ package fdb_pkg;
   } mitem_t;
 
   // ==========================================================================
+  // Temporal hole filling
+  // ==========================================================================
+  // A history word is {age, qi}, with qi the eye inverse depth in whole code
+  // units, rounded half up and saturated. A word of zero is no history. The
+  // history evaluator takes q in Q14.4 and maps no pixel of larger q.
+  localparam int HWORD_BITS     = 16;
+  localparam int HAGE_BITS      = 3;
+  localparam int HQI_BITS       = 13;
+  localparam int HQI_MAX        = (1 << HQI_BITS) - 1;
+  localparam int HQ_BITS        = 18;
+  localparam int HQ_SHIFT_XY    = MAP_H1_XY_FRAC + QDEPTH_FRAC - MAP_XY_FRAC;
+  localparam int HQ_SHIFT_W     = QDEPTH_FRAC;
+  localparam int AGE_LIMIT_BITS = 3;
+  localparam int HSPAN_PIX      = BURST_BYTES / 2;
+  localparam int HSPANS         = MAX_WIDTH / HSPAN_PIX;
+
+  function automatic int hist_rows(input int band);
+    return (3 * band > 2 * band + 16) ? 3 * band : 2 * band + 16;
+  endfunction
+
+  function automatic int hist_crows(input int band);
+    return hist_rows(band) / 2;
+  endfunction
+
+  localparam int HROWS          = hist_rows(BAND);
+  localparam int HCROWS         = hist_crows(BAND);
+  localparam int HSLOT_BITS     = $clog2(HROWS);
+  localparam int HCSLOT_BITS    = $clog2(HCROWS);
+
+  typedef struct packed {
+    logic [HAGE_BITS-1:0] age;
+    logic [HQI_BITS-1:0]  qi;
+  } hword_t;
+
+  // History streams of the second read port, and the planes of a frame record
+  typedef enum logic [2:0] {
+    HPLANE_E0_Y = 3'd0,
+    HPLANE_E0_C = 3'd1,
+    HPLANE_E0_H = 3'd2,
+    HPLANE_E1_Y = 3'd3,
+    HPLANE_E1_C = 3'd4,
+    HPLANE_E1_H = 3'd5
+  } hplane_e;
+
+  localparam int NUM_HPLANES    = 6;
+
+  // Temporal job fields, staged beside job_t
+  typedef struct packed {
+    logic                       enable;
+    logic [AGE_LIMIT_BITS-1:0]  age_limit;   // 1 to 7
+    logic [QDEPTH_BITS-1:0]     thr;         // history depth threshold, Q20.4
+    pose_t                      motion;      // previous rig to this rig
+    plane_t [1:0]               hist;        // history plane per eye
+  } tjob_t;
+
+  // Frame record: what a job keeps of the job taken before it
+  typedef struct packed {
+    logic                       usable;
+    camera_t [1:0]              cam;         // previous eye cameras
+    plane_t [NUM_HPLANES-1:0]   plane;       // previous planes, by hplane_e
+  } hrec_t;
+
+  // ==========================================================================
   // Streams between units
   // ==========================================================================
   typedef logic [DEPTH_BITS-1:0] code_t;
@@ -359,6 +422,13 @@ package fdb_pkg;
     pix_t cb;
     pix_t cr;
   } opix_t;
+
+  // Hole filler to temporal filler: the pixel, its class and its depth
+  typedef struct packed {
+    logic    filled;     // 0 seen by a reference, 1 filled spatially
+    opix_t   pix;
+    qdepth_t q;
+  } tpix_t;
 
   // ==========================================================================
   // Per-frame flags and counters
