@@ -669,6 +669,68 @@ direct projection through the camera parameters.
    * - Reciprocal square root error in range
      - 1.87 units in the last place
 
+7.10 History maps
+-----------------
+
+For a job whose history is usable (interface document, section 6.7.2) the
+generator forms in the frame part one history map per eye, with the
+forward-map program of section 7.6. The source camera is the current eye
+E = 2 + e and the destination is the same eye of the previous job, moved into
+the current rig by the rig motion. The far-plane term is zero and the depth
+variable is q in code units, so H0 = K_D R K_S⁻¹ and H1 = Δw K_D t e3ᵀ, with
+Δw the current job's ``dw``. The inputs beside those of section 7.4 are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Input
+     - Value
+   * - ``Rm[i][j]``
+     - Signed register MOTION_R[3i + j] / 2^30
+   * - ``tm[i]``
+     - Signed register MOTION_T[i] / 2^20
+   * - ``fx_P``, ``fy_P``, ``cx_P``, ``cy_P``, ``RP0[i][j]``, ``tP0[i]``
+     - The registers of camera 2 + e of the previous job, kept in the frame record, converted as those of camera c
+
+The steps for eye e are listed below. Steps 1 to 5 and 13 to 18 are those of
+the current job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Operations
+   * - 32
+     - Previous eye in the current rig: ``RP[i][j] = ((Rm[i][0]*RP0[0][j]) + (Rm[i][1]*RP0[1][j])) + (Rm[i][2]*RP0[2][j])``, ``tP[i] = (((Rm[i][0]*tP0[0]) + (Rm[i][1]*tP0[1])) + (Rm[i][2]*tP0[2])) + tm[i]``
+   * - 33
+     - Steps 6 to 8 with the current eye as the source and the previous eye as the destination: ``dl[i] = tE[i] - tP[i]``, ``R[i][j] = ((RP[0][i]*RE[0][j]) + (RP[1][i]*RE[1][j])) + (RP[2][i]*RE[2][j])``, ``t[i] = ((RP[0][i]*dl[0]) + (RP[1][i]*dl[1])) + (RP[2][i]*dl[2])``
+   * - 34
+     - Steps 10 and 11 with ``fx_P``, ``fy_P``, ``cx_P`` and ``cy_P`` as the destination's intrinsics
+   * - 35
+     - Step 12 with ``ifx_E``, ``ify_E``, ``ax_E`` and ``ay_E`` as the source's, except ``H0[i][2] = b[i]``. ``H1[i][2] = dw*kt[i]`` as in step 12
+   * - 36
+     - Range of q: ``qhi`` starts at 0. For each reference r, with H0 row 2, c0 and c1 of the reverse map V[2e + r] from steps 13 to 18 formed with the job's own pose of reference r (CAMr_R and CAMr_T, also with strips enabled), for each corner (x, y) of (0.0, 0.0), (xW, 0.0), (0.0, sH) and (xW, sH) and each dc of 1.0 and Dmax: ``wv = ((H0[2][0]*x) + (H0[2][1]*y)) + H0[2][2]``, ``den = c0 + (dc*c1)``. If den ≤ 0, qhi = 16384.0. Otherwise, if wv > 0, qhi = max(qhi, ``((g + dc)*wv)*rcp(den)``), with g from step 5. Finally qhi = min(qhi, 16384.0)
+   * - 37
+     - Steps 22 to 27 on this map's H0 and H1, with the candidates (x, dc) = (0.0, 0.0), (0.0, qhi), (xW, 0.0) and (xW, qhi)
+   * - 38
+     - The history band flag is set when the bound of either eye exceeds BAND
+   * - 39
+     - Table entries by step 29
+
+For a fixed pixel the eye inverse depth (g + d) · W / (c0 + d · c1) of
+section 5.5 is monotonic in d while the denominator is positive, and it is
+proportional to W, which is affine in the pixel, so its largest value over
+the frame is reached at a corner at the nearest or the farthest code. Every
+filled depth is one of the blended depths or a blend of two, or zero in a row
+filled from the black of section 8.3, so the candidates of step 37 cover
+every q that the temporal filler can map, and the bound is taken over the
+eye's q and not over the reference codes. With strips enabled the strips'
+reverse maps can produce depths slightly outside this range, because step 36
+uses the job's reference poses.
+
 8 Post-filter, blending and hole filling
 ========================================
 
@@ -1094,3 +1156,67 @@ a row whose write failed, or a burst whose read failed. A pixel that is not
 mapped or falls outside the previous frame, or whose words fail their checks,
 is not counted. The hole filler runs before the temporal filler, so its own
 use of the filled row above sees only spatial fills.
+
+10.7 Error bound
+----------------
+
+The bound of section 6 applies to a history map term by term, with q below
+2^14 code units in place of the code. The terms that change are listed below,
+for W ≥ 2^-6 and \|u\| < 2^15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Error in X or W
+     - Error in u
+   * - H0 entries, rows 0 and 1, times (x, y, 1)
+     - 2^-29 · 4095 < 2^-17
+     - 2^-11
+   * - H1 entries, rows 0 and 1, times q
+     - 2^-41 · 2^14 = 2^-27
+     - 2^-21
+   * - Shift of q · B to 28 fraction bits
+     - 2^-28
+     - 2^-22
+   * - Truncation to Xt
+     - 2^-16
+     - 2^-10
+   * - Row 2 entries (W), H0 times (x, y, 1) and H1 times q
+     - 2^-45 · (4095 + 2^14) < 2^-30.6
+     - \|u\| · 2^-30.6 / W ≤ 2^-9.6
+   * - Shift of q · B2 to 44 fraction bits
+     - 2^-44
+     - 2^-23
+   * - Reciprocal
+     - relative 2^-21.9
+     - \|u\| · 2^-21.9 ≤ 2^-6.9
+   * - Rounding to 8 fraction bits
+     -
+     - 2^-9
+
+The sum is below 0.0131 pixel, under 1/32 with a margin of 2.4. Inside the
+frame (\|u\| < 2^11) it is below 0.0041 pixel. The row 2 term is the one
+that grows with q, and it is what limits q to 2^14 code units: at the full
+24-bit range of q it would reach 1/16 pixel.
+
+The history word saturates at 8191 code units, and the limit lies above that.
+Since q · Δw is the inverse depth 1/z in the eye, a word saturates for a
+surface nearer the eye than z = 1 / (8191 · Δw), which is
+near · far / (2 · (far − near)) mm at DEPTH_BITS 12 and 32 times less at
+DEPTH_BITS 8. A saturated word passes the depth check only against a
+threshold of the size of the difference. Temporal filling therefore serves
+the whole depth range at DEPTH_BITS 12 only when the far plane lies at least
+twice as far as the near plane.
+
+The error of q′ is that of the reciprocal and of W, a relative error below
+2^-20, and the depth check compares it with a threshold in code units.
+
+10.8 Double-precision path
+--------------------------
+
+The double-precision path of the model maps each filled pixel with the
+history map formed in binary64 by steps 32 to 35, without the rounding of
+step 39, at the same q as the fixed-point path, and its history is its own
+double-precision output of the previous frame. Every position that the
+fixed-point path maps with a history map lies within 1/32 pixel of this path.
