@@ -6,9 +6,10 @@ Farandole-DIBR interface
 ==========
 
 Farandole-DIBR is a single-clock block with one AXI4-Lite slave for its
-registers, one AXI4 read master for the reference planes, one AXI4 write master
-for the eye planes, two pulse inputs per reference camera from the ISP, and a
-row counter per eye for the compositor. Software describes a frame as a job in
+registers, one AXI4 read master for the reference planes, a second AXI4 read
+master for the history of temporal filling, one AXI4 write master for the eye
+planes, two pulse inputs per reference camera from the ISP, and a row counter
+per eye for the compositor. Software describes a frame as a job in
 the staging registers and pushes it into a four-deep queue. The block fetches
 the reference rows as the ISP reports them complete, and writes both eye frames.
 Each eye frame is written either on the eye camera's own pixel grid or, with
@@ -17,7 +18,10 @@ so that the frame leaves the block pre-distorted for the display lens.
 With per-strip poses enabled, each reference camera has a camera-to-rig pose
 per strip of rows, read from a table in DRAM, and every reference row is
 warped with the pose of its strip. This corrects the rolling-shutter readout
-of a moving head.
+of a moving head. With temporal filling enabled, an eye pixel that neither
+reference sees can take the previous frame's output of the same eye,
+reprojected at the depth that the hole filler gives it, instead of its
+spatial fill (section 6.7).
 
 Every figure below that depends on the build uses the parameters of
 ``fdb_pkg`` (MAX_WIDTH, BAND, DEPTH_BITS, MESH_ROWS). The filtered depth ring
@@ -345,7 +349,8 @@ Each eye's luma row and, on even rows, its CbCr row are written in bursts of
 eight beats that cover pixels 128m to 128m + 127 of the row. An eye frame has
 OUT_W × OUT_H pixels, which is W × H with the mesh disabled. When OUT_W is not
 a multiple of 128 the last burst of each row has four beats. Every eye byte of
-a frame is written exactly once, and nothing else is written.
+a frame, history planes included, is written exactly once, and nothing else is
+written.
 
 The block presents an address only when every beat of its burst is buffered.
 The burst is passed to the W channel at the same moment, so its W beats may
@@ -361,6 +366,95 @@ At most 32 bursts wait for a response and at most eight for their data.
 ``o_wr_bready`` is high whenever a burst is outstanding. Responses return in
 order because one ID is used. A response other than OKAY (EXOKAY included)
 counts one write error and flags the frame, and the frame still completes.
+
+With TEMPORAL.ENABLE set each eye also writes its history row with every
+luma row, in bursts that cover the same pixels (section 3.4). Within an eye
+the bursts still issue in the order in which their last beat is buffered, so
+the history, CbCr and luma bursts of the same pixels are interleaved, and the
+order among them is free. A write error on any burst of a row also marks that
+row of the eye as failed for the next job's history (section 6.7.3).
+
+2.5 History read master
+-----------------------
+
+The history read master fetches the previous job's luma, CbCr and history
+planes of both eyes for a job whose history is usable (section 6.7.2). It
+has its own ID space, and its signals are those of the read master of
+section 2.3 with the prefix ``hrd``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_hrd_arvalid``, ``i_hrd_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``o_hrd_arid``
+     - out
+     - 5
+     - Burst ID, 0 to 31
+   * - ``o_hrd_araddr``
+     - out
+     - 40
+     - Byte address, aligned to 256 bytes
+   * - ``o_hrd_arlen``
+     - out
+     - 8
+     - Beats minus one, 7, or 3 for the last burst of a row
+   * - ``o_hrd_arsize``, ``o_hrd_arburst``
+     - out
+     - 3, 2
+     - Always 5 (32 bytes) and INCR
+   * - ``i_hrd_rvalid``, ``o_hrd_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``i_hrd_rid``, ``i_hrd_rdata``, ``i_hrd_rresp``, ``i_hrd_rlast``
+     - in
+     - 5, 256, 2, 1
+     - Read data beat
+
+The six planes are read row by row in raster order, and every byte of every
+row of the previous frame is requested exactly once by a job whose history is
+usable. Rows are cut into bursts as on the first read master, eight beats,
+and four for the last burst of each row when W is not a multiple of 128. A
+job whose history is not usable, and a job with TEMPORAL.ENABLE clear, read
+nothing on this port. The IDs, the reorder buffer and the delivery in request
+order follow the rules of section 2.3 in an ID space of their own, so an ID of
+this port may equal one in flight on the first port. At most 32 bursts are
+outstanding.
+
+A plane issues its next burst only when all of the conditions below hold. The
+order between planes is free, and one burst is chosen per cycle, round robin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plane
+     - Condition
+   * - Every plane
+     - An ARID of this port is free and its reorder buffer has room for the burst
+   * - Luma and history row r of eye e
+     - Row r of eye e of the previous frame has been written (section 6.7.3)
+   * - CbCr row j of eye e
+     - Rows 2j and 2j + 1 of eye e of the previous frame have been written
+   * - Every plane of eye e
+     - The running row number lies below the free limit of the eye's history band, which is the oldest row that the eye's temporal filler still needs plus HROWS luma rows, or HCROWS CbCr rows
+
+HROWS is max(3 · BAND, 2 · BAND + 16) and HCROWS is half of it. No ISP row
+count gates this port.
+
+``o_hrd_rready`` is high from the second cycle after reset on. A beat with
+RRESP other than OKAY marks its burst: its data is never used, the spans of
+section 6.7.5 that it covers serve no pixel, and it counts one in
+CNT_HIST_RD_ERR and sets HIST_RD_ERR and the frame flag DONE_INFO[26]. It
+does not count in CNT_RD_ERR, and the frame completes.
 
 3 Memory formats
 ================
@@ -880,7 +974,8 @@ each plane is given in section 3.
 
 Every counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
 CTRL.CLR_CNT. CNT_BAND, CNT_WIN and CNT_MESH can add up to four in one cycle,
-one for each warper that drops a pixel. Both reverse warpers of an eye see the
+one for each warper that drops a pixel, and CNT_HIST_DROP up to two, one for
+each temporal filler. Both reverse warpers of an eye see the
 same output row ranges, so a pixel whose row is not held counts twice in
 CNT_MESH. Events and the clear are registered before the count, so a counter
 shows an event or a clear one cycle later than the other registers (section
@@ -888,14 +983,18 @@ shows an event or a clear one cycle later than the other registers (section
 
 STATUS.idle is set when the job queue is empty, neither table bank is valid,
 the transform generator is not computing a job, no stage holds data of a frame
-(the mesh units and filtered depth rings included) and the depth bands have
-been cleared after reset. Software can reset the block without loss when it
+(the mesh units, filtered depth rings, history read master, history bands and
+temporal fillers included) and the depth bands have been cleared after reset. Software can reset the block without loss when it
 reads idle. The bits of one CTRL write act together when the write takes
 effect.
 
 BUILD_STRIP gives the smallest strip height STRIP_MIN of the build and the
 smallest strip STRIP_PIX_MIN in pixels (section 6.6.1). The reference index r
 of POSEr_LO and POSEr_HI is the camera index c of that reference, 0 or 1.
+
+HIST_STATUS.SKIPPED is set by the take of a job whose history is skipped
+(section 6.7.2) and stays set until software writes one to it. It is neither
+an error nor an interrupt cause.
 
 Bit e of MESH_STATUS is set by a pace event of eye e (section 6.2.3) and stays
 set until software writes one to it. It reports a mesh that runs slower than
@@ -1192,6 +1291,18 @@ outcome is fixed as below.
      - Cannot occur while the read engine obeys the free limit (section 2.3)
    * - The read engine delivering a knot row, and the mesh unit using the knot rows it holds
      - Cannot meet on one row. The read engine fetches a knot row only below the mesh unit's free limit, which passes a row only once the unit has finished with the row that its buffer slot held
+   * - A history read of row r of eye e, and the previous job's writes of that row
+     - Cannot meet. The read is requested only once every burst of the row in every plane has its response (section 6.7.3), and the row's write error bit is final then
+   * - The history read master writing a history band slot, and the temporal filler reading it
+     - Cannot meet on one slot. A row is fetched only below the band's free limit, which passes a slot only once the temporal filler has released the row it held
+   * - History read errors on the luma, CbCr and history bursts of one span, in any order of their responses
+     - The span serves no pixel. The temporal filler reads a history row only once every burst of that row in its planes has been delivered with its error mark, so the order of the responses does not change which pixels use the span
+   * - A take while the job before it still reads its own history
+     - Both proceed. Each job reads with its own frame record, and the take writes only the record of the job it takes
+   * - History drops of both eyes in one cycle
+     - CNT_HIST_DROP adds two, and HIST_DROP and the frame flag are set once
+   * - A history band event, and a W1C clear of ERR_FLAGS.HIST_BAND or IRQ_STATUS.HIST_BAND, in one cycle
+     - The flag stays set
 
 4.5 Update timing
 -----------------
@@ -1219,14 +1330,14 @@ cycle of the event and C the cycle in which a register write takes effect.
    * - Interrupt cause, IRQ_STATUS or IRQ_ENABLE write
      - ``o_irq``
      - Cycle E + 1 or C + 1
-   * - Error event, or pace event
-     - ERR_FLAGS, or MESH_STATUS
+   * - Error event, pace event, or the take of a job whose history is skipped
+     - ERR_FLAGS, MESH_STATUS, or HIST_STATUS
      - S = E + 1
    * - Counted event
-     - CNT_BAND to CNT_MESH
+     - CNT_BAND to CNT_MESH, CNT_HIST_DROP, CNT_HIST_RD_ERR
      - S = E + 2
    * - CTRL.CLR_CNT
-     - CNT_BAND to CNT_MESH, which read zero
+     - CNT_BAND to CNT_MESH, CNT_HIST_DROP and CNT_HIST_RD_ERR, which read zero
      - S = C + 2
    * - Completion (``o_frame_done`` high in E)
      - DONE_INFO, STATUS[7]
@@ -1304,7 +1415,9 @@ each eye, or one cycle after the first cycle in which the bank valid bit shows
 in STATUS, or up to four cycles after the last of those forward-side events,
 whichever is latest, and never in the cycle after another frame's pulse. The
 forward side decides only for a frame whose output needs none of the last
-reference rows, such as a frame whose rows are all unlit. The frame's table
+reference rows, such as a frame whose rows are all unlit. A frame with
+temporal filling completes by the same rule. Its history reads all end before
+its last row can be written, because the temporal filler needs them. The frame's table
 bank is released and the completion entry is queued in the same cycle, so the
 generator can take the job for that bank from the next cycle. Frames complete
 in order.
@@ -1435,10 +1548,11 @@ last idle. The slack is derived in the architecture document, section 3.8.
 --------------------
 
 ``o_eye_rows[e]`` counts the rows of frame ``o_eye_seq[e]`` whose luma bursts,
-and on even rows CbCr bursts, have all returned a response, and whose earlier
-rows have too. Error responses count as responses. Row t counts one cycle after
-the response of its last luma burst, which is the eye's last burst of that row
-because responses return in issue order. The count therefore steps by one. It
+on even rows CbCr bursts, and with temporal filling history bursts, have all
+returned a response, and whose earlier rows have too. Error responses count as
+responses. Row t counts one cycle after the response of the eye's last burst
+of that row, which responses in issue order make the last to return. Without
+temporal filling that is its last luma burst. The count therefore steps by one. It
 counts output rows and keeps the previous frame's final value (its output
 height, OUT_H) until row 0 of the next frame is complete, and then the sequence
 number and the count change in the same cycle to (n + 1, 1). After reset the
@@ -1518,8 +1632,12 @@ A driver brings the block up and runs frames as follows.
    change in that time. With STRIP.ENABLE set, STRIP also holds STRIP_ROWS.
    Then write POSEr for both references and place both pose tables in memory
    before the push. They must not change until the job's completion entry
-   either (section 6.6.5). For later jobs only the words that change need to
-   be written.
+   either (section 6.6.5). With TEMPORAL.ENABLE set, also write AGE_LIMIT,
+   HIST_THR, HISTe for both eyes and the rig motion in MOTION, and give the
+   job eye planes that do not overlap those of the job before it (section
+   6.7.6). The history is used only while TEMPORAL.ENABLE, SIZE, NEAR and FAR
+   stay the same from job to job (section 6.7.2). For later jobs only the
+   words that change need to be written.
 4. Write ISP_FRAME with the number of the ISP frame that holds the job's
    images for each reference. ISP0 and ISP1 show the frame the ISP is writing,
    and the first frame start after reset is frame 0.
@@ -1539,11 +1657,15 @@ A driver brings the block up and runs frames as follows.
    again after the write response. The overflow bit shows that completions
    were lost, but CNT_FRAMES still counts them. A frame flagged with mesh pace
    completed more slowly than its target. MESH_STATUS shows which eye fell
-   behind, and writing the value read back to it clears it.
+   behind, and writing the value read back to it clears it. A frame flagged
+   with history skipped was filled spatially, and writing one to
+   HIST_STATUS.SKIPPED clears the status.
 9. On ERROR, read ERR_FLAGS, act on each bit set (section 4.3), write the
    value read back to ERR_FLAGS, and then write one to IRQ_STATUS.ERROR.
 10. On POSE, write one to IRQ_STATUS.POSE. The frame runs, and the same event
     sets ERR_FLAGS.POSE, so ERROR is raised as well.
+11. On HIST_BAND, write one to IRQ_STATUS.HIST_BAND. The frame runs, and the
+    same event sets ERR_FLAGS.HIST_BAND, so ERROR is raised as well.
 
 FRAME_DONE is cleared before the completion queue is read, so a frame that
 completes during the read raises the interrupt again.
@@ -1752,6 +1874,191 @@ entry. Software must therefore write a frame's tables before it pushes the job
 and must not change them until that frame's completion entry has been read
 from DONE_INFO. A table that does not change may serve several jobs.
 
+6.7 Temporal hole filling
+-------------------------
+
+With TEMPORAL.ENABLE set, a job writes a history plane per eye beside its
+luma and CbCr planes (section 3.4), and each eye pixel that neither reference
+sees can take the previous frame's output of the same eye instead of its
+spatial fill. The pixel is mapped into the previous frame at the depth q that
+the hole filler gives it, and it takes the history there when the previous
+frame showed a surface at that depth. A pixel that a reference saw is never
+changed. The spatial fill stays wherever the history cannot serve.
+
+With TEMPORAL.ENABLE clear no history plane is written or read, nothing is
+requested on the history read master, and the eye planes, counters and flags
+are bit for bit those of release 1.2. A job whose rig motion is the identity
+(MOTION_R00, MOTION_R11 and MOTION_R22 at 2^30, every other MOTION word 0),
+whose eye cameras equal the previous job's and whose eye rotations are
+exactly orthogonal in Q2.30, as R = I is, maps every pixel onto itself. Over a
+static scene it takes back exactly the previous frame's value at each filled
+pixel whose words pass their checks.
+
+6.7.1 Rig motion
+~~~~~~~~~~~~~~~~
+
+The MOTION registers give the rig motion from the previous frame to this
+one, a rotation Rm and a translation tm in the formats of the camera
+registers. A point with rig coordinates P in the previous frame has the
+coordinates Rm · P + tm in the current one. The pose of the previous eye in
+the current rig is the previous job's eye pose with the motion applied, and
+the history map of each eye maps the current eye into it (accuracy document,
+section 7.10). The intrinsics of each eye come from its own job.
+
+6.7.2 Usable history and the frame record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The history of a job is the output of the job taken just before it, the
+previous job. Frames overlap, so the previous job has usually written none of
+its rows when the job is taken, and the take decides only on what it knows.
+The history of a job with TEMPORAL.ENABLE set is usable when all of the
+conditions below hold at its take.
+
+* Another job has been taken since the last reset.
+* The previous job had TEMPORAL.ENABLE set.
+* The previous job had the same SIZE, NEAR and FAR register values.
+
+Equal NEAR and FAR are required because a history word holds q in code units
+of the job that wrote it. Otherwise the history is skipped. The job then
+fills every hole spatially, writes its history plane and reads nothing on the
+history read master, and its take sets HIST_STATUS.SKIPPED and the frame
+flag DONE_INFO[27]. A skipped history is a status, neither an error nor an
+interrupt cause. The first job with temporal filling after a reset is always
+skipped.
+
+At every take the control unit copies the previous job's eye cameras (CAM2
+and CAM3) and the addresses and strides of its luma, CbCr and history planes
+of both eyes into the new job's frame record, together with the decision. The
+record stays with the job until its last history read, so a later take never
+changes the history of a frame in flight, however early in the previous
+frame it comes. Write errors of the previous frame are not known at the take
+and are handled row by row (section 6.7.3).
+
+6.7.3 History rows
+~~~~~~~~~~~~~~~~~~
+
+The history rows of a job are rows that the previous job writes, often while
+the job is already running. AXI orders a read after a write to the same
+address only once the write's response has returned, so the history read
+master requests row r of eye e only once row r of eye e of the previous frame
+has been written, that is once every burst of its luma row, its CbCr row on
+even rows and its history row has returned a response, and every earlier row
+of the eye has too. A CbCr row j waits for rows 2j and 2j + 1. The write
+engine gives this gate with its count of written rows per eye, which counts
+as ``o_eye_rows`` does (section 6.3) and continues across frames. No other
+gate applies besides space in the history band.
+
+The write engine keeps one write error bit per row and eye for each of the
+last two frames. The bit of row r is set by an error response to any burst of
+row r of the eye, in any of its planes. When the gate of a history row
+passes, the row's bit is final and is taken with the row. A luma or history
+row whose bit is set serves no pixel, and a CbCr row j serves no pixel when
+the bit of row 2j or of row 2j + 1 is set.
+
+The temporal filler of eye row t uses the history luma rows t − BAND − 1 to
+t + BAND + 1 and CbCr rows ⌊(t − BAND − 1)/2⌋ to ⌊(t + BAND + 1)/2⌋ + 1,
+clamped to the frame, the window of the reverse warp. Each eye's temporal
+filler works on one frame at a time, so row t of a frame passes it only after
+the frame before has passed it completely. It releases history row r once
+its output row r + BAND + 1 has passed, and every row of the frame at the
+frame's end, and the history read master prefetches the next frame's rows
+into the released slots. The previous job's writes never wait for the history
+of the job after it, so the history of a frame cannot hold up the frame that
+writes it, and no wait is circular.
+
+6.7.4 History maps and the band flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a job whose history is usable the transform generator forms a history map
+per eye in the frame part, with the current eye as the source, the previous
+eye as the destination and q as the depth variable, and its vertical
+displacement bound over the range of q that the reverse warpers can produce
+for the frame, from 0 to the largest eye inverse depth of the frame's reverse
+maps (accuracy document, section 7.10). When the bound of either eye exceeds
+BAND, the generator raises one history band event for the frame, which sets
+ERR_FLAGS.HIST_BAND, IRQ_STATUS.HIST_BAND and the frame flag DONE_INFO[24].
+The frame runs, and pixels whose footprint leaves the window keep their
+spatial fill and are counted as history drops. The bound is rounded up and
+the window reaches at least one row beyond it on each side for the footprint,
+so a frame without the event drops no pixel for the window. A job whose
+history is skipped forms no history map and raises no event. The cycle figures
+of sections 4.2 and 6.1 are those of jobs without temporal filling.
+
+6.7.5 Pixels, drops and read errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The temporal filler of each eye takes the hole filler's output with each
+pixel's class (seen or filled) and depth q, and passes every pixel to the
+write engine. The arithmetic and the order of the checks are specified in the
+accuracy document (section 10). The outcome for a filled pixel of a job whose
+history is usable is listed below, in the order of the checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Condition
+     - Pixel
+     - Counted
+   * - Not mapped: q of 16384 code units or more, W ≤ 0, or a position out of range
+     - Spatial fill
+     - No
+   * - Rounded position outside the previous frame
+     - Spatial fill
+     - No
+   * - Luma footprint outside the window of its row
+     - Spatial fill
+     - History drop
+   * - Luma footprint on a row whose write failed, or on a span whose luma or history read failed
+     - Spatial fill
+     - History drop
+   * - One of the four luma words zero, as old as the age limit or older, or of another depth
+     - Spatial fill
+     - No
+   * - Otherwise
+     - History luma
+     - No
+   * - Chroma site whose luma took the history, chroma footprint on a CbCr row that serves no pixel or on a span whose CbCr or history read failed
+     - Hole filler's chroma
+     - History drop
+   * - Chroma site whose luma took the history, one of the four site words fails its checks
+     - Hole filler's chroma
+     - No
+
+A span is the 256 bytes of one burst: luma or history pixels 128s to
+128s + 127 of a row, or CbCr pairs 64s to 64s + 63. An error response to a
+history burst makes its span serve no pixel for the frame, whatever the order
+in which the bursts of the three planes of that span return. A span of CbCr
+row j also serves no chroma when the history burst of the same span of row 2j
+failed, because the history band keeps the words of the chroma sites beside
+the CbCr pairs.
+
+A pixel counts at most one history drop, so CNT_HIST_DROP adds at most two in
+one cycle, one per eye, and any drop sets HIST_DROP and the frame flag
+DONE_INFO[25]. A drop means that the history existed but could not be read.
+A pixel that is not mapped, falls outside the previous frame or whose words
+fail their checks is not counted.
+
+6.7.6 Overlapping planes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software must give each job eye planes (the luma, CbCr and history planes of
+both eyes) that do not overlap those of the previous job, because the job
+reads the previous job's planes while it writes its own. Where they do
+overlap, every frame still completes, nothing is written outside each job's
+own planes, and the counters, flags, completion entries and eye row counters
+are those of the same jobs without the overlap, because no drop depends on
+the data read. Each history burst of an overlapped address returns either the
+previous job's data or data that the current job has written over it, so the
+values and history words of the filled pixels that read such an address are
+unspecified, and so is the next frame that reads those words.
+
+A job whose planes are exactly those of the previous job is an exception.
+Row t of a frame is written only after the temporal filler has passed it,
+which needs history rows through t + BAND + 1, so every history row has been
+read before the job writes the same row, and the history is exactly the
+previous frame.
+
 7 Errors and limits
 ===================
 
@@ -1793,6 +2100,18 @@ saturates and every flag is sticky until software clears it.
      - Push refused, CNT_REFUSED, PUSH_FULL or PUSH_BAD flag
    * - Push with strips enabled and STRIP_ROWS not a power of two, below STRIP_MIN or above 2048, a strip of fewer than STRIP_PIX_MIN pixels, or a pose table base that is not a multiple of 256
      - Push refused, CNT_REFUSED, PUSH_BAD flag
+   * - History map bound beyond BAND
+     - HIST_BAND flag and interrupt cause once the map is formed, the frame runs, filled pixels whose footprint leaves the window keep their spatial fill, CNT_HIST_DROP, HIST_DROP flag
+   * - Read error response on a history burst
+     - Its span serves no pixel, CNT_HIST_RD_ERR, HIST_RD_ERR flag, the frame completes
+   * - Write error on a row of the previous frame
+     - The row serves no pixel of the next job's history, the pixels that would use it keep their spatial fill, CNT_HIST_DROP, HIST_DROP flag
+   * - History not usable at the take (first job after reset, previous job without temporal filling, SIZE, NEAR or FAR changed)
+     - Temporal filling off for the frame, SKIPPED status, the history plane is written
+   * - Push with temporal filling and the mesh both enabled, a history plane misaligned or with a stride below 2W, or an age limit outside 1 to 7
+     - Push refused, CNT_REFUSED, PUSH_BAD flag
+   * - Job planes overlapping those of the previous job
+     - No hang, filled pixels that read the overlap unspecified (section 6.7.6)
    * - ISP frame shorter than its job's height
      - ISP_SHORT flag, rows read as they are
    * - Row-done pulse before the first frame start after reset
@@ -1812,11 +2131,18 @@ running strip number and release to zero. A reset in mid-frame with the mesh
 or strips enabled needs nothing more, because the next job's mesh and pose
 tables are read again from their start.
 
+A reset also forgets the history. It clears the record of the previous job,
+so the first job with temporal filling after a reset is skipped (section
+6.7.2), and it clears the counts of written rows, the write error bits of the
+last two frames, the history bands with their span error bits, and the frame
+records of the jobs in flight. A history plane that a frame was writing when
+the reset came is never read, because the next job skips its history.
+
 While ``i_rst_n`` is low no AXI valid or ready output is high, so no port
 accepts a transfer. A register access in progress at reset is dropped without
 a response. The register slave's AWREADY, WREADY and ARREADY are high in the
-first cycle after reset, and an access in that cycle is served normally. The
-read master raises ARVALID and RREADY from the second cycle after reset. After
+first cycle after reset, and an access in that cycle is served normally. Both
+read masters raise ARVALID and RREADY from the second cycle after reset. After
 reset the block clears its depth bands before the first frame can start, and
 STATUS.idle stays low until that sweep is done.
 
