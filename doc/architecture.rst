@@ -34,7 +34,9 @@ p(X, Y) = (X, Y) and the eye planes are bit for bit those of release 1.0.
 
 Each reference camera can also carry a camera-to-rig pose per strip of rows,
 read from a table in DRAM, so that the rolling-shutter readout of a moving
-head is corrected (section 7).
+head is corrected (section 7). With temporal filling, a pixel that neither
+reference sees can take the previous frame's output of its eye instead of a
+spatial fill (section 8).
 
 The build parameters and their tested ranges are listed below. The frame size
 is set per job and may be smaller than the build maximum.
@@ -1372,7 +1374,10 @@ completion entry as well as in the sticky flags and counters. The mesh flag
 reports output rows whose range the ring cannot hold, and the pace flag, which
 is a status, reports a mesh that falls behind the forward path (section 3.8).
 With per-strip poses the pose flag is raised per strip, and a failed pose
-read leaves its strips with the job's pose (section 7.6).
+read leaves its strips with the job's pose (section 7.6). With temporal
+filling, a failed history read or a failed write of a history row leaves the
+pixels that would use it with their spatial fill, and a history map whose
+bound exceeds BAND raises the history band flag (section 8).
 
 6 Budgets
 =========
@@ -2286,3 +2291,216 @@ worst paths start at ``i_take`` under the port budget of the constraints.
 
 The ring has not been laid out, and its slot outputs have not been timed
 against the warpers that read them.
+
+8 Temporal hole filling
+=======================
+
+With temporal filling enabled, an eye pixel that neither reference sees can
+take the previous frame's output of the same eye, reprojected at the depth
+that the hole filler gives it, instead of its spatial fill. What software and
+the ports see is specified in the interface document (section 6.7) and the
+arithmetic in the accuracy document (section 10). This section gives the
+design. The forward path, the depth bands, the texture bands, the reverse
+warpers and the blenders do not change. The mesh and temporal filling are
+refused together, and per-strip poses work with temporal filling because the
+eyes stay global-shutter views. Temporal filling is specified and not yet
+built in the RTL.
+
+8.1 Units
+---------
+
+The units that are added or change are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Count
+     - Change
+   * - History read engine
+     - fdb_hrd
+     - 1
+     - New. AXI4 256-bit read master on the second read port for six streams, the previous luma, CbCr and history planes of each eye, numbered 3e + p with p = 0 for luma, 1 for CbCr and 2 for history. 32 IDs and a reorder buffer of 256 beats, built from the read engine's own ID, order-table and reorder modules, so both ports keep one implementation of the ID and retire rules
+   * - History band
+     - fdb_hband
+     - 2
+     - New, one per eye. HROWS luma rows of previous luma and history words and HCROWS CbCr rows of CbCr pairs with the words of their chroma sites, a span error bit per burst of each slot, one conflict-free 2 × 2 luma and word footprint and one 2 × 2 CbCr and site-word footprint per clock
+   * - Temporal filler
+     - fdb_tfill
+     - 2
+     - New, one per eye, between the hole filler and the write engine. An evaluator in forward use with q as its depth input, q′, the frame and window checks, the row and span checks, the word checks, bilinear sampling, selection, the history word of every pixel, and the band's releases. One pixel per clock
+   * - Control
+     - fdb_ctrl
+     - 1
+     - TEMPORAL, HIST_THR, HISTe and MOTION registers and their push checks, the record of the last taken job's eye planes and cameras, the usability decision and the frame record of each bank at the take, HIST_STATUS, CNT_HIST_DROP, CNT_HIST_RD_ERR, the three new flags and the HIST_BAND interrupt cause
+   * - Transform generator
+     - fdb_xfm
+     - 1
+     - Frame part extended by steps 32 to 39 of the accuracy document for both eyes, with the previous eye cameras from the frame record and the rig motion. The history maps and their bounds sit in the table bank. Step 36 needs the row 2, c0 and c1 of the four reverse maps at the job's reference poses, which with strips enabled the frame part forms besides the strips
+   * - Hole filler
+     - fdb_hfill
+     - 2
+     - Passes each pixel's class (seen or filled) and depth q beside its value (``tpix_t``). Its output values do not change
+   * - Write engine
+     - fdb_wr
+     - 1
+     - Six streams, the history plane of each eye added, with 32 more beats per eye in its beat RAM. A row counts as written when its history bursts have their responses too. A running count of written rows per eye that continues across frames, the running row at which each of the last two frames started, and a write error bit per row of the last two frames, all for the history read engine
+   * - Top
+     - fdb_top
+     - 1
+     - Second AXI4 read port, the new units and their wiring
+
+8.2 History band
+----------------
+
+Each eye's history band keeps HROWS = max(3 · BAND, 2 · BAND + 16) luma rows
+and HCROWS = HROWS / 2 CbCr rows (``hist_rows`` and ``hist_crows`` in
+``fdb_pkg``). A luma slot holds, per pixel, the 10-bit luma sample and the
+16-bit history word. A CbCr slot holds, per pair, the Cb and Cr samples and
+the history word of the pair's chroma site, luma pixel (2j, 2i) for pair j of
+CbCr row i. The history stream of an even row 2i therefore writes the
+words of luma slot 2i and the site words of CbCr slot i, and a history row is
+fetched only when both slots are free. Luma and word lanes are split into
+four banks by row parity and word parity, and the CbCr lanes likewise at
+chroma resolution, as in the texture band, so that any 2 × 2 footprint
+touches each bank once. The band has one reader, its eye's temporal filler,
+so no bank is duplicated. Every array goes through the RAM wrapper.
+
+Each slot has one error bit per 256-byte span, HSPANS = MAX_WIDTH / 128 bits.
+The bit of a luma slot is set by an error on the luma or history burst of the
+span, and the bit of a CbCr slot by an error on the CbCr burst of the span or
+on the history burst of the same span of luma row 2i. A bit is cleared when
+its slot is refilled, before the first write of the new row, so the order in
+which the bursts of a span retire does not matter. The bits are flip-flops,
+because a footprint reads four of them at once: two spans of two rows.
+
+A row counts as complete in the band once the last beat of each of its
+streams has been written, luma and history for a luma row, CbCr and the
+history of row 2i for CbCr row i, with the error bits of its spans final.
+
+8.3 Rings and releases
+----------------------
+
+Both rings are addressed by running row numbers that continue across frames,
+ROW_BITS and CROW_BITS wide like the texture band's, and the slot of a row is
+kept by an increment-and-wrap counter. The history read engine fetches a row
+only below the band's free limit, the oldest row that the temporal filler
+still needs plus HROWS, or HCROWS for CbCr. The temporal filler of eye row t
+needs luma rows t − BAND − 1 to t + BAND + 1 and CbCr rows
+⌊(t − BAND − 1)/2⌋ to ⌊(t + BAND + 1)/2⌋ + 1, clamped to the frame. It starts
+row t when the band holds those rows, releases luma row t − BAND − 1 and the
+matching CbCr row when row t has passed, and releases every row of the frame
+at the frame's end, never a row of the next frame.
+
+HROWS exceeds the luma window of 2 · BAND + 3 rows by at least 13 rows at
+every BAND, and HCROWS exceeds the CbCr window by 5 rows at BAND 8 and 13 at
+BAND 32. The slot of the next frame's row k held the previous frame's row
+H − HROWS + k, so the next frame's first window, rows 0 to BAND + 1, is
+fetched while the temporal filler still has HROWS − 2 · BAND − 3 rows of its
+frame to go. At least 13 row times at every BAND, that is 915 cycles on the
+narrowest frames of 64 pixels, covers a read latency of 600 cycles, and the
+first row of a frame does not wait for its history.
+
+Running numbers of the history band keep the bound of section 3.9. A history
+free limit adds HROWS to a release, and HROWS is below TEX_ROWS at every
+build, so ROW_SPAN covers it. The written-row count and the frame bases of
+section 8.4 lie within the frame being read and the frame after it, at most
+2 · MAX_HEIGHT rows apart.
+
+8.4 Written-row gate and write errors
+-------------------------------------
+
+The history rows of frame n are the output rows of frame n − 1, which the
+block writes itself, often while frame n has started. AXI orders a read
+after a write to the same address only once the write's response has
+returned, so the history read engine fetches row r of eye e for frame n only
+when the write engine's running count of written rows of eye e has passed
+row r of frame n − 1. The count advances as the eye row counter does (all
+planes of the row, history included, with their responses, and every earlier
+row), and continues across frames. The write engine also reports the running
+row at which each of its last two frames started, and the frame record names
+the frame whose rows the job reads. A CbCr row i waits for luma row 2i + 1.
+This is the only gate of the history streams besides band space, and no ISP
+row takes part.
+
+The write engine keeps a write error bit per row and eye for each of the last
+two frames, 2 × 2 × MAX_HEIGHT bits, in two banks selected by the parity of
+the frame's sequence number. The bit of row r is cleared when the frame
+issues the first burst of row r and set by an error response on any burst of
+the row. The history read engine takes it when the gate of row r passes, so
+the bit is final, and passes it with the row into the band. Frame n + 1
+writes its first burst only after frame n has passed the temporal filler,
+which needs every history row of frame n, so the bank of frame n − 1 is free
+again when frame n + 1 clears it.
+
+Frame n's row t passes the temporal filler only after frame n − 1 has passed
+it completely, and frame n − 1's writes never wait on frame n. The history of
+frame n therefore cannot hold up the frame that writes it, and the gates form
+no circle.
+
+8.5 Temporal filler
+-------------------
+
+The temporal filler takes the hole filler's pixels in raster order, one per
+clock, with their class and q, and hands every pixel with its history word to
+the write engine under the write engine's ready. Its evaluator is the forward
+evaluator (``fdb_proj``) with an 18-bit depth input (``HQ_BITS``), whose row
+terms and 64-pixel reseeds come from the eye's history map in the table bank.
+It evaluates every pixel, seen pixels included, so the stream stays in order
+at a fixed latency, and it forms q′ from the reciprocal of W with one more
+18 × 31 product. The footprint request goes to the band in the cycle after
+the position is known, and the band answers after a fixed latency with four
+luma samples and words and, on chroma sites, four CbCr pairs and site words,
+with the span error bits. The word checks, the bilinear products of luma and
+chroma and the selection follow in a short pipeline. Like the other deep
+pipelines it never stalls inside and is throttled at its input by a credit
+count equal to the free space in its output FIFO.
+
+A frame whose history is not usable passes the filler without waiting for the
+band. It still forms every history word, {0, qi} for seen pixels and 0 for
+filled ones.
+
+8.6 Budgets
+-----------
+
+The figures below are for the default build at 2048 × 2048 and 90 frames per
+second with temporal filling enabled. They are computed from the formats and
+were not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - History reads per frame
+     - 2 eyes × (luma 8.4 + CbCr 4.2 + history 8.4) MB = 41.9 MB on the second read port, 9.1 bytes per clock at 1.1 × W × H cycles, 28% of that port
+   * - Reads in flight on the second port
+     - 32 × 256 bytes, covering 900 cycles (2.0 µs) at that rate
+   * - History plane writes per frame
+     - 16.8 MB, so writes in all are 42.0 MB, 9.1 bytes per clock, 28% of the write channel
+   * - DRAM traffic
+     - 125.8 MB per frame, 11.3 GB/s
+   * - History bands
+     - 2 × (96 × 2048 × 26 + 48 × 1024 × 36) bits = 1.72 MB, 140 KB at the layout build (HROWS 32, MAX_WIDTH 512)
+   * - Span error bits
+     - 2 × (96 + 48) × 16 = 4,608 flip-flops
+   * - Reorder RAM of the history read engine
+     - 256 × 256 bits = 8 KB, as in the read engine
+   * - Write error bits
+     - 2 × 2 × 2048 = 8,192 bits in the write engine
+   * - Write engine beat RAM
+     - 32 more beats per eye, 2 KB in all
+   * - Temporal filler
+     - One evaluator per eye, a few tens of cycles of pipeline, no RAM beyond its FIFOs, no row wait in steady state
+
+With temporal filling the SRAM of the block grows from about 4.0 MB to about
+5.7 MB. The second read port is needed because on the first port alone the
+reads would double to 18.2 bytes per clock, and 32 reads in flight (8 KB)
+would cover only 450 cycles at that rate, less than the 600-cycle read
+latency that the targets are measured with, so every frame would be bound by
+latency. Every target of the block holds with temporal filling enabled, with
+read latency drawn from 200 to 600 cycles on both read ports. The tests run
+sequences of several frames in which the head moves, so that background
+disoccluded in one frame was seen in an earlier one, and report Y-PSNR over
+the filled pixels with temporal filling and with spatial filling alone.

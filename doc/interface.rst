@@ -444,6 +444,8 @@ order between planes is free, and one burst is chosen per cycle, round robin.
      - Row r of eye e of the previous frame has been written (section 6.7.3)
    * - CbCr row j of eye e
      - Rows 2j and 2j + 1 of eye e of the previous frame have been written
+   * - History row 2j of eye e
+     - CbCr row j lies below the CbCr free limit too, because the row also fills the words of the chroma sites of CbCr row j
    * - Every plane of eye e
      - The running row number lies below the free limit of the eye's history band, which is the oldest row that the eye's temporal filler still needs plus HROWS luma rows, or HCROWS CbCr rows
 
