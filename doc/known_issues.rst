@@ -137,10 +137,23 @@ verification.
      - ``fdb_xfm``, ``fdb_rev``, ``fdb_fwd`` and ``fdb_ctrl`` are the smallest units that synthesis lists, and their logic does not shrink with MAX_WIDTH or BAND.
    * - Strip ring trusts the strip fields of the job
      - The ring takes ``strips``, ``strip_log2`` and ``height`` of a job as given and does not check that ``strips`` is max(1, ⌊H / STRIP_ROWS⌋). Only the control unit, which forms them at the push, guards them (``make test-ctrl``).
+   * - History words saturate at 8191 code units
+     - A history word holds q in whole code units up to 8191, so at DEPTH_BITS 12 a surface nearer the eye than near · far / (2 · (far − near)) mm saturates its word and fails any depth check of a smaller threshold (arithmetic and accuracy document, section 10.7). Temporal filling serves the whole depth range only with the far plane at least twice as far as the near plane.
+   * - History bound at the job's reference poses
+     - The history map's bound is taken over the eye depths of the reverse maps at the job's own reference poses (arithmetic and accuracy document, section 7.10). With per-strip poses a strip whose pose differs from the job's can give slightly larger depths, so a pixel can leave the history window without the history band flag.
    * - Generator unit test log keeps only its own lines
      - The Verilator builds of ``make test-xfm`` pass their output through a filter for lines that start with ``xfm:``, so the simulator's assertion messages are not in the log. A failing build still fails the target, but the cause must be found by running the test binary again.
 
 4 Features not yet built
 ========================
 
-Every feature that the interface document specifies is built.
+The feature below is specified in the interface document and not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Temporal hole filling (interface document, section 6.7)
+     - Specified and not yet built in the RTL, whose units are being built one by one, so the registers at 0x060 to 0x068 and 0x300 to 0x35C still return SLVERR and TEMPORAL.ENABLE has no effect.
