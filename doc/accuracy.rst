@@ -1118,6 +1118,9 @@ with L the age limit (AGE_LIMIT, 1 to 7) and T the history depth threshold
 * age < L.
 * \|(qi << 4) − q′\| ≤ T, computed exactly.
 
+All four words of a footprint are checked, also those whose bilinear weight is
+zero.
+
 10.6 Selection
 --------------
 
@@ -1161,8 +1164,8 @@ use of the filled row above sees only spatial fills.
 ----------------
 
 The bound of section 6 applies to a history map term by term, with q below
-2^14 code units in place of the code. The terms that change are listed below,
-for W ≥ 2^-6 and \|u\| < 2^15.
+2^14 code units in place of the code. Its terms are listed below, for
+W ≥ 2^-6 and \|u\| < 2^15.
 
 .. list-table::
    :header-rows: 1

@@ -992,7 +992,9 @@ effect.
 
 BUILD_STRIP gives the smallest strip height STRIP_MIN of the build and the
 smallest strip STRIP_PIX_MIN in pixels (section 6.6.1). The reference index r
-of POSEr_LO and POSEr_HI is the camera index c of that reference, 0 or 1.
+of POSEr_LO and POSEr_HI is the camera index c of that reference, 0 or 1. The
+eye index e of the HISTe registers is 0 for eye 0 (camera 2) and 1 for eye 1
+(camera 3).
 
 HIST_STATUS.SKIPPED is set by the take of a job whose history is skipped
 (section 6.7.2) and stays set until software writes one to it. It is neither
@@ -1090,7 +1092,8 @@ and those of the job before it is given in section 6.7.6.
 The accuracy figures hold only inside the operating range of the arithmetic and
 accuracy document (section 2), which the checks do not enforce. A near plane of
 1 mm is accepted, for example. The thresholds and the HOLE fields act as that
-document describes in sections 8.2 and 8.3, with depths in units of Δw.
+document describes in sections 8.2 and 8.3, and HIST_THR and AGE_LIMIT as in
+section 10.5, with depths in units of Δw.
 
 The transform generator takes the oldest job when it is not computing another
 one, no strip of a taken job can be formed, and the table bank that the job
@@ -1894,7 +1897,9 @@ are bit for bit those of release 1.2. A job whose rig motion is the identity
 whose eye cameras equal the previous job's and whose eye rotations are
 exactly orthogonal in Q2.30, as R = I is, maps every pixel onto itself. Over a
 static scene it takes back exactly the previous frame's value at each filled
-pixel whose words pass their checks.
+pixel whose four footprint words pass their checks. The footprint of a pixel
+mapped onto itself is the pixel and its neighbours to the right and below,
+with zero weight, and their words are checked too.
 
 6.7.1 Rig motion
 ~~~~~~~~~~~~~~~~
@@ -1928,8 +1933,8 @@ flag DONE_INFO[27]. A skipped history is a status, neither an error nor an
 interrupt cause. The first job with temporal filling after a reset is always
 skipped.
 
-At every take the control unit copies the previous job's eye cameras (CAM2
-and CAM3) and the addresses and strides of its luma, CbCr and history planes
+At every take the control unit copies the previous job's eye cameras (CAMc
+for c = 2 and 3) and the addresses and strides of its luma, CbCr and history planes
 of both eyes into the new job's frame record, together with the decision. The
 record stays with the job until its last history read, so a later take never
 changes the history of a frame in flight, however early in the previous
