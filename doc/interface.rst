@@ -453,8 +453,8 @@ HROWS is max(3 · BAND, 2 · BAND + 16) and HCROWS is half of it. No ISP row
 count gates this port.
 
 ``o_hrd_rready`` is high from the second cycle after reset on. A beat with
-RRESP other than OKAY marks its burst: its data is never used, the spans of
-section 6.7.5 that it covers serve no pixel, and it counts one in
+RRESP other than OKAY marks its burst: its data is never used, its span
+(section 6.7.5) serves no pixel, and it counts one in
 CNT_HIST_RD_ERR and sets HIST_RD_ERR and the frame flag DONE_INFO[26]. It
 does not count in CNT_RD_ERR, and the frame completes.
 
@@ -1985,9 +1985,10 @@ maps (accuracy document, section 7.10). When the bound of either eye exceeds
 BAND, the generator raises one history band event for the frame, which sets
 ERR_FLAGS.HIST_BAND, IRQ_STATUS.HIST_BAND and the frame flag DONE_INFO[24].
 The frame runs, and pixels whose footprint leaves the window keep their
-spatial fill and are counted as history drops. The bound is rounded up and
-the window reaches at least one row beyond it on each side for the footprint,
-so a frame without the event drops no pixel for the window. A job whose
+spatial fill and are counted as history drops. The bound is rounded up, and
+the window admits a footprint whose position lies up to nearly one row beyond
+it on either side, so a frame without the event drops no pixel for the
+window. A job whose
 history is skipped forms no history map and raises no event. The cycle figures
 of sections 4.2 and 6.1 are those of jobs without temporal filling.
 

@@ -486,9 +486,21 @@ package fdb_pkg;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_STRIP       = 12'h2E8;
   localparam logic [CSR_ADDR_BITS-1:0] CSR_POSE_BASE   = 12'h2EC;
 
+  // Temporal filling registers
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_HIST_DROP   = 12'h060;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_CNT_HIST_RD_ERR = 12'h064;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_HIST_STATUS     = 12'h068;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_TEMPORAL        = 12'h300;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_HIST_THR        = 12'h304;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_HIST_BASE       = 12'h310;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_MOTION_R        = 12'h330;
+  localparam logic [CSR_ADDR_BITS-1:0] CSR_MOTION_T        = 12'h354;
+
   localparam int CAM_STRIDE   = 'h40;
   localparam int PLANE_STRIDE = 'h10;
   localparam int POSE_STRIDE  = 'h8;
+  localparam int HIST_STRIDE  = 'h10;
+  localparam int TEMPORAL_AGE_LSB = 4;
 
   localparam logic [31:0] FDB_ID = 32'h4644_4230;
 
