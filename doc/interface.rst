@@ -1270,6 +1270,8 @@ outcome is fixed as below.
      - Both happen, and the new entry is kept
    * - The take of a job and a frame-flag event for the bank it fills
      - The take wins, the flags are cleared and the event is lost
+   * - The take of a job whose history is skipped
+     - The take clears the flags of the bank and sets its history skipped flag, DONE_INFO[27], in the same cycle, so the flag is kept
    * - ISP row-done and frame-start pulses of one reference in one cycle
      - The row counts toward the ending frame, then the count restarts at zero
    * - Two eyes with a write burst ready
@@ -1925,20 +1927,20 @@ conditions below hold at its take.
 * The previous job had TEMPORAL.ENABLE set.
 * The previous job had the same SIZE, NEAR and FAR register values.
 
-Equal NEAR and FAR are required because a history word holds q in code units
-of the job that wrote it. Otherwise the history is skipped. The job then
-fills every hole spatially, writes its history plane and reads nothing on the
-history read master, and its take sets HIST_STATUS.SKIPPED and the frame
-flag DONE_INFO[27]. A skipped history is a status, neither an error nor an
-interrupt cause. The first job with temporal filling after a reset is always
-skipped.
+Otherwise the history is skipped. The job then fills every hole spatially,
+writes its history plane and reads nothing on the history read master, and
+its take sets HIST_STATUS.SKIPPED and the frame flag DONE_INFO[27]. A skipped
+history is a status, neither an error nor an interrupt cause. The first job
+with temporal filling after a reset is always skipped. Equal NEAR and FAR are
+required because a history word holds q in code units of the job that wrote
+it.
 
 At every take the control unit copies the previous job's eye cameras (CAMc
-for c = 2 and 3) and the addresses and strides of its luma, CbCr and history planes
-of both eyes into the new job's frame record, together with the decision. The
-record stays with the job until its last history read, so a later take never
-changes the history of a frame in flight, however early in the previous
-frame it comes. Write errors of the previous frame are not known at the take
+for c = 2 and 3) and the addresses and strides of its luma, CbCr and history
+planes of both eyes into the new job's frame record, together with the
+decision. The record stays with the job until its last history read, so a
+later take never changes the history of a frame in flight, however early in
+the previous frame it comes. Write errors of the previous frame are not known at the take
 and are handled row by row (section 6.7.3).
 
 6.7.3 History rows
@@ -1988,9 +1990,9 @@ The frame runs, and pixels whose footprint leaves the window keep their
 spatial fill and are counted as history drops. The bound is rounded up, and
 the window admits a footprint whose position lies up to nearly one row beyond
 it on either side, so a frame without the event drops no pixel for the
-window. A job whose
-history is skipped forms no history map and raises no event. The cycle figures
-of sections 4.2 and 6.1 are those of jobs without temporal filling.
+window. A job whose history is skipped forms no history map and raises no
+event. The cycle figures of sections 4.2 and 6.1 are those of jobs without
+temporal filling.
 
 6.7.5 Pixels, drops and read errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
