@@ -2365,7 +2365,8 @@ fetched only when both slots are free. Luma and word lanes are split into
 four banks by row parity and word parity, and the CbCr lanes likewise at
 chroma resolution, as in the texture band, so that any 2 × 2 footprint
 touches each bank once. The band has one reader, its eye's temporal filler,
-so no bank is duplicated. Every array goes through the RAM wrapper.
+so no bank is duplicated. Every array over 4,096 bits goes through the RAM
+wrapper.
 
 Each slot has one error bit per 256-byte span, HSPANS = MAX_WIDTH / 128 bits.
 The bit of a luma slot is set by an error on the luma or history burst of the
@@ -2482,7 +2483,7 @@ were not measured.
    * - DRAM traffic
      - 125.8 MB per frame, 11.3 GB/s
    * - History bands
-     - 2 × (96 × 2048 × 26 + 48 × 1024 × 36) bits = 1.72 MB, 140 KB at the layout build (HROWS 32, MAX_WIDTH 512)
+     - 2 × (96 × 2048 × 26 + 48 × 1024 × 36) bits = 1.72 MB, 143 KB at the layout build (HROWS 32, MAX_WIDTH 512)
    * - Span error bits
      - 2 × (96 + 48) × 16 = 4,608 flip-flops
    * - Reorder RAM of the history read engine
