@@ -2374,7 +2374,8 @@ span, and the bit of a CbCr slot by an error on the CbCr burst of the span or
 on the history burst of the same span of luma row 2i. A bit is cleared when
 its slot is refilled, before the first write of the new row, so the order in
 which the bursts of a span retire does not matter. The bits are flip-flops,
-because a footprint reads four of them at once: two spans of two rows.
+because a pixel on a chroma site reads eight of them at once, two spans of
+two luma rows and two spans of two CbCr rows.
 
 A row counts as complete in the band once the last beat of each of its
 streams has been written, luma and history for a luma row, CbCr and the
