@@ -1043,7 +1043,8 @@ instead of a code, and the steps below follow section 5.1.
    W ≥ 2^47, with p < 30, or with a position outside the signed 24-bit range
    is not mapped. Otherwise p′ = (u, v) is the position in the previous frame
    with 8 fraction bits, u = rhu(Xt · r, p − 6) and v = rhu(Yt · r, p − 6),
-   where each product of a 40-bit Xt or Yt and the 31-bit r is exact.
+   where each product of a signed 40-bit Xt or Yt and the unsigned 31-bit r
+   is exact in 71 bits signed.
 5. The previous-eye inverse depth is q′ = min(2^24 − 1, rhu(qh · r, p − 14)),
    in Q20.4. The product qh · r is exact in 49 bits unsigned, and the shift
    p − 14 is at least 16.
