@@ -120,6 +120,62 @@ double Geometry::weight0(int eye) const {
 }
 
 // ============================================================================
+// History geometry
+// ============================================================================
+HistoryGeometry::HistoryGeometry(const Job& job, const FrameRecord& record,
+                                 const BuildParams& build) {
+  double motion_rot[9], motion_trans[3];
+  for (int k = 0; k < 9; ++k) motion_rot[k] = reg_rotation(job.motion_rot[k]);
+  for (int k = 0; k < 3; ++k) motion_trans[k] = reg_translation(job.motion_trans[k]);
+  for (int e = 0; e < 2; ++e) {
+    const CameraRegs* cams[2] = {&job.cam[2 + e], &record.eye[e]};
+    for (int n = 0; n < 2; ++n) {
+      fx_[n][e] = reg_intrinsic(cams[n]->fx);
+      fy_[n][e] = reg_intrinsic(cams[n]->fy);
+      cx_[n][e] = reg_intrinsic(cams[n]->cx);
+      cy_[n][e] = reg_intrinsic(cams[n]->cy);
+      for (int k = 0; k < 9; ++k) rot_[n][e][k] = reg_rotation(cams[n]->rot[k]);
+      for (int k = 0; k < 3; ++k) trans_[n][e][k] = reg_translation(cams[n]->trans[k]);
+    }
+
+    // Previous eye in the current rig
+    double rot[9], trans[3];
+    for (int i = 0; i < 3; ++i) {
+      for (int j = 0; j < 3; ++j) {
+        rot[3 * i + j] = 0.0;
+        for (int k = 0; k < 3; ++k) rot[3 * i + j] += motion_rot[3 * i + k] * rot_[1][e][3 * k + j];
+      }
+      trans[i] = motion_trans[i];
+      for (int k = 0; k < 3; ++k) trans[i] += motion_rot[3 * i + k] * trans_[1][e][k];
+    }
+    std::copy(rot, rot + 9, rot_[1][e]);
+    std::copy(trans, trans + 3, trans_[1][e]);
+  }
+  const double near_mm = reg_plane(job.near_mm);
+  const double far_mm = reg_plane(job.far_mm);
+  dw_ = (1.0 / near_mm - 1.0 / far_mm) / double((1 << build.depth_bits) - 1);
+}
+
+PosDouble HistoryGeometry::map(int eye, double x, double y, double q, double& q_prev) const {
+  PosDouble out;
+  if (!(q > 0.0)) return out;
+  const double z = 1.0 / (q * dw_);
+  const double cam[3] = {(x - cx_[0][eye]) / fx_[0][eye] * z, (y - cy_[0][eye]) / fy_[0][eye] * z, z};
+  double rig[3], prev[3];
+  for (int i = 0; i < 3; ++i)
+    rig[i] = rot_[0][eye][3 * i] * cam[0] + rot_[0][eye][3 * i + 1] * cam[1] +
+             rot_[0][eye][3 * i + 2] * cam[2] + trans_[0][eye][i] - trans_[1][eye][i];
+  for (int i = 0; i < 3; ++i)
+    prev[i] = rot_[1][eye][i] * rig[0] + rot_[1][eye][3 + i] * rig[1] + rot_[1][eye][6 + i] * rig[2];
+  if (!(prev[2] > 0.0)) return out;
+  out.ok = true;
+  out.u = fx_[1][eye] * prev[0] / prev[2] + cx_[1][eye];
+  out.v = fy_[1][eye] * prev[1] / prev[2] + cy_[1][eye];
+  q_prev = 1.0 / (prev[2] * dw_);
+  return out;
+}
+
+// ============================================================================
 // Mesh positions
 // ============================================================================
 // Every term is exact in double, because the weights are multiples of 2^-10
@@ -314,7 +370,7 @@ std::vector<PixelDouble> blend_double(const FrameContext& ctx, const Geometry& g
 
 std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geometry, int eye,
                                    const std::vector<uint16_t> codes[4],
-                                   const std::vector<uint16_t>* strips) {
+                                   const std::vector<uint16_t>* strips, DoubleFill* fill) {
   const int width = ctx.out_width, height = ctx.out_height;
   const std::vector<PixelDouble> blended = blend_double(ctx, geometry, eye, codes, strips);
 
@@ -323,6 +379,10 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
   const double bg = (ctx.job.bg_thr & 0xFFFFFF) / 16.0;
   std::vector<PixelDouble> prev, cur(width);
   std::vector<double> out(size_t(width) * height);
+  if (fill) {
+    fill->q.assign(size_t(width) * height, 0.0);
+    fill->filled.assign(size_t(width) * height, 0);
+  }
   for (int t = 0; t < height; ++t) {
     const PixelDouble* row = &blended[size_t(t) * width];
     for (int x = 0; x < width; ++x) cur[x] = row[x];
@@ -380,6 +440,11 @@ std::vector<double> run_double_eye(const FrameContext& ctx, const Geometry& geom
       a = b + 1;
     }
     for (int x = 0; x < width; ++x) out[size_t(t) * width + x] = cur[x].outside ? 0.0 : cur[x].y;
+    if (fill)
+      for (int x = 0; x < width; ++x) {
+        fill->q[size_t(t) * width + x] = cur[x].outside ? 0.0 : cur[x].q;
+        fill->filled[size_t(t) * width + x] = !row[x].valid && !row[x].outside;
+      }
     prev = cur;
   }
   return out;

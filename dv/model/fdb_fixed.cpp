@@ -45,11 +45,10 @@ Recip recip_fixed(uint64_t x) {
 // ============================================================================
 // Steps from the homogeneous sums on, A with 28 (row 2 with 44) and B with 40
 // fraction bits
-static ProjFixed project_sums(const i128 a[3], const i128 b[3], int code) {
+// Steps from the homogeneous point on, X and Y with 28 and W with 44 fraction
+// bits. The reciprocal of W is returned for the history depth.
+static ProjFixed project_point(i128 big_x, i128 big_y, i128 big_w, Recip* recip = nullptr) {
   ProjFixed out;
-  const i128 big_x = a[0] + ((i128(code) * b[0]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
-  const i128 big_y = a[1] + ((i128(code) * b[1]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
-  const i128 big_w = a[2] + i128(code) * b[2];
 
   // W beyond the 48-bit reciprocal input is treated as not projectable
   if (big_w <= 0 || big_w >= (i128(1) << 48)) {
@@ -61,6 +60,7 @@ static ProjFixed project_sums(const i128 a[3], const i128 b[3], int code) {
   const i128 xt = big_x >> 12;
   const i128 yt = big_y >> 12;
   const Recip rc = recip_fixed(uint64_t(big_w));
+  if (recip) *recip = rc;
   if (rc.p < 30) return out;
 
   const int sh = rc.p - 6;
@@ -80,6 +80,13 @@ static ProjFixed project_sums(const i128 a[3], const i128 b[3], int code) {
   out.tx = int32_t(rhu(product_x, sh + POS_FRAC));
   out.ty = int32_t(rhu(product_y, sh + POS_FRAC));
   return out;
+}
+
+static ProjFixed project_sums(const i128 a[3], const i128 b[3], int code) {
+  const i128 big_x = a[0] + ((i128(code) * b[0]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
+  const i128 big_y = a[1] + ((i128(code) * b[1]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC));
+  const i128 big_w = a[2] + i128(code) * b[2];
+  return project_point(big_x, big_y, big_w);
 }
 
 ProjFixed project_fixed(const Map& map, int x, int y, int code) {
@@ -106,6 +113,33 @@ ProjFixed project_fixed_mesh(const Map& map, int64_t x, int64_t y, int code) {
     b[row] = b_exact >> MESH_FRAC;
   }
   return project_sums(a, b, code);
+}
+
+// The depth input q has 4 fraction bits more than a code, so its products
+// with the increment column are shifted 4 bits further.
+HistProj project_history(const Map& map, int x, int y, int64_t q) {
+  HistProj out;
+  if (q < 0 || q >= (int64_t(1) << HQ_BITS)) return out;
+  i128 a[3], b[3];
+  for (int row = 0; row < 3; ++row) {
+    a[row] = i128(map.h0[3 * row]) * x + i128(map.h0[3 * row + 1]) * y + map.h0[3 * row + 2];
+    b[row] = i128(map.h1[3 * row]) * x + i128(map.h1[3 * row + 1]) * y + map.h1[3 * row + 2];
+  }
+  const int frac = QDEPTH_FRAC;
+  const i128 big_x = a[0] + ((i128(q) * b[0]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC + frac));
+  const i128 big_y = a[1] + ((i128(q) * b[1]) >> (MAP_H1_XY_FRAC - MAP_XY_FRAC + frac));
+  const i128 big_w = a[2] + ((i128(q) * b[2]) >> frac);
+  if (big_w >= (i128(1) << 47)) return out;
+
+  Recip rc;
+  out.pos = project_point(big_x, big_y, big_w, &rc);
+  if (!out.pos.ok) return out;
+
+  // q' = q / W, with 1/W = r * 2^(14 - p)
+  const i128 q_max = (i128(1) << QDEPTH_BITS) - 1;
+  const i128 q_prev = rhu(i128(q) * rc.r, rc.p - 14);
+  out.q_prev = int64_t(q_prev > q_max ? q_max : q_prev);
+  return out;
 }
 
 // ============================================================================
@@ -236,10 +270,24 @@ std::vector<uint16_t> median3x3(const std::vector<uint16_t>& codes, int width, i
 // ============================================================================
 static int floor_div2(int n) { return n >> 1; }
 
-static int bilinear(int s00, int s01, int s10, int s11, int fx, int fy) {
+int bilinear(int s00, int s01, int s10, int s11, int fx, int fy) {
   const int64_t sum = int64_t(64 - fx) * (64 - fy) * s00 + int64_t(fx) * (64 - fy) * s01 +
                       int64_t(64 - fx) * fy * s10 + int64_t(fx) * fy * s11 + 2048;
   return int(sum >> 12);
+}
+
+Footprint footprint(int32_t u, int32_t v, int shift, int width, int height) {
+  const int round = 1 << (shift - 1);
+  const int p = (u + round) >> shift;
+  const int q = (v + round) >> shift;
+  Footprint f;
+  f.fx = p & 63;
+  f.fy = q & 63;
+  f.c0 = std::clamp(p >> 6, 0, width - 1);
+  f.c1 = std::clamp((p >> 6) + 1, 0, width - 1);
+  f.r0 = std::clamp(q >> 6, 0, height - 1);
+  f.r1 = std::clamp((q >> 6) + 1, 0, height - 1);
+  return f;
 }
 
 int select_strip(const FrameContext& ctx, int eye, int t, int strip) {
@@ -311,45 +359,32 @@ std::vector<EyePixel> reverse_warp(const FrameContext& ctx, int eye, int ref,
       if (d == 0 || !pos.ok) continue;
 
       // Luma footprint and window
-      const int p = (pos.u + 2) >> 2;
-      const int q = (pos.v + 2) >> 2;
-      const int x0 = p >> 6, fx = p & 63;
-      const int y0 = q >> 6, fy = q & 63;
-      const int c0 = std::clamp(x0, 0, width - 1);
-      const int c1 = std::clamp(x0 + 1, 0, width - 1);
-      const int r0 = std::clamp(y0, 0, height - 1);
-      const int r1 = std::clamp(y0 + 1, 0, height - 1);
-      if (r0 < window.lo_eff - band - 1 || r1 > window.y_top + band + 1) {
+      const Footprint lf = footprint(pos.u, pos.v, 2, width, height);
+      if (lf.r0 < window.lo_eff - band - 1 || lf.r1 > window.y_top + band + 1) {
         ++win_drops;
         continue;
       }
 
       EyePixel pix;
       const auto luma = [&](int r, int c) { return int(src.luma[size_t(r) * width + c]); };
-      pix.y = bilinear(luma(r0, c0), luma(r0, c1), luma(r1, c0), luma(r1, c1), fx, fy);
+      pix.y = bilinear(luma(lf.r0, lf.c0), luma(lf.r0, lf.c1), luma(lf.r1, lf.c0),
+                       luma(lf.r1, lf.c1), lf.fx, lf.fy);
 
       // Chroma footprint and window on chroma sites
       if ((x % 2) == 0 && (t % 2) == 0) {
-        const int pc = (pos.u + 4) >> 3;
-        const int qc = (pos.v + 4) >> 3;
-        const int cx0 = pc >> 6, cfx = pc & 63;
-        const int cy0 = qc >> 6, cfy = qc & 63;
-        const int cc0 = std::clamp(cx0, 0, cwidth - 1);
-        const int cc1 = std::clamp(cx0 + 1, 0, cwidth - 1);
-        const int cr0 = std::clamp(cy0, 0, cheight - 1);
-        const int cr1 = std::clamp(cy0 + 1, 0, cheight - 1);
-        if (cr0 < floor_div2(window.lo_eff - band - 1) ||
-            cr1 > floor_div2(window.y_top + band + 1) + 1) {
+        const Footprint cf = footprint(pos.u, pos.v, 3, cwidth, cheight);
+        if (cf.r0 < floor_div2(window.lo_eff - band - 1) ||
+            cf.r1 > floor_div2(window.y_top + band + 1) + 1) {
           ++win_drops;
           continue;
         }
         const auto chroma = [&](int r, int c, int k) {
           return int(src.chroma[size_t(r) * width + 2 * c + k]);
         };
-        pix.cb = bilinear(chroma(cr0, cc0, 0), chroma(cr0, cc1, 0), chroma(cr1, cc0, 0),
-                          chroma(cr1, cc1, 0), cfx, cfy);
-        pix.cr = bilinear(chroma(cr0, cc0, 1), chroma(cr0, cc1, 1), chroma(cr1, cc0, 1),
-                          chroma(cr1, cc1, 1), cfx, cfy);
+        pix.cb = bilinear(chroma(cf.r0, cf.c0, 0), chroma(cf.r0, cf.c1, 0),
+                          chroma(cf.r1, cf.c0, 0), chroma(cf.r1, cf.c1, 0), cf.fx, cf.fy);
+        pix.cr = bilinear(chroma(cf.r0, cf.c0, 1), chroma(cf.r0, cf.c1, 1),
+                          chroma(cf.r1, cf.c0, 1), chroma(cf.r1, cf.c1, 1), cf.fx, cf.fy);
       }
 
       // Eye inverse depth
@@ -542,7 +577,8 @@ void fill_line(const std::vector<bool>& valid, const std::vector<bool>& outside,
 
 }  // namespace
 
-EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
+EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in,
+                   std::vector<int64_t>* depth) {
   const int width = ctx.out_width;
   const int height = ctx.out_height;
   const int cwidth = width / 2;
@@ -583,6 +619,12 @@ EyeFrame hole_fill(const FrameContext& ctx, const std::vector<EyePixel>& in) {
       luma_q[t][x] = cur[x].q;
     }
     prev.swap(cur);
+  }
+
+  if (depth) {
+    depth->resize(size_t(width) * height);
+    for (int t = 0; t < height; ++t)
+      std::copy(luma_q[t].begin(), luma_q[t].end(), depth->begin() + ptrdiff_t(t) * width);
   }
 
   // Chroma rows at chroma resolution

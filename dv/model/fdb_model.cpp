@@ -22,7 +22,7 @@ namespace {
 
 std::map<std::string, uint64_t*> job_fields(Job& job, std::vector<uint64_t>& store) {
   std::map<std::string, uint64_t*> fields;
-  store.assign(128, 0);
+  store.assign(160, 0);
   size_t next = 0;
   const auto add = [&](const std::string& name) { fields[name] = &store[next++]; };
   static const char* cam_names[] = {"FX", "FY", "CX", "CY"};
@@ -42,6 +42,11 @@ std::map<std::string, uint64_t*> job_fields(Job& job, std::vector<uint64_t>& sto
     add("PLANE" + std::to_string(p) + "_STRIDE");
   }
   for (const char* n : {"STRIP_EN", "STRIP_ROWS", "POSE0_ADDR", "POSE1_ADDR"}) add(n);
+  for (const char* n : {"TEMPORAL_EN", "HIST0_ADDR", "HIST0_STRIDE", "HIST1_ADDR", "HIST1_STRIDE"})
+    add(n);
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) add("MOTION_R" + std::to_string(i) + std::to_string(j));
+  for (const char* n : {"MOTION_TX", "MOTION_TY", "MOTION_TZ", "HIST_THR", "AGE_LIMIT"}) add(n);
   (void)job;
   return fields;
 }
@@ -76,6 +81,15 @@ void store_to_job(const std::vector<uint64_t>& v, Job& job) {
   job.strip_en = uint32_t(v[k++]);
   job.strip_rows = uint32_t(v[k++]);
   for (int r = 0; r < 2; ++r) job.pose_addr[r] = v[k++] & ((uint64_t(1) << 40) - 1);
+  job.temporal_en = uint32_t(v[k++]);
+  for (int e = 0; e < 2; ++e) {
+    job.hist_addr[e] = v[k++] & ((uint64_t(1) << 40) - 1);
+    job.hist_stride[e] = uint32_t(v[k++]);
+  }
+  for (int i = 0; i < 9; ++i) job.motion_rot[i] = uint32_t(v[k++]);
+  for (int i = 0; i < 3; ++i) job.motion_trans[i] = uint32_t(v[k++]);
+  job.hist_thr = uint32_t(v[k++]);
+  job.age_limit = uint32_t(v[k++]);
 }
 
 void job_to_store(const Job& job, std::vector<uint64_t>& v) {
@@ -101,6 +115,15 @@ void job_to_store(const Job& job, std::vector<uint64_t>& v) {
   v[k++] = job.strip_en;
   v[k++] = job.strip_rows;
   for (int r = 0; r < 2; ++r) v[k++] = job.pose_addr[r];
+  v[k++] = job.temporal_en;
+  for (int e = 0; e < 2; ++e) {
+    v[k++] = job.hist_addr[e];
+    v[k++] = job.hist_stride[e];
+  }
+  for (int i = 0; i < 9; ++i) v[k++] = job.motion_rot[i];
+  for (int i = 0; i < 3; ++i) v[k++] = job.motion_trans[i];
+  v[k++] = job.hist_thr;
+  v[k++] = job.age_limit;
 }
 
 // Keys that older case folders leave out
@@ -108,7 +131,8 @@ bool optional_field(const std::string& name) {
   return name == "MESH_EN" || name == "OUT_WIDTH" || name == "OUT_HEIGHT" ||
          name.rfind("PLANE10_", 0) == 0 || name.rfind("PLANE11_", 0) == 0 ||
          name == "STRIP_EN" || name == "STRIP_ROWS" || name == "POSE0_ADDR" ||
-         name == "POSE1_ADDR";
+         name == "POSE1_ADDR" || name == "TEMPORAL_EN" || name.rfind("HIST", 0) == 0 ||
+         name.rfind("MOTION_", 0) == 0 || name == "AGE_LIMIT";
 }
 
 }  // namespace
@@ -205,6 +229,18 @@ bool job_accepted(const Job& job, const BuildParams& build, std::string& reason)
     for (int r = 0; r < 2 && reason.empty(); ++r)
       if ((job.pose_addr[r] % POSE_BURST) != 0)
         reason = "pose table " + std::to_string(r) + " address";
+  }
+
+  // History planes and temporal fields, checked only with temporal filling on
+  if ((job.temporal_en & 1) && reason.empty()) {
+    if (job.mesh_en & 1)
+      reason = "temporal filling with the mesh";
+    else if ((job.age_limit & 7) == 0)
+      reason = "age limit 0";
+    for (int e = 0; e < 2 && reason.empty(); ++e)
+      if ((job.hist_addr[e] % 256) != 0 || (job.hist_stride[e] % 256) != 0 ||
+          job.hist_stride[e] < 2 * width)
+        reason = "history plane " + std::to_string(e) + " address or stride";
   }
   for (int c = 0; c < 4 && reason.empty(); ++c) {
     const uint32_t lo = 64u << 16, hi = 8192u << 16;
@@ -528,6 +564,12 @@ double psnr(const std::vector<double>& image, const std::vector<uint16_t>& truth
 // ============================================================================
 Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build,
                  const Options& options) {
+  History history;
+  return run_frame(job, ref, build, options, history);
+}
+
+Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build,
+                 const Options& options, History& history) {
   std::string reason;
   if (!job_accepted(job, build, reason)) throw std::invalid_argument("job refused: " + reason);
 
@@ -599,6 +641,9 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
     }
 
   // Reverse warp, blend and hole fill per eye
+  const bool temporal = job.temporal_en & 1;
+  std::vector<EyePixel> blended[2];
+  std::vector<int64_t> depth[2];
   for (int e = 0; e < 2; ++e) {
     std::vector<EyePixel> pix[2];
     for (int r = 0; r < 2; ++r) {
@@ -612,9 +657,15 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
       result.mesh_drops_map[2 * e + r] = mesh_drops;
       result.mesh_drops += mesh_drops;
     }
-    result.eye[e] = hole_fill(ctx, blend(ctx, e, pix[0], pix[1]));
+    blended[e] = blend(ctx, e, pix[0], pix[1]);
+    result.eye[e] = hole_fill(ctx, blended[e], &depth[e]);
     result.eye_rows[e] = uint32_t(ctx.out_height);
+    result.filled[e].resize(blended[e].size());
+    for (size_t i = 0; i < blended[e].size(); ++i)
+      result.filled[e][i] = !blended[e][i].valid && !blended[e][i].outside;
   }
+  if (temporal) temporal_frame(ctx, job, build, history, blended, depth, result);
+  for (int e = 0; e < 2; ++e) result.depth[e] = std::move(depth[e]);
 
   // Double-precision path
   if (options.run_double) {
@@ -629,9 +680,31 @@ Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build
         result.codes_double[f] = std::move(filtered.codes);
         result.code_strips_double[f] = std::move(filtered.strips);
       }
+    DoubleFill fill[2];
     for (int e = 0; e < 2; ++e)
-      result.luma_double[e] =
-          run_double_eye(ctx, geometry, e, result.codes_double, result.code_strips_double);
+      result.luma_double[e] = run_double_eye(ctx, geometry, e, result.codes_double,
+                                             result.code_strips_double, &fill[e]);
+    std::vector<int> age[2];
+    if (temporal) temporal_frame_double(ctx, job, history, fill, result, age);
+    for (int e = 0; e < 2; ++e) {
+      history.q_double[e] = std::move(fill[e].q);
+      history.age_double[e] = std::move(age[e]);
+      history.luma_double[e] = result.luma_double[e];
+    }
+  } else {
+    for (int e = 0; e < 2; ++e) {
+      history.q_double[e].clear();
+      history.age_double[e].clear();
+      history.luma_double[e].clear();
+    }
+  }
+
+  // Output left for the next job
+  history.taken = true;
+  history.job = job;
+  for (int e = 0; e < 2; ++e) {
+    history.eye[e] = result.eye[e];
+    history.words[e] = result.hist_words[e];
   }
   return result;
 }

@@ -38,6 +38,8 @@ constexpr int POS_BITS       = 24;
 constexpr int G_BITS         = 28;
 constexpr int G_FRAC         = 8;
 constexpr int QDEPTH_BITS    = 24;
+constexpr int QDEPTH_FRAC    = 4;
+constexpr int HQ_BITS        = 18;
 constexpr int WEIGHT_ONE     = 1024;
 constexpr int PIX_MAX        = 1023;
 constexpr int NUM_PLANES     = 12;
@@ -49,6 +51,10 @@ constexpr int MESH_FRAC      = KNOT_FRAC + 2 * CELL_LOG2;
 constexpr int POSE_ENTRY     = 64;
 constexpr int POSE_BURST     = 256;
 constexpr int STRIP_PIX_MIN  = 4096;
+constexpr int HIST_AGE_SHIFT = 13;
+constexpr int HIST_Q_MAX     = 8191;
+constexpr int HIST_AGE_MAX   = 7;
+constexpr int HIST_BURST_PIX = 128;
 
 // Smallest power of two that covers every window one pixel's codes come from
 inline int strip_min(const BuildParams& build) {
@@ -68,6 +74,25 @@ struct CameraRegs {
   uint32_t cy = 0;
   uint32_t rot[9] = {};
   uint32_t trans[3] = {};
+};
+
+// History streams of one eye: previous luma, CbCr and history words
+enum HistStream { HIST_LUMA = 0, HIST_CHROMA = 1, HIST_WORDS = 2 };
+
+// Burst b of row `row` of one history stream, 256 bytes of the row from 256b.
+// CbCr rows are counted at chroma resolution.
+struct HistBurst {
+  int eye = 0;
+  int stream = 0;
+  int row = 0;
+  int burst = 0;
+};
+
+// Row of one output plane (luma, CbCr or history, in HistStream order)
+struct RowWrite {
+  int eye = 0;
+  int plane = 0;
+  int row = 0;
 };
 
 // Cameras: 0 reference 0, 1 reference 1, 2 eye 0, 3 eye 1
@@ -100,6 +125,22 @@ struct Job {
   // table bursts (entries 4b to 4b + 3) answered with a read error
   std::vector<uint8_t> pose_table[2];
   std::vector<int> pose_errors[2];
+
+  // Temporal filling: history plane per eye, rig motion from the previous
+  // frame to this one in the camera register formats, depth threshold in
+  // Q20.4 code units and age limit
+  uint32_t temporal_en = 0;
+  uint64_t hist_addr[2] = {};
+  uint32_t hist_stride[2] = {};
+  uint32_t motion_rot[9] = {};
+  uint32_t motion_trans[3] = {};
+  uint32_t hist_thr = 0;
+  uint32_t age_limit = 0;
+
+  // History bursts of this job answered with a read error, and rows of this
+  // job's own output whose write failed
+  std::vector<HistBurst> hist_errors;
+  std::vector<RowWrite> write_errors;
 };
 
 // Missing MESH_EN, OUT_WIDTH, OUT_HEIGHT and PLANE10/11 keys read as the mesh
@@ -268,6 +309,66 @@ struct EyeFrame {
   std::vector<uint16_t> chroma;
 };
 
+// ----------------------------------------------------------------------------
+// Temporal filling
+// ----------------------------------------------------------------------------
+// History word: age in [15:13], qi = min(8191, rhu(q, 4)) in [12:0]
+uint16_t history_word(int age, int64_t q);
+inline int word_age(uint16_t word) { return word >> HIST_AGE_SHIFT; }
+inline int word_depth(uint16_t word) { return word & HIST_Q_MAX; }
+
+// Loads h{j}_fail.txt (EYE STREAM ROW BURST a line) and w{j}_fail.txt (EYE
+// PLANE ROW a line) when they exist
+bool read_history_faults(const std::string& folder, int index, Job& job, std::string& error);
+bool write_history_faults(const std::string& folder, int index, const Job& job);
+
+// The previous job's part of a frame record, copied at the take. Planes are
+// luma, CbCr and history per eye.
+struct FrameRecord {
+  bool usable = false;
+  CameraRegs eye[2];
+  uint64_t plane_addr[2][3] = {};
+  uint32_t plane_stride[2][3] = {};
+};
+
+// Output of the job taken last. A reset clears it.
+struct History {
+  bool taken = false;
+  Job job;
+  EyeFrame eye[2];
+  std::vector<uint16_t> words[2];
+
+  // Double-path output and history, age -1 where the pixel serves nothing
+  std::vector<double> luma_double[2];
+  std::vector<double> q_double[2];
+  std::vector<int> age_double[2];
+};
+
+// Take decision and record of a job that follows the history's job
+FrameRecord take_record(const Job& job, const History& history);
+
+// History maps of both eyes (current eye to previous eye, q as the depth
+// variable) as table entries and in binary64, the largest q of each eye in
+// code units and the map bounds
+struct HistoryMaps {
+  Map map[2];
+  double h0[2][9] = {};
+  double h1[2][9] = {};
+  double q_hi[2] = {};
+  uint32_t bound[2] = {};
+  bool flag = false;
+};
+
+HistoryMaps generate_history(const Job& job, const FrameRecord& record, const BuildParams& build);
+
+// History-map evaluation with q in Q20.4, and q' = q / W in Q20.4
+struct HistProj {
+  ProjFixed pos;
+  int64_t q_prev = 0;
+};
+
+HistProj project_history(const Map& map, int x, int y, int64_t q);
+
 struct ForwardRecord {
   int ref, eye, x, s, code;
   bool ok;
@@ -327,10 +428,36 @@ struct Result {
 
   std::vector<ForwardRecord> forward_positions;
   std::vector<ReverseRecord> reverse_positions;
+
+  // Temporal filling. hist_used is set when the frame fills from history,
+  // hist_skipped when temporal filling is enabled and the history is not
+  // usable. History planes are written whenever temporal filling is enabled.
+  FrameRecord record;
+  HistoryMaps history_maps;
+  bool hist_used = false;
+  bool hist_skipped = false;
+  uint64_t hist_drops = 0;
+  uint64_t hist_read_errors = 0;
+  uint64_t hist_taken[2] = {};
+  std::vector<uint16_t> hist_words[2];
+
+  // Pixels that the hole filler filled, fixed and double path, the hole
+  // filler's depth q of every pixel, and the double-path luma with spatial
+  // filling alone
+  std::vector<uint8_t> filled[2];
+  std::vector<int64_t> depth[2];
+  std::vector<uint8_t> filled_double[2];
+  std::vector<double> luma_spatial_double[2];
+  uint64_t hist_taken_double[2] = {};
 };
 
 Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build,
                  const Options& options = Options());
+
+// A frame of a sequence: takes its history from the job before it and leaves
+// its own output for the next
+Result run_frame(const Job& job, const RefFrame ref[2], const BuildParams& build,
+                 const Options& options, History& history);
 
 // ============================================================================
 // Stages, exposed for the self-tests

@@ -52,6 +52,8 @@ int main(int argc, char** argv) {
     return 2;
   }
 
+  // Each job's history is the output of the job before it
+  fdb::History history;
   int jobs = 0;
   for (int j = 0; exists(folder + "/job" + std::to_string(j) + ".txt"); ++j, ++jobs) {
     const std::string tag = std::to_string(j);
@@ -65,7 +67,8 @@ int main(int argc, char** argv) {
       std::fprintf(stderr, "fdb_ref: job %d would be refused: %s\n", j, error.c_str());
       return 1;
     }
-    if (!fdb::read_mesh(folder, j, job, error) || !fdb::read_poses(folder, j, job, error)) {
+    if (!fdb::read_mesh(folder, j, job, error) || !fdb::read_poses(folder, j, job, error) ||
+        !fdb::read_history_faults(folder, j, job, error)) {
       std::fprintf(stderr, "fdb_ref: job %d: %s\n", j, error.c_str());
       return 1;
     }
@@ -87,7 +90,8 @@ int main(int argc, char** argv) {
       }
     }
 
-    const fdb::Result result = fdb::run_frame(job, ref, build);
+    const fdb::Result result = fdb::run_frame(job, ref, build, fdb::Options(), history);
+    const bool temporal = job.temporal_en & 1;
 
     std::ofstream counters(folder + "/m" + tag + "_counters.txt");
     counters << "BAND_DROPS " << result.band_drops << "\n";
@@ -105,7 +109,18 @@ int main(int argc, char** argv) {
       for (size_t i = 0; i < rounded.size(); ++i)
         rounded[i] = uint16_t(std::fmin(1023.0, std::fmax(0.0, std::round(result.luma_double[e][i]))));
       fdb::write_plane(folder + "/d" + stem + "_y.raw", rounded);
+      if (temporal) fdb::write_plane(folder + "/m" + stem + "_h.raw", result.hist_words[e]);
       counters << "EYE_ROWS" << e << " " << result.eye_rows[e] << "\n";
+    }
+    if (temporal) {
+      counters << "HIST_DROPS " << result.hist_drops << "\n";
+      counters << "HIST_RD_ERR " << result.hist_read_errors << "\n";
+      counters << "HIST_SKIPPED " << (result.hist_skipped ? 1 : 0) << "\n";
+      counters << "HIST_BAND " << (result.history_maps.flag ? 1 : 0) << "\n";
+      for (int e = 0; e < 2; ++e)
+        counters << "HIST_TAKEN" << e << " " << result.hist_taken[e] << "\n";
+      for (int e = 0; e < 2; ++e)
+        counters << "HIST_TAKEN_DOUBLE" << e << " " << result.hist_taken_double[e] << "\n";
     }
     if (truth) {
       char line[96];
@@ -120,6 +135,20 @@ int main(int argc, char** argv) {
         const double pf = fdb::psnr(result.eye[e].luma, true_luma);
         std::snprintf(line, sizeof line, "PSNR_DOUBLE_E%d %.4f\nPSNR_FIXED_E%d %.4f\n", e, pd, e, pf);
         counters << line;
+        if (!temporal) continue;
+
+        // Double path over the pixels its hole filler filled, with and without history
+        std::vector<double> temporal_luma, spatial_luma;
+        std::vector<uint16_t> true_filled;
+        for (size_t i = 0; i < true_luma.size(); ++i) {
+          if (!result.filled_double[e][i]) continue;
+          temporal_luma.push_back(result.luma_double[e][i]);
+          spatial_luma.push_back(result.luma_spatial_double[e][i]);
+          true_filled.push_back(true_luma[i]);
+        }
+        std::snprintf(line, sizeof line, "PSNR_FILLED_TEMPORAL_E%d %.4f\nPSNR_FILLED_SPATIAL_E%d %.4f\n",
+                      e, fdb::psnr(temporal_luma, true_filled), e, fdb::psnr(spatial_luma, true_filled));
+        counters << line << "FILLED_DOUBLE_E" << e << " " << true_filled.size() << "\n";
       }
     }
     if (!counters) {
@@ -132,6 +161,12 @@ int main(int argc, char** argv) {
     if (job.strip_en & 1)
       std::printf(" strips %d of %u rows, %zu pose bursts failed", fdb::strip_count(job),
                   job.strip_rows, job.pose_errors[0].size() + job.pose_errors[1].size());
+    if (temporal)
+      std::printf(" history %s taken %llu %llu drops %llu read errors %llu band %d",
+                  result.hist_skipped ? "skipped" : "used",
+                  (unsigned long long)result.hist_taken[0], (unsigned long long)result.hist_taken[1],
+                  (unsigned long long)result.hist_drops, (unsigned long long)result.hist_read_errors,
+                  result.history_maps.flag ? 1 : 0);
     if (job.mesh_en & 1)
       std::printf(" mesh %dx%d drops %llu flag %d pace %d %d", fdb::output_width(job),
                   fdb::output_height(job), (unsigned long long)result.mesh_drops,

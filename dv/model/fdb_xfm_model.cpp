@@ -83,6 +83,108 @@ struct CameraDouble {
   double trans[3];
 };
 
+// Rotation and translation taking src-camera coordinates to dst-camera coordinates
+void relative_pose(const CameraDouble& src, const CameraDouble& dst, double rot[3][3], double t[3]) {
+  double dl[3];
+  for (int i = 0; i < 3; ++i) dl[i] = src.trans[i] - dst.trans[i];
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j)
+      rot[i][j] = ((dst.rot[0][i] * src.rot[0][j]) + (dst.rot[1][i] * src.rot[1][j])) +
+                  (dst.rot[2][i] * src.rot[2][j]);
+  for (int i = 0; i < 3; ++i)
+    t[i] = ((dst.rot[0][i] * dl[0]) + (dst.rot[1][i] * dl[1])) + (dst.rot[2][i] * dl[2]);
+}
+
+// Forward-map program, with the source intrinsics already inverted
+void forward_map(const CameraDouble& dst, const double rot[3][3], const double t[3], double ifx,
+                 double ify, double ax, double ay, double wf, double dw, double fh0[3][3],
+                 double fh1[3][3]) {
+  double gm[3][3], kt[3];
+  for (int j = 0; j < 3; ++j) {
+    gm[0][j] = (dst.fx * rot[0][j]) + (dst.cx * rot[2][j]);
+    gm[1][j] = (dst.fy * rot[1][j]) + (dst.cy * rot[2][j]);
+    gm[2][j] = rot[2][j];
+  }
+  kt[0] = (dst.fx * t[0]) + (dst.cx * t[2]);
+  kt[1] = (dst.fy * t[1]) + (dst.cy * t[2]);
+  kt[2] = t[2];
+  for (int i = 0; i < 3; ++i) {
+    fh0[i][0] = gm[i][0] * ifx;
+    fh0[i][1] = gm[i][1] * ify;
+    const double b = (gm[i][2] - (gm[i][0] * ax)) - (gm[i][1] * ay);
+    fh0[i][2] = b + (wf * kt[i]);
+    fh1[i][0] = 0.0;
+    fh1[i][1] = 0.0;
+    fh1[i][2] = dw * kt[i];
+  }
+}
+
+// Largest |v' - v| of a forward-type map over the left and right columns at
+// the two given depths
+double displacement_bound(const double fh0[3][3], const double fh1[3][3], double x_last,
+                          double s_last, const double depths[2]) {
+  const double q = fh0[1][1];
+  const double tv = fh0[2][1];
+  const double it = rcp(tv);
+  double bound = 0.0;
+  const double xs[2] = {0.0, x_last};
+  for (double x : xs) {
+    for (int k = 0; k < 2; ++k) {
+      const double dc = depths[k];
+      const double y2 = fh0[1][2] + (dc * fh1[1][2]);
+      const double w2 = fh0[2][2] + (dc * fh1[2][2]);
+      const double p = (fh0[1][0] * x) + y2;
+      const double rr = (fh0[2][0] * x) + w2;
+      // A corner behind the eye saturates the bound
+      const double behind = std::ldexp(1.0, 20);
+      if (rr > 0.0)
+        bound = std::fmax(bound, std::fabs(p * rcp(rr)));
+      else
+        bound = std::fmax(bound, behind);
+      const double yh = p + (q * s_last);
+      const double wh = rr + (tv * s_last);
+      if (wh > 0.0)
+        bound = std::fmax(bound, std::fabs((yh * rcp(wh)) - s_last));
+      else
+        bound = std::fmax(bound, behind);
+      const double disc = (q * rr) - (tv * p);
+      if (disc > 0.0 && tv != 0.0) {
+        const double sq = disc * rsq(disc);
+        const double ss = (sq - rr) * it;
+        if (ss > 0.0 && (s_last - ss) > 0.0)
+          bound = std::fmax(bound, std::fabs(((q + rr) - (sq + sq)) * it));
+      }
+    }
+  }
+  return bound;
+}
+
+// Table entries of a forward-type map, whose increment has only its third column
+Map forward_entries(const double fh0[3][3], const double fh1[3][3]) {
+  Map map;
+  for (int i = 0; i < 3; ++i)
+    for (int j = 0; j < 3; ++j) {
+      map.h0[3 * i + j] = rha(fh0[i][j], (i < 2) ? MAP_XY_FRAC : MAP_W_FRAC);
+      map.h1[3 * i + j] = (j == 2) ? rha(fh1[i][j], (i < 2) ? MAP_H1_XY_FRAC : MAP_W_FRAC) : 0;
+    }
+  return map;
+}
+
+uint32_t bound_rows(double bound) {
+  return (bound >= 65535.0) ? 65535u : uint32_t(std::ceil(bound));
+}
+
+CameraDouble camera_of(const CameraRegs& regs) {
+  CameraDouble cam;
+  cam.fx = reg_intrinsic(regs.fx);
+  cam.fy = reg_intrinsic(regs.fy);
+  cam.cx = reg_intrinsic(regs.cx);
+  cam.cy = reg_intrinsic(regs.cy);
+  for (int k = 0; k < 9; ++k) cam.rot[k / 3][k % 3] = reg_rotation(regs.rot[k]);
+  for (int k = 0; k < 3; ++k) cam.trans[k] = reg_translation(regs.trans[k]);
+  return cam;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -93,14 +195,7 @@ Bank generate_bank(const Job& job, const BuildParams& build) {
 
   // Inputs
   CameraDouble cam[4];
-  for (int c = 0; c < 4; ++c) {
-    cam[c].fx = reg_intrinsic(job.cam[c].fx);
-    cam[c].fy = reg_intrinsic(job.cam[c].fy);
-    cam[c].cx = reg_intrinsic(job.cam[c].cx);
-    cam[c].cy = reg_intrinsic(job.cam[c].cy);
-    for (int k = 0; k < 9; ++k) cam[c].rot[k / 3][k % 3] = reg_rotation(job.cam[c].rot[k]);
-    for (int k = 0; k < 3; ++k) cam[c].trans[k] = reg_translation(job.cam[c].trans[k]);
-  }
+  for (int c = 0; c < 4; ++c) cam[c] = camera_of(job.cam[c]);
   const double near_mm = reg_plane(job.near_mm);
   const double far_mm = reg_plane(job.far_mm);
   const double wd = double(job.width & 0xFFFF);
@@ -132,32 +227,13 @@ Bank generate_bank(const Job& job, const BuildParams& build) {
       // Relative poses
       double dl[3], rot[3][3], t[3], u[3];
       for (int i = 0; i < 3; ++i) dl[i] = ref.trans[i] - eye.trans[i];
+      relative_pose(ref, eye, rot, t);
       for (int i = 0; i < 3; ++i)
-        for (int j = 0; j < 3; ++j)
-          rot[i][j] = ((eye.rot[0][i] * ref.rot[0][j]) + (eye.rot[1][i] * ref.rot[1][j])) +
-                      (eye.rot[2][i] * ref.rot[2][j]);
-      for (int i = 0; i < 3; ++i) {
-        t[i] = ((eye.rot[0][i] * dl[0]) + (eye.rot[1][i] * dl[1])) + (eye.rot[2][i] * dl[2]);
         u[i] = ((ref.rot[0][i] * dl[0]) + (ref.rot[1][i] * dl[1])) + (ref.rot[2][i] * dl[2]);
-      }
 
       // Forward map
-      double gm[3][3], kt[3], fh0[3][3], fh1[3][3] = {};
-      for (int j = 0; j < 3; ++j) {
-        gm[0][j] = (eye.fx * rot[0][j]) + (eye.cx * rot[2][j]);
-        gm[1][j] = (eye.fy * rot[1][j]) + (eye.cy * rot[2][j]);
-        gm[2][j] = rot[2][j];
-      }
-      kt[0] = (eye.fx * t[0]) + (eye.cx * t[2]);
-      kt[1] = (eye.fy * t[1]) + (eye.cy * t[2]);
-      kt[2] = t[2];
-      for (int i = 0; i < 3; ++i) {
-        fh0[i][0] = gm[i][0] * ifx[r];
-        fh0[i][1] = gm[i][1] * ify[r];
-        const double b = (gm[i][2] - (gm[i][0] * ax[r])) - (gm[i][1] * ay[r]);
-        fh0[i][2] = b + (wf * kt[i]);
-        fh1[i][2] = dw * kt[i];
-      }
+      double fh0[3][3], fh1[3][3];
+      forward_map(eye, rot, t, ifx[r], ify[r], ax[r], ay[r], wf, dw, fh0, fh1);
 
       // Reverse map
       double m[2][3], n[3], ku[2], am[3][3], bm[2][3], rh0[3][3], rh1[3][3] = {};
@@ -193,50 +269,18 @@ Bank generate_bank(const Job& job, const BuildParams& build) {
       bank.dir_left[v] = t[0] < 0.0;
 
       // Displacement bound
-      const double q = fh0[1][1];
-      const double tv = fh0[2][1];
-      const double it = rcp(tv);
-      double bound = 0.0;
-      const double xs[2] = {0.0, x_last};
       const double dcs[2] = {1.0, dmax};
-      for (double x : xs) {
-        for (double dc : dcs) {
-          const double y2 = fh0[1][2] + (dc * fh1[1][2]);
-          const double w2 = fh0[2][2] + (dc * fh1[2][2]);
-          const double p = (fh0[1][0] * x) + y2;
-          const double rr = (fh0[2][0] * x) + w2;
-          // A corner behind the eye saturates the bound
-          const double behind = std::ldexp(1.0, 20);
-          if (rr > 0.0)
-            bound = std::fmax(bound, std::fabs(p * rcp(rr)));
-          else
-            bound = std::fmax(bound, behind);
-          const double yh = p + (q * s_last);
-          const double wh = rr + (tv * s_last);
-          if (wh > 0.0)
-            bound = std::fmax(bound, std::fabs((yh * rcp(wh)) - s_last));
-          else
-            bound = std::fmax(bound, behind);
-          const double disc = (q * rr) - (tv * p);
-          if (disc > 0.0 && tv != 0.0) {
-            const double sq = disc * rsq(disc);
-            const double ss = (sq - rr) * it;
-            if (ss > 0.0 && (s_last - ss) > 0.0)
-              bound = std::fmax(bound, std::fabs(((q + rr) - (sq + sq)) * it));
-          }
-        }
-      }
+      const double bound = displacement_bound(fh0, fh1, x_last, s_last, dcs);
       const int f = 2 * r + e;
-      bank.bound[f] = (bound >= 65535.0) ? 65535u : uint32_t(std::ceil(bound));
+      bank.bound[f] = bound_rows(bound);
       bank.pose_flag = bank.pose_flag || bank.bound[f] > uint32_t(build.band);
 
       // Table entries
+      bank.fwd[f] = forward_entries(fh0, fh1);
       for (int i = 0; i < 3; ++i)
         for (int j = 0; j < 3; ++j) {
           const int frac = (i < 2) ? MAP_XY_FRAC : MAP_W_FRAC;
           const int step_frac = (i < 2) ? MAP_H1_XY_FRAC : MAP_W_FRAC;
-          bank.fwd[f].h0[3 * i + j] = rha(fh0[i][j], frac);
-          bank.fwd[f].h1[3 * i + j] = (j == 2) ? rha(fh1[i][j], step_frac) : 0;
           bank.rev[v].h0[3 * i + j] = rha(rh0[i][j], frac);
           bank.rev[v].h1[3 * i + j] = (i < 2) ? rha(rh1[i][j], step_frac) : 0;
         }
@@ -288,6 +332,93 @@ std::vector<Bank> generate_strips(const Job& job, const BuildParams& build) {
     strips.push_back(bank);
   }
   return strips;
+}
+
+// ============================================================================
+// History maps
+// ============================================================================
+HistoryMaps generate_history(const Job& job, const FrameRecord& record, const BuildParams& build) {
+  HistoryMaps out;
+
+  // Inputs
+  CameraDouble cam[4];
+  for (int c = 0; c < 4; ++c) cam[c] = camera_of(job.cam[c]);
+  double motion_rot[3][3], motion_trans[3];
+  for (int k = 0; k < 9; ++k) motion_rot[k / 3][k % 3] = reg_rotation(job.motion_rot[k]);
+  for (int k = 0; k < 3; ++k) motion_trans[k] = reg_translation(job.motion_trans[k]);
+  const double x_last = double(job.width & 0xFFFF) - 1.0;
+  const double s_last = double(job.height & 0xFFFF) - 1.0;
+  const double dmax = double((1 << build.depth_bits) - 1);
+  const double wn = rcp(reg_plane(job.near_mm));
+  const double wf = rcp(reg_plane(job.far_mm));
+  const double dw = (wn - wf) * (1.0 / dmax);
+  const double g = wf * rcp(dw);
+
+  for (int e = 0; e < 2; ++e) {
+    const CameraDouble& eye = cam[2 + e];
+    const double ifx = rcp(eye.fx);
+    const double ify = rcp(eye.fy);
+    const double ax = eye.cx * ifx;
+    const double ay = eye.cy * ify;
+
+    // Largest q that the reverse warpers of this eye can produce, at the
+    // frame corners and the end codes of both references
+    double q_hi = 0.0;
+    const double q_cap = 16384.0;
+    for (int r = 0; r < 2; ++r) {
+      double rot[3][3], t[3], dl[3];
+      relative_pose(cam[r], eye, rot, t);
+      for (int i = 0; i < 3; ++i) dl[i] = cam[r].trans[i] - eye.trans[i];
+      const double u2 = ((cam[r].rot[0][2] * dl[0]) + (cam[r].rot[1][2] * dl[1])) +
+                        (cam[r].rot[2][2] * dl[2]);
+      const double w0 = rot[0][2] * ifx;
+      const double w1 = rot[1][2] * ify;
+      const double w2 = (rot[2][2] - (rot[0][2] * ax)) - (rot[1][2] * ay);
+      const double c0 = 1.0 + (u2 * wf);
+      const double c1 = u2 * dw;
+      for (double y : {0.0, s_last})
+        for (double x : {0.0, x_last})
+          for (double dc : {1.0, dmax}) {
+            const double wv = ((w0 * x) + (w1 * y)) + w2;
+            const double den = c0 + (dc * c1);
+            if (!(den > 0.0))
+              q_hi = q_cap;
+            else if (wv > 0.0)
+              q_hi = std::fmax(q_hi, ((g + dc) * wv) * rcp(den));
+          }
+    }
+    q_hi = std::fmin(q_hi, q_cap);
+    out.q_hi[e] = q_hi;
+
+    // Previous eye placed in the current rig by the rig motion
+    CameraDouble prev = camera_of(record.eye[e]);
+    double rot_prev[3][3], trans_prev[3];
+    for (int i = 0; i < 3; ++i) {
+      for (int j = 0; j < 3; ++j)
+        rot_prev[i][j] = ((motion_rot[i][0] * prev.rot[0][j]) + (motion_rot[i][1] * prev.rot[1][j])) +
+                         (motion_rot[i][2] * prev.rot[2][j]);
+      trans_prev[i] = (((motion_rot[i][0] * prev.trans[0]) + (motion_rot[i][1] * prev.trans[1])) +
+                       (motion_rot[i][2] * prev.trans[2])) +
+                      motion_trans[i];
+    }
+    std::memcpy(prev.rot, rot_prev, sizeof rot_prev);
+    std::memcpy(prev.trans, trans_prev, sizeof trans_prev);
+
+    // Forward-map program with the far-plane term zero
+    double rot[3][3], t[3], fh0[3][3], fh1[3][3];
+    relative_pose(eye, prev, rot, t);
+    forward_map(prev, rot, t, ifx, ify, ax, ay, 0.0, dw, fh0, fh1);
+    const double depths[2] = {0.0, q_hi};
+    out.bound[e] = bound_rows(displacement_bound(fh0, fh1, x_last, s_last, depths));
+    out.flag = out.flag || out.bound[e] > uint32_t(build.band);
+
+    out.map[e] = forward_entries(fh0, fh1);
+    for (int k = 0; k < 9; ++k) {
+      out.h0[e][k] = fh0[k / 3][k % 3];
+      out.h1[e][k] = fh1[k / 3][k % 3];
+    }
+  }
+  return out;
 }
 
 }  // namespace fdb

@@ -12,7 +12,7 @@ MODEL_DEPTH_BITS ?= 12
 MODEL_MESH_ROWS  ?= 32
 MODEL_SCENES     := $(MODEL_BUILD)/scenes_b$(MODEL_BAND)_d$(MODEL_DEPTH_BITS)
 
-MODEL_SOURCES    := fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp
+MODEL_SOURCES    := fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp fdb_temporal.cpp
 MODEL_HEADERS    := $(MODEL_DIR)/fdb_model.h $(MODEL_DIR)/fdb_internal.h
 MODEL_OBJECTS    := $(MODEL_SOURCES:%.cpp=$(MODEL_BUILD)/obj/%.o)
 
