@@ -223,6 +223,9 @@ class Frame:
         self.strip_rows = None
         self.strip_cams = None
         self.strip_note = ""
+        self.motion = None
+        self.hist_thr = None
+        self.age_limit = 3
 
 
 def job_lines(frame, index, depth_bits):
@@ -247,11 +250,24 @@ def job_lines(frame, index, depth_bits):
     # Every plane gets its own 256-byte aligned region, distinct per job
     stride = (2 * frame.width + 255) // 256 * 256
     region = (stride * frame.height + 0xFFFF) // 0x10000 * 0x10000
-    planes = NUM_PLANES if frame.mesh is None else MESH_PLANES
+    planes = NUM_PLANES if frame.mesh is None and frame.motion is None else MESH_PLANES
     base = 0x10_0000_0000 // 16 + index * planes * region
     for p in range(NUM_PLANES):
         lines.append("PLANE%d_ADDR 0x%x" % (p, base + p * region))
         lines.append("PLANE%d_STRIDE %d" % (p, stride))
+    if frame.motion is not None:
+        rot, trans = frame.motion
+        hist_thr = frame.hist_thr if frame.hist_thr is not None else max(1.0, code_max / 128.0)
+        lines += ["TEMPORAL_EN 1", "HIST_THR %d" % int(round(hist_thr * 16)),
+                  "AGE_LIMIT %d" % frame.age_limit]
+        for k, value in enumerate(np.asarray(rot, dtype=float).reshape(9)):
+            lines.append("MOTION_R%d%d 0x%08x" % (k // 3, k % 3, q_signed(value, 30)))
+        for axis, value in zip("XYZ", trans):
+            lines.append("MOTION_T%s 0x%08x" % (axis, q_signed(value, 20)))
+        # History planes take the two regions that mesh planes take otherwise
+        for e in range(2):
+            lines.append("HIST%d_ADDR 0x%x" % (e, base + (10 + e) * region))
+            lines.append("HIST%d_STRIDE %d" % (e, stride))
     if frame.strip_rows:
         lines += ["STRIP_EN 1", "STRIP_ROWS %d" % frame.strip_rows]
         for r in range(2):
@@ -693,6 +709,85 @@ def scene_strips_tie(args):
     return [tie, even, tie, odd, tie]
 
 
+# ============================================================================
+# Temporal scenes
+# ============================================================================
+def in_rig(surfaces, head_rot, head_pos):
+    """World surfaces in the rig of a head at head_rot, head_pos."""
+    back = head_rot.T
+    pos = np.asarray(head_pos, dtype=float)
+    return [Quad(back @ (quad.p0 - pos), back @ quad.a, back @ quad.b, quad.material)
+            for quad in surfaces]
+
+
+def head_sequence(size, surfaces, heads, mounts, near, far, hist_thr=None, age_limit=3):
+    """Frames of a head moving through a static world, cameras fixed on the head.
+
+    The rig motion of frame k takes rig coordinates of frame k - 1 to those of
+    frame k. The first frame's motion is the identity.
+    """
+    width, height = size
+    frames = []
+    for k, (angles, pos) in enumerate(heads):
+        head_rot = rotation(*angles)
+        if k == 0:
+            motion = (np.eye(3), np.zeros(3))
+        else:
+            prev_rot, prev_pos = rotation(*heads[k - 1][0]), np.asarray(heads[k - 1][1], dtype=float)
+            motion = (head_rot.T @ prev_rot, head_rot.T @ (prev_pos - np.asarray(pos, dtype=float)))
+        frame = Frame(mounts, in_rig(surfaces, head_rot, pos), width, height, near, far)
+        frame.motion = motion
+        frame.hist_thr = hist_thr
+        frame.age_limit = age_limit
+        frames.append(frame)
+    return frames
+
+
+def head_mounts(width, height, ref_offset):
+    focal = max(FOCAL_MIN, 0.8 * width)
+    centre_x, centre_y = (width - 1) / 2.0, (height - 1) / 2.0
+    refs = [Camera(focal, focal, centre_x, centre_y, rotation(), [x, ref_offset[0], ref_offset[1]])
+            for x in (-34.0, 34.0)]
+    eyes = [Camera(focal, focal, centre_x, centre_y, rotation(), [x, 0.0, 0.0]) for x in (-32.0, 32.0)]
+    return refs + eyes
+
+
+def pillars():
+    """Room with two near pillars and two beams, whose edges disocclude background as the
+    head moves."""
+    return room() + [Quad([-260.0, -600.0, 800.0], [90.0, 0.0, 0.0], [0.0, 1200.0, 0.0], 30),
+                     Quad([330.0, -600.0, 950.0], [70.0, 0.0, 10.0], [0.0, 1200.0, 0.0], 31),
+                     Quad([-700.0, -120.0, 800.0], [1400.0, 0.0, 0.0], [0.0, 45.0, 0.0], 32),
+                     Quad([-700.0, 140.0, 950.0], [1400.0, 0.0, 60.0], [0.0, 40.0, 0.0], 33)]
+
+
+def scene_temporal_walk(args):
+    """Head stepping left past near pillars and beams while it turns, eight frames.
+
+    The references sit 30 mm ahead of the eyes, so each frame's holes lie beside
+    the near edges, where the references saw background one or more frames before.
+    """
+    width, height = args.width or 128, args.height or 64
+    mounts = head_mounts(width, height, (0.0, 30.0))
+    heads = [((-0.5 * k, 0.2 * k, 0.0), (-18.0 * k, 2.0 * k, 0.0)) for k in range(8)]
+    return head_sequence((width, height), pillars(), heads, mounts, 700.0, 6000.0)
+
+
+def scene_temporal_static(args):
+    """Static head and room, the second frame without depth on four rows of both references.
+
+    The threshold is wide, so every hole of the second frame passes the depth
+    check and takes the first frame's value.
+    """
+    width, height = args.width or 128, args.height or 64
+    mounts = head_mounts(width, height, (22.0, 12.0))
+    frames = head_sequence((width, height), room(), [((0.0, 0.0, 0.0), (0.0, 0.0, 0.0))] * 3,
+                           mounts, 700.0, 6000.0, hist_thr=(1 << args.depth_bits) - 1.0)
+    rows = list(range(height // 2 - 2, height // 2 + 2))
+    frames[1].invalid_rows = {0: rows, 1: rows}
+    return frames
+
+
 SCENES = {
     "general": scene_general,
     "multiframe": scene_multiframe,
@@ -708,6 +803,8 @@ SCENES = {
     "strips_combined": scene_strips_combined,
     "strips_frames": scene_strips_frames,
     "strips_tie": scene_strips_tie,
+    "temporal_walk": scene_temporal_walk,
+    "temporal_static": scene_temporal_static,
 }
 
 # Rendered only when named, as the model's own scene set leaves them out
@@ -721,7 +818,7 @@ def main():
     parser.add_argument("--depth-bits", type=int, default=12)
     parser.add_argument("--band", type=int, default=32)
     parser.add_argument("--width", type=int, help="frame width of the sized general, multiframe, "
-                        "band_edge and full_pose scenes")
+                        "band_edge, full_pose and temporal scenes")
     parser.add_argument("--height", type=int, help="frame height, with --width")
     parser.add_argument("--frames", type=int, default=3, help="multiframe jobs, with --width")
     parser.add_argument("--mesh-rows", type=int, default=32, help="MESH_ROWS of the build")
