@@ -1803,6 +1803,728 @@ void test_strip_files(const std::string& scenes, const fdb::BuildParams& build) 
         old_off, error.c_str());
 }
 
+// ============================================================================
+// Temporal filling
+// ============================================================================
+// A rig of four equal cameras with the identity pose, so every reference pixel
+// lands on the same eye pixel, and references whose depth is constant but for
+// full-height hole columns. The holes, their depths and the values that
+// history must bring back then follow by hand.
+constexpr int FLAT_CODE = 2000;
+
+int flat_luma(int x, int y, int frame) { return 200 + 3 * (x % 128) + 5 * y + 40 * frame; }
+int flat_cb(int j, int i, int frame) { return 300 + 2 * j + 7 * i + 30 * frame; }
+int flat_cr(int j, int i, int frame) { return 700 - j - 3 * i - 20 * frame; }
+
+fdb::Job flat_job(int width, int height) {
+  fdb::Job job;
+  job.width = uint32_t(width);
+  job.height = uint32_t(height);
+  for (int c = 0; c < 4; ++c) {
+    fdb::CameraRegs& cam = job.cam[c];
+    cam.fx = cam.fy = to_reg(100.0, 16);
+    cam.cx = to_reg((width - 1) / 2.0, 16);
+    cam.cy = to_reg((height - 1) / 2.0, 16);
+    for (int k = 0; k < 9; ++k) cam.rot[k] = (k % 4 == 0) ? (1u << 30) : 0u;
+  }
+  job.near_mm = to_reg(700.0, 16);
+  job.far_mm = to_reg(6000.0, 16);
+  job.blend_thr = 32 * 16;
+  job.bg_thr = 64 * 16;
+  job.expand = 0;
+  job.narrow = 4;
+  const uint32_t stride = 1024;
+  for (int p = 0; p < fdb::NUM_PLANES; ++p) {
+    job.plane_addr[p] = uint64_t(p + 1) << 20;
+    job.plane_stride[p] = stride;
+  }
+  job.temporal_en = 1;
+  for (int e = 0; e < 2; ++e) {
+    job.hist_addr[e] = uint64_t(16 + e) << 20;
+    job.hist_stride[e] = stride;
+  }
+  for (int k = 0; k < 9; ++k) job.motion_rot[k] = (k % 4 == 0) ? (1u << 30) : 0u;
+  job.hist_thr = 8;
+  job.age_limit = 3;
+  return job;
+}
+
+void flat_refs(int width, int height, int frame, const std::vector<int>& hole_columns,
+               fdb::RefFrame ref[2]) {
+  for (int r = 0; r < 2; ++r) {
+    ref[r].luma.resize(size_t(width) * height);
+    ref[r].depth.assign(size_t(width) * height, FLAT_CODE);
+    ref[r].chroma.resize(size_t(width) * (height / 2));
+    for (int y = 0; y < height; ++y)
+      for (int x = 0; x < width; ++x) {
+        ref[r].luma[size_t(y) * width + x] = uint16_t(flat_luma(x, y, frame));
+        for (int col : hole_columns)
+          if (x == col) ref[r].depth[size_t(y) * width + x] = 0;
+      }
+    for (int i = 0; i < height / 2; ++i)
+      for (int j = 0; j < width / 2; ++j) {
+        ref[r].chroma[size_t(i) * width + 2 * j] = uint16_t(flat_cb(j, i, frame));
+        ref[r].chroma[size_t(i) * width + 2 * j + 1] = uint16_t(flat_cr(j, i, frame));
+      }
+  }
+}
+
+struct FlatRun {
+  std::vector<fdb::Result> results;
+  fdb::History history;
+};
+
+fdb::Options luma_only() {
+  fdb::Options options;
+  options.run_double = false;
+  return options;
+}
+
+// Frames of the flat rig in one sequence, hole columns and job per frame
+FlatRun run_flat(const std::vector<fdb::Job>& jobs, const std::vector<std::vector<int>>& holes,
+                 const fdb::BuildParams& build, bool run_double = false) {
+  FlatRun run;
+  fdb::Options options = luma_only();
+  options.run_double = run_double;
+  for (size_t k = 0; k < jobs.size(); ++k) {
+    fdb::RefFrame ref[2];
+    flat_refs(int(jobs[k].width), int(jobs[k].height), int(k), holes[k], ref);
+    run.results.push_back(fdb::run_frame(jobs[k], ref, build, options, run.history));
+  }
+  return run;
+}
+
+// The same frame with its history skipped: every hole keeps its spatial fill
+fdb::Result flat_spatial(const fdb::Job& job, int frame, const std::vector<int>& holes,
+                         const fdb::BuildParams& build) {
+  fdb::RefFrame ref[2];
+  flat_refs(int(job.width), int(job.height), frame, holes, ref);
+  fdb::History none;
+  return fdb::run_frame(job, ref, build, luma_only(), none);
+}
+
+bool is_column(int x, const std::vector<int>& columns) {
+  return std::find(columns.begin(), columns.end(), x) != columns.end();
+}
+
+// Word of a seen pixel of the flat rig, the same everywhere
+uint16_t flat_word(const fdb::Result& result) { return result.hist_words[0][0]; }
+
+void test_temporal_word() {
+  struct Case {
+    int age;
+    int64_t q;
+    uint16_t word;
+  } cases[] = {{0, 0, 0},          {0, 7, 0},          {0, 8, 1},         {0, 23, 1},
+               {0, 24, 2},         {3, 100, 0x6006},   {7, 131063, 0xFFFF}, {1, 131064, 0x3FFF},
+               {0, 16777215, 0x1FFF}, {2, -5, 0x4000}};
+  int wrong = 0;
+  for (const Case& c : cases) wrong += fdb::history_word(c.age, c.q) != c.word;
+  check(wrong == 0, "temporal_word", "%d of %zu words wrong against hand values", wrong,
+        sizeof cases / sizeof cases[0]);
+}
+
+// Identity motion over a static scene: every hole that passes its checks
+// takes the previous frame's value exactly
+void test_temporal_identity(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  const fdb::Job job = flat_job(width, height);
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  const FlatRun run = run_flat({job, job}, {first, second}, build);
+  const fdb::Result& r0 = run.results[0];
+  const fdb::Result& r1 = run.results[1];
+
+  // Exact identity map
+  const fdb::Map& map = r1.history_maps.map[0];
+  const int64_t one_xy = int64_t(1) << fdb::MAP_XY_FRAC, one_w = int64_t(1) << fdb::MAP_W_FRAC;
+  const int64_t identity[9] = {one_xy, 0, 0, 0, one_xy, 0, 0, 0, one_w};
+  const bool exact_map = std::equal(map.h0, map.h0 + 9, identity) &&
+                         std::all_of(map.h1, map.h1 + 9, [](int64_t v) { return v == 0; }) &&
+                         same_map(map, r1.history_maps.map[1]);
+
+  // Hand values: the second frame's holes hold the first frame's samples
+  const uint16_t seen = flat_word(r0);
+  const uint16_t aged = uint16_t((1 << fdb::HIST_AGE_SHIFT) | fdb::word_depth(seen));
+  long wrong = 0, taken = 0;
+  for (int e = 0; e < 2; ++e)
+    for (int t = 0; t < height; ++t)
+      for (int x = 0; x < width; ++x) {
+        const size_t at = size_t(t) * width + x;
+        const bool hole = is_column(x, second);
+        const int frame = hole ? 0 : 1;
+        wrong += r1.eye[e].luma[at] != flat_luma(x, t, frame);
+        wrong += r1.hist_words[e][at] != (hole ? aged : seen);
+        wrong += r0.hist_words[e][at] != (is_column(x, first) ? 0 : seen);
+        taken += hole;
+        if (x % 2 || t % 2) continue;
+        const size_t cat = size_t(t / 2) * width + x;
+        wrong += r1.eye[e].chroma[cat] != flat_cb(x / 2, t / 2, frame);
+        wrong += r1.eye[e].chroma[cat + 1] != flat_cr(x / 2, t / 2, frame);
+      }
+  const bool counts = r0.hist_skipped && !r0.hist_used && r1.hist_used && !r1.hist_skipped &&
+                      r1.hist_taken[0] + r1.hist_taken[1] == uint64_t(taken) && r1.hist_drops == 0 &&
+                      !r1.history_maps.flag;
+  check(exact_map && counts && wrong == 0 && seen != 0, "temporal_identity",
+        "identity map exact %d, %ld hole pixels taken, %ld samples or words off the hand values, "
+        "seen word 0x%04x, first frame skipped %d", exact_map, taken, wrong, seen, r0.hist_skipped);
+}
+
+// The static case of the ray caster: the second frame loses four rows of depth,
+// and every filled pixel taken from history equals the first frame's output
+void test_temporal_static_scene(const std::string& scenes, const fdb::BuildParams& build) {
+  const std::string folder = scenes + "/temporal_static";
+  fdb::History history;
+  fdb::Result result[2];
+  int width = 0;
+  for (int j = 0; j < 2; ++j) {
+    const Case c = load_case(folder, j);
+    if (!c.loaded) {
+      check(false, "temporal_static_scene", "scene missing");
+      return;
+    }
+    result[j] = fdb::run_frame(c.job, c.ref, build, luma_only(), history);
+    width = c.width;
+  }
+  long taken = 0, wrong = 0, filled = 0;
+  for (int e = 0; e < 2; ++e) {
+    const std::vector<uint16_t>& words = result[1].hist_words[e];
+    for (size_t i = 0; i < words.size(); ++i) {
+      if (!result[1].filled[e][i]) continue;
+      ++filled;
+      if (fdb::word_age(words[i]) == 0) continue;
+      ++taken;
+      wrong += result[1].eye[e].luma[i] != result[0].eye[e].luma[i];
+      const int x = int(i % width), t = int(i / width);
+      if (x % 2 || t % 2) continue;
+      const size_t cat = size_t(t / 2) * width + x;
+      const bool chroma_taken = result[1].eye[e].chroma[cat] == result[0].eye[e].chroma[cat] &&
+                                result[1].eye[e].chroma[cat + 1] == result[0].eye[e].chroma[cat + 1];
+      wrong += !chroma_taken;
+    }
+  }
+  check(taken > 0 && wrong == 0 && taken == long(result[1].hist_taken[0] + result[1].hist_taken[1]),
+        "temporal_static_scene", "%ld of %ld filled pixels taken from history, %ld differ from the "
+        "previous frame", taken, filled, wrong);
+}
+
+// Words one frame old pass below the age limit and fail at it
+void test_temporal_age(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  long wrong = 0;
+  uint64_t taken[3] = {};
+  for (int limit = 1; limit <= 3; ++limit) {
+    fdb::Job job = flat_job(width, height);
+    job.age_limit = uint32_t(limit);
+    const FlatRun run = run_flat({job, job, job}, {first, second, second}, build);
+    const fdb::Result& r2 = run.results[2];
+    const fdb::Result spatial = flat_spatial(job, 2, second, build);
+    const uint16_t seen = flat_word(r2);
+    const bool pass = limit >= 2;
+    taken[limit - 1] = r2.hist_taken[0] + r2.hist_taken[1];
+    for (int e = 0; e < 2; ++e)
+      for (int t = 0; t < height; ++t)
+        for (int x : second) {
+          const size_t at = size_t(t) * width + x;
+          const int want = pass ? flat_luma(x, t, 0) : spatial.eye[e].luma[at];
+          const uint16_t word = pass ? uint16_t((2 << fdb::HIST_AGE_SHIFT) | fdb::word_depth(seen)) : 0;
+          wrong += r2.eye[e].luma[at] != want || r2.hist_words[e][at] != word;
+        }
+  }
+  const uint64_t all = 2 * 3 * height;
+  check(wrong == 0 && taken[0] == 0 && taken[1] == all && taken[2] == all, "temporal_age_limit",
+        "age-1 words taken at limits 1, 2 and 3: %llu, %llu and %llu pixels of %llu, %ld samples "
+        "or words off the hand values", (unsigned long long)taken[0], (unsigned long long)taken[1],
+        (unsigned long long)taken[2], (unsigned long long)all, wrong);
+}
+
+// The depth check passes at |(qi << 4) - q'| = T and fails one below
+void test_temporal_threshold(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  fdb::Job job = flat_job(width, height);
+  const FlatRun probe = run_flat({job}, {first}, build);
+  const int64_t q = probe.results[0].depth[0][0];
+  const int64_t qi = fdb::word_depth(flat_word(probe.results[0]));
+  const int64_t gap = std::llabs((qi << 4) - q);
+  uint64_t at_gap = 0, below = 0;
+  job.hist_thr = uint32_t(gap);
+  at_gap = run_flat({job, job}, {first, second}, build).results[1].hist_taken[0];
+  if (gap > 0) {
+    job.hist_thr = uint32_t(gap - 1);
+    below = run_flat({job, job}, {first, second}, build).results[1].hist_taken[0];
+  }
+  check(at_gap == uint64_t(3 * height) && below == 0, "temporal_threshold",
+        "q %lld, qi %lld, gap %lld: %llu of %d taken at the gap, %llu one below", (long long)q,
+        (long long)qi, (long long)gap, (unsigned long long)at_gap, 3 * height,
+        (unsigned long long)below);
+}
+
+// A chroma site whose luma passes takes history chroma only when its own four
+// site words pass
+void test_temporal_chroma_sites(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  const std::vector<int> first = {22, 23, 24}, second = {18, 19, 20};
+  const fdb::Job job = flat_job(width, height);
+  const FlatRun run = run_flat({job, job}, {first, second}, build);
+  const fdb::Result& r1 = run.results[1];
+  const fdb::Result spatial = flat_spatial(job, 1, second, build);
+  long wrong = 0, history_sites = 0, kept_sites = 0;
+  for (int e = 0; e < 2; ++e)
+    for (int t = 0; t < height; ++t)
+      for (int x : second) {
+        wrong += r1.eye[e].luma[size_t(t) * width + x] != flat_luma(x, t, 0);
+        if (x % 2 || t % 2) continue;
+        const size_t cat = size_t(t / 2) * width + x;
+
+        // Column 20 reads the site words of columns 20 and 22, and 22 was filled spatially
+        const bool from_history = x == 18;
+        const int cb = from_history ? flat_cb(x / 2, t / 2, 0) : spatial.eye[e].chroma[cat];
+        const int cr = from_history ? flat_cr(x / 2, t / 2, 0) : spatial.eye[e].chroma[cat + 1];
+        wrong += r1.eye[e].chroma[cat] != cb || r1.eye[e].chroma[cat + 1] != cr;
+        (from_history ? history_sites : kept_sites)++;
+      }
+  const bool differs = spatial.eye[0].chroma[20] != flat_cb(10, 0, 0);
+  check(wrong == 0 && r1.hist_drops == 0 && differs, "temporal_chroma_sites",
+        "%ld sites from history, %ld keep the hole filler's chroma, %ld samples off, %llu drops",
+        history_sites, kept_sites, wrong, (unsigned long long)r1.hist_drops);
+}
+
+// Expected outcome of one fault of the previous frame or of a history read,
+// counted by hand on the flat rig with holes at columns 20 to 22 and 150 to 152
+struct FaultCase {
+  const char* name;
+  fdb::HistBurst burst;
+  fdb::RowWrite row;
+  bool is_read;
+  std::vector<int> luma_rows;    // rows whose pixels at the faulted columns keep the spatial fill
+  std::vector<int> chroma_rows;  // chroma site rows that keep the hole filler's chroma
+  int first_column;              // 20 or 150 for a read, -1 for a write, which fails whole rows
+  uint64_t drops;
+};
+
+void test_temporal_faults(const fdb::BuildParams& build) {
+  const int width = 256, height = 16;
+  const std::vector<int> none, holes = {20, 21, 22, 150, 151, 152};
+  const FaultCase cases[] = {
+      {"luma read", {0, fdb::HIST_LUMA, 5, 1}, {}, true, {4, 5}, {}, 150, 6},
+      {"history read", {0, fdb::HIST_WORDS, 6, 0}, {}, true, {5, 6}, {4}, 20, 8},
+      {"CbCr read", {0, fdb::HIST_CHROMA, 2, 0}, {}, true, {}, {2, 4}, 20, 4},
+      {"luma write", {}, {0, fdb::HIST_LUMA, 5}, false, {4, 5}, {2}, -1, 16},
+      {"CbCr write", {}, {0, fdb::HIST_CHROMA, 3}, false, {5, 6}, {4}, -1, 16},
+      {"history write", {}, {0, fdb::HIST_WORDS, 9}, false, {8, 9}, {6}, -1, 16},
+  };
+  for (const FaultCase& fc : cases) {
+    fdb::Job first = flat_job(width, height), second = first;
+    if (fc.is_read)
+      second.hist_errors.push_back(fc.burst);
+    else
+      first.write_errors.push_back(fc.row);
+    const FlatRun run = run_flat({first, second}, {none, holes}, build);
+    const fdb::Result& r1 = run.results[1];
+    const fdb::Result spatial = flat_spatial(second, 1, holes, build);
+    long wrong = 0;
+    for (int e = 0; e < 2; ++e)
+      for (int t = 0; t < height; ++t)
+        for (int x : holes) {
+          const bool faulted_columns =
+              e == 0 && (fc.first_column < 0 || (x >= fc.first_column && x < fc.first_column + 3));
+          const bool luma_kept = faulted_columns && is_column(t, fc.luma_rows);
+          const size_t at = size_t(t) * width + x;
+          const int luma = luma_kept ? spatial.eye[e].luma[at] : flat_luma(x, t, 0);
+          wrong += r1.eye[e].luma[at] != luma;
+          wrong += (r1.hist_words[e][at] == 0) != luma_kept;
+          if (x % 2 || t % 2) continue;
+          const size_t cat = size_t(t / 2) * width + x;
+          const bool chroma_kept = luma_kept || (faulted_columns && is_column(t, fc.chroma_rows));
+          const int cb = chroma_kept ? spatial.eye[e].chroma[cat] : flat_cb(x / 2, t / 2, 0);
+          const int cr = chroma_kept ? spatial.eye[e].chroma[cat + 1] : flat_cr(x / 2, t / 2, 0);
+          wrong += r1.eye[e].chroma[cat] != cb || r1.eye[e].chroma[cat + 1] != cr;
+        }
+    const uint64_t read_errors = fc.is_read ? 1 : 0;
+    char name[64];
+    std::snprintf(name, sizeof name, "temporal_fault_%s", fc.name);
+    for (char* p = name; *p; ++p)
+      if (*p == ' ') *p = '_';
+    check(wrong == 0 && r1.hist_drops == fc.drops && r1.hist_read_errors == read_errors, name,
+          "%llu drops (%llu by hand), %llu read errors, %ld samples or words off",
+          (unsigned long long)r1.hist_drops, (unsigned long long)fc.drops,
+          (unsigned long long)r1.hist_read_errors, wrong);
+  }
+}
+
+// Takes decide on enable, reset, size, near and far only
+void test_temporal_take(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  const fdb::Job job = flat_job(width, height);
+  fdb::Job off = job, wider = job, nearer = job, farther = job;
+  off.temporal_en = 0;
+  wider.width = 192;
+  nearer.near_mm += 1;
+  farther.far_mm -= 1;
+  struct Step {
+    const char* name;
+    fdb::Job previous;
+    bool usable;
+  } steps[] = {{"temporal", job, true},     {"temporal off", off, false},
+               {"other width", wider, false}, {"other near", nearer, false},
+               {"other far", farther, false}};
+  int wrong = 0;
+  std::string seen;
+  for (const Step& step : steps) {
+    const FlatRun run = run_flat({step.previous, job}, {first, second}, build);
+    const fdb::Result& r1 = run.results[1];
+    const fdb::Result spatial = flat_spatial(job, 1, second, build);
+    const bool ok = r1.hist_used == step.usable && r1.hist_skipped == !step.usable &&
+                    (step.usable || (same_planes(r1, spatial) && r1.hist_words[0] == spatial.hist_words[0]));
+    wrong += !ok;
+    seen += std::string(step.name) + (r1.hist_used ? " used" : " skipped") + ", ";
+  }
+
+  // First job after reset, and a job after a skipped one
+  const FlatRun run = run_flat({job, job, job}, {first, second, first}, build);
+  const bool reset_skip = run.results[0].hist_skipped && run.results[1].hist_used &&
+                          run.results[2].hist_used;
+
+  // Output planes alternating between two sets, each record that of the job before
+  std::vector<fdb::Job> jobs;
+  for (int k = 0; k < 4; ++k) {
+    fdb::Job next = job;
+    for (int p = 6; p < 10; ++p) next.plane_addr[p] += uint64_t(k % 2) << 24;
+    for (int e = 0; e < 2; ++e) next.hist_addr[e] += uint64_t(k % 2) << 24;
+    jobs.push_back(next);
+  }
+  const FlatRun alternating = run_flat(jobs, {first, second, first, second}, build);
+  int records_wrong = 0;
+  for (int k = 1; k < 4; ++k)
+    for (int e = 0; e < 2; ++e) {
+      const fdb::FrameRecord& rec = alternating.results[size_t(k)].record;
+      records_wrong += rec.plane_addr[e][fdb::HIST_LUMA] != jobs[size_t(k - 1)].plane_addr[6 + 2 * e] ||
+                       rec.plane_addr[e][fdb::HIST_CHROMA] != jobs[size_t(k - 1)].plane_addr[7 + 2 * e] ||
+                       rec.plane_addr[e][fdb::HIST_WORDS] != jobs[size_t(k - 1)].hist_addr[e];
+    }
+
+  // Record of the previous job's eye cameras and planes
+  fdb::Job moved = job;
+  moved.plane_addr[6] = 0x7000000;
+  moved.hist_addr[1] = 0x7800000;
+  moved.cam[3].fx = to_reg(101.0, 16);
+  const fdb::Result r = run_flat({moved, job}, {first, second}, build).results[1];
+  const bool record = r.record.plane_addr[0][fdb::HIST_LUMA] == moved.plane_addr[6] &&
+                      r.record.plane_addr[1][fdb::HIST_WORDS] == moved.hist_addr[1] &&
+                      r.record.plane_addr[1][fdb::HIST_CHROMA] == moved.plane_addr[9] &&
+                      r.record.plane_stride[0][fdb::HIST_WORDS] == moved.hist_stride[0] &&
+                      r.record.eye[1].fx == moved.cam[3].fx && r.record.eye[0].fx == job.cam[2].fx;
+  check(wrong == 0 && reset_skip && record && records_wrong == 0, "temporal_take",
+        "%sfirst after reset skipped and later ones used %d, record of the previous job %d, %d "
+        "records of alternating planes wrong", seen.c_str(), reset_skip, record, records_wrong);
+}
+
+// With temporal filling disabled the sequence changes nothing
+void test_temporal_off(const std::string& scenes, const fdb::BuildParams& build) {
+  const std::string folder = scenes + "/multiframe";
+  fdb::History history;
+  int jobs = 0, wrong = 0;
+  for (int j = 0; std::ifstream(folder + "/job" + std::to_string(j) + ".txt"); ++j) {
+    const Case c = load_case(folder, j);
+    if (!c.loaded) break;
+    const fdb::Result alone = fdb::run_frame(c.job, c.ref, build);
+    const fdb::Result in_sequence = fdb::run_frame(c.job, c.ref, build, fdb::Options(), history);
+    wrong += !same_results(alone, in_sequence) || in_sequence.hist_skipped ||
+             in_sequence.hist_used || !in_sequence.hist_words[0].empty();
+    ++jobs;
+  }
+
+  // A job with temporal filling off after a temporal one
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  fdb::Job job = flat_job(128, 16), off = job;
+  off.temporal_en = 0;
+  const FlatRun run = run_flat({job, off}, {first, second}, build);
+  const fdb::Result spatial = flat_spatial(off, 1, second, build);
+  const bool after = same_planes(run.results[1], spatial) && run.results[1].hist_words[0].empty();
+  check(jobs > 0 && wrong == 0 && after, "temporal_off",
+        "%d release jobs in a sequence equal to each alone (%d differ), temporal-off job after a "
+        "temporal one equal to release %d", jobs, wrong, after);
+}
+
+// Brute-force vertical displacement of a history map over the frame and q
+// from 0 to the largest eye inverse depth of any pixel and reference code
+double history_shift(const fdb::Job& job, const fdb::FrameRecord& record,
+                     const fdb::BuildParams& build, int eye) {
+  const fdb::Geometry geometry(job, build);
+  const fdb::HistoryGeometry history(job, record, build);
+  const int width = int(job.width), height = int(job.height);
+  const int code_max = (1 << build.depth_bits) - 1;
+  double q_hi = 0.0;
+  for (int r = 0; r < 2; ++r)
+    for (int y = 0; y < height; ++y)
+      for (int x = 0; x < width; ++x)
+        for (int code : {1, code_max}) q_hi = std::max(q_hi, geometry.eye_inverse_depth(eye, r, x, y, code));
+  double worst = 0.0;
+  for (int k = 0; k <= 16; ++k) {
+    const double q = std::max(1e-3, q_hi * k / 16.0);
+    for (int y = 0; y < height; ++y)
+      for (int x = 0; x < width; ++x) {
+        double q_prev = 0.0;
+        const fdb::PosDouble pos = history.map(eye, x, y, q, q_prev);
+        if (pos.ok) worst = std::max(worst, std::fabs(pos.v - y));
+      }
+  }
+  return worst;
+}
+
+// A random motion within 2 degrees and 8 mm, with the previous eyes of the job
+void random_motion(std::mt19937_64& rng, fdb::Job& job, double degrees, double mm) {
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  fdb::CameraRegs motion;
+  const double t[3] = {mm * unit(rng), mm * unit(rng), mm * unit(rng)};
+  set_pose(motion, degrees * unit(rng), degrees * unit(rng), degrees * unit(rng), t);
+  std::copy(motion.rot, motion.rot + 9, job.motion_rot);
+  std::copy(motion.trans, motion.trans + 3, job.motion_trans);
+}
+
+fdb::FrameRecord record_of(const fdb::Job& previous) {
+  fdb::FrameRecord record;
+  record.usable = true;
+  record.eye[0] = previous.cam[2];
+  record.eye[1] = previous.cam[3];
+  return record;
+}
+
+// History bound against the brute force, with references ahead of and behind
+// the eyes, and the band flag
+void test_temporal_bound(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(7);
+  int bad = 0, flags = 0, maps = 0, raised = 0;
+  double worst_gap = 0.0;
+  for (int trial = 0; trial < 16; ++trial) {
+    fdb::BuildParams build = base_build;
+    build.depth_bits = (trial % 2) ? 8 : 12;
+    build.band = (trial % 4 < 2) ? 8 : 32;
+    const int width = 64 * (1 + int(rng() % 3)), height = 2 * (16 + int(rng() % 48));
+    fdb::Job job = random_job(rng, width, height);
+    job.near_mm = to_reg(400.0 + 100.0 * (trial % 7), 16);
+    job.far_mm = to_reg(6000.0, 16);
+
+    // References 40 mm ahead of or behind their eyes, as the review case has them
+    for (int r = 0; r < 2; ++r) {
+      const double ahead = (trial % 3 == 0) ? -40.0 : 40.0;
+      job.cam[r] = job.cam[2 + r];
+      job.cam[r].trans[2] = to_reg(fdb::reg_translation(job.cam[2 + r].trans[2]) + ahead, 20);
+      job.cam[r].trans[0] = to_reg(fdb::reg_translation(job.cam[2 + r].trans[0]) * 0.5, 20);
+    }
+    fdb::Job previous = random_job(rng, width, height);
+    previous.cam[2] = job.cam[2];
+    previous.cam[3] = job.cam[3];
+    random_motion(rng, job, 1.0 + trial % 3, 2.0 + 3.0 * (trial % 4));
+    const fdb::FrameRecord record = record_of(previous);
+    const fdb::HistoryMaps maps_out = fdb::generate_history(job, record, build);
+    bool over = false;
+    for (int e = 0; e < 2; ++e) {
+      const double brute = history_shift(job, record, build, e);
+      const double gap = double(maps_out.bound[e]) - brute;
+      worst_gap = std::max(worst_gap, gap);
+      if (gap < -1e-6 || gap > 1.0 + 1e-6) ++bad;
+      over = over || std::ceil(brute - 1e-9) > build.band;
+      ++maps;
+    }
+    flags += over != maps_out.flag;
+    raised += maps_out.flag;
+  }
+  check(bad == 0 && flags == 0 && raised > 0, "temporal_bound",
+        "%d history maps, %d bounds off the brute-force maximum over q, %d band flags wrong (%d "
+        "raised), largest excess %.3f rows", maps, bad, flags, raised, worst_gap);
+}
+
+// A vertical motion beyond the band drops the filled pixels whose footprint
+// leaves the window, and one inside it drops none
+void test_temporal_window(const fdb::BuildParams& base_build) {
+  fdb::BuildParams build = base_build;
+  build.band = 2;
+  const int width = 128, height = 16;
+  const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
+  uint64_t drops[2] = {}, expected[2] = {};
+  bool flag[2] = {};
+  for (int k = 0; k < 2; ++k) {
+    fdb::Job job = flat_job(width, height);
+    const double shift_mm = k == 0 ? 5.0 : 40.0;
+    fdb::Job moved = job;
+    moved.motion_trans[1] = to_reg(shift_mm, 20);
+    const FlatRun run = run_flat({job, moved}, {first, second}, build);
+    const fdb::Result& r1 = run.results[1];
+    drops[k] = r1.hist_drops;
+    flag[k] = r1.history_maps.flag;
+
+    // Rows by the double history map at each pixel's q
+    const fdb::HistoryGeometry geometry(moved, r1.record, build);
+    for (int e = 0; e < 2; ++e)
+      for (int t = 0; t < height; ++t)
+        for (int x : second) {
+          double q_prev = 0.0;
+          const double q = double(r1.depth[e][size_t(t) * width + x]) / 16.0;
+          const fdb::PosDouble pos = geometry.map(e, x, t, q, q_prev);
+          const double row = std::floor(pos.v + 0.5);
+          if (!pos.ok || row < 0 || row > height - 1) continue;
+          const int r0 = std::clamp(int(std::floor(pos.v)), 0, height - 1);
+          const int r1_row = std::clamp(int(std::floor(pos.v)) + 1, 0, height - 1);
+          expected[k] += r0 < t - build.band - 1 || r1_row > t + build.band + 1;
+        }
+  }
+  check(!flag[0] && drops[0] == 0 && flag[1] && drops[1] == expected[1] && expected[1] > 0,
+        "temporal_window", "5 mm: flag %d, %llu drops; 40 mm: flag %d, %llu drops, %llu by the "
+        "double map", flag[0], (unsigned long long)drops[0], flag[1],
+        (unsigned long long)drops[1], (unsigned long long)expected[1]);
+}
+
+// Fixed history positions within 1/32 px of the binary64 map at the same q,
+// and the binary64 map equal to the exact geometry of the registers
+void test_temporal_positions(const fdb::BuildParams& base_build) {
+  std::mt19937_64 rng(11);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  long points = 0, far = 0, geometry_off = 0, depth_off = 0;
+  double worst = 0.0, worst_geometry = 0.0;
+  for (int trial = 0; trial < 40; ++trial) {
+    fdb::BuildParams build = base_build;
+    build.depth_bits = (trial % 2) ? 8 : 12;
+    const int width = 64 * (1 + int(rng() % 32)), height = 2 * (16 + int(rng() % 1000));
+    fdb::Job job = random_job(rng, width, height), previous = random_job(rng, width, height);
+    random_motion(rng, job, 10.0, 40.0);
+    const fdb::FrameRecord record = record_of(previous);
+    const fdb::HistoryMaps maps = fdb::generate_history(job, record, build);
+    const fdb::HistoryGeometry geometry(job, record, build);
+    for (int n = 0; n < 2000; ++n) {
+      const int e = n % 2;
+      const int x = int(unit(rng) * width), y = int(unit(rng) * height);
+      const int64_t q = int64_t(unit(rng) * std::min(maps.q_hi[e], 16383.0) * 16.0);
+      const fdb::HistProj hp = fdb::project_history(maps.map[e], x, y, q);
+      double sums[3];
+      for (int i = 0; i < 3; ++i)
+        sums[i] = maps.h0[e][3 * i] * x + maps.h0[e][3 * i + 1] * y + maps.h0[e][3 * i + 2] +
+                  q / 16.0 * maps.h1[e][3 * i + 2];
+      if (!(sums[2] >= 1.0 / 64)) continue;
+      const double u = sums[0] / sums[2], v = sums[1] / sums[2];
+      if (std::fabs(u) >= 32768.0 || std::fabs(v) >= 32768.0) continue;
+      ++points;
+      if (!hp.pos.ok) {
+        ++far;
+        continue;
+      }
+      const double error = std::max(std::fabs(hp.pos.u / 256.0 - u), std::fabs(hp.pos.v / 256.0 - v));
+      worst = std::max(worst, error);
+      far += error > 1.0 / 32;
+      const double q_exact = q / 16.0 / sums[2];
+      depth_off += std::fabs(hp.q_prev / 16.0 - q_exact) > q_exact * std::ldexp(1.0, -19) + 1.0 / 32;
+      double q_prev = 0.0;
+      const fdb::PosDouble exact = geometry.map(e, x, y, q / 16.0, q_prev);
+      if (q == 0 || !exact.ok) continue;
+      const double apart = std::max(std::fabs(exact.u - u), std::fabs(exact.v - v));
+      worst_geometry = std::max(worst_geometry, apart);
+      geometry_off += apart > 1e-6 * (1.0 + std::fabs(u) + std::fabs(v));
+    }
+  }
+  check(points > 0 && far == 0 && geometry_off == 0 && depth_off == 0, "temporal_positions_1_32",
+        "%ld positions, largest error %.5f px, %ld beyond 1/32, %ld depths off, binary64 map "
+        "within %.2e px of the register geometry (%ld off)",
+        points, worst, far, depth_off, worst_geometry, geometry_off);
+}
+
+// Y-PSNR over the filled pixels of the walking sequence, with and without
+// history, and the fixed path against the double path on every frame
+void test_temporal_walk(const std::string& scenes, const fdb::BuildParams& build) {
+  const std::string folder = scenes + "/temporal_walk";
+  fdb::History history;
+  double sum_temporal = 0.0, sum_spatial = 0.0, worst_fixed = 1e9;
+  long pixels = 0, taken = 0;
+  int jobs = 0;
+  for (int j = 0; std::ifstream(folder + "/job" + std::to_string(j) + ".txt"); ++j) {
+    const Case c = load_case(folder, j);
+    if (!c.loaded) break;
+    const fdb::Result result = fdb::run_frame(c.job, c.ref, build, fdb::Options(), history);
+    ++jobs;
+    for (int e = 0; e < 2; ++e) {
+      worst_fixed = std::min(worst_fixed, fdb::psnr(result.eye[e].luma, c.truth[e]) -
+                                              fdb::psnr(result.luma_double[e], c.truth[e]));
+      if (j == 0) continue;
+      taken += long(result.hist_taken_double[e]);
+      for (size_t i = 0; i < c.truth[e].size(); ++i) {
+        if (!result.filled_double[e][i]) continue;
+        const double a = result.luma_double[e][i] - c.truth[e][i];
+        const double b = result.luma_spatial_double[e][i] - c.truth[e][i];
+        sum_temporal += a * a;
+        sum_spatial += b * b;
+        ++pixels;
+      }
+    }
+  }
+  const auto to_db = [&](double sum) {
+    return 10.0 * std::log10(double(fdb::PIX_MAX) * fdb::PIX_MAX * pixels / sum);
+  };
+  const double temporal = pixels ? to_db(sum_temporal) : 0.0;
+  const double spatial = pixels ? to_db(sum_spatial) : 0.0;
+  check(jobs >= 4 && temporal > spatial + 1.0 && worst_fixed > -0.1, "temporal_walk_psnr",
+        "%d frames, %ld filled pixels after the first, %ld taken from history, double-path Y-PSNR "
+        "over them %.2f dB with history and %.2f dB spatial alone, fixed path at least %.3f dB "
+        "from the double path", jobs, pixels, taken, temporal, spatial, worst_fixed);
+}
+
+void test_temporal_push(const fdb::BuildParams& build) {
+  const fdb::Job good = flat_job(128, 16);
+  std::string reason;
+  const bool accepted = fdb::job_accepted(good, build, reason);
+  int bad_accepted = 0;
+  for (int k = 0; k < 5; ++k) {
+    fdb::Job bad = good;
+    if (k == 0) bad.mesh_en = 1, bad.out_width = 128, bad.out_height = 16;
+    if (k == 1) bad.hist_addr[1] += 128;
+    if (k == 2) bad.hist_stride[0] += 128;
+    if (k == 3) bad.hist_stride[1] = 128;
+    if (k == 4) bad.age_limit = 0;
+    bad_accepted += fdb::job_accepted(bad, build, reason);
+  }
+  fdb::Job off = good;
+  off.temporal_en = 0;
+  off.age_limit = 0;
+  off.hist_addr[0] = 3;
+  off.hist_stride[1] = 1;
+  const bool off_accepted = fdb::job_accepted(off, build, reason);
+  check(accepted && bad_accepted == 0 && off_accepted, "temporal_push_checks",
+        "good job accepted %d, %d of 5 bad jobs accepted, temporal off with garbage accepted %d",
+        accepted, bad_accepted, off_accepted);
+}
+
+void test_temporal_files(const std::string& scenes) {
+  fdb::Job job = flat_job(128, 16);
+  std::mt19937_64 rng(3);
+  random_motion(rng, job, 5.0, 20.0);
+  job.hist_errors.push_back({1, fdb::HIST_CHROMA, 7, 0});
+  job.write_errors.push_back({0, fdb::HIST_WORDS, 9});
+  const std::string folder = scenes + "_temporal_files";
+  const std::string command = "mkdir -p '" + folder + "'";
+  const bool made = std::system(command.c_str()) == 0;
+  fdb::Job back;
+  std::string error;
+  const bool written = made && fdb::write_job(folder + "/job0.txt", job) &&
+                       fdb::write_history_faults(folder, 0, job);
+  const bool read = fdb::read_job(folder + "/job0.txt", back, error) &&
+                    fdb::read_history_faults(folder, 0, back, error);
+  bool same = read && back.temporal_en == job.temporal_en && back.hist_thr == job.hist_thr &&
+              back.age_limit == job.age_limit && back.hist_errors.size() == 1 &&
+              back.write_errors.size() == 1 && back.hist_errors[0].row == 7 &&
+              back.hist_errors[0].stream == fdb::HIST_CHROMA && back.write_errors[0].row == 9;
+  for (int e = 0; e < 2; ++e)
+    same = same && back.hist_addr[e] == job.hist_addr[e] && back.hist_stride[e] == job.hist_stride[e];
+  same = same && std::equal(job.motion_rot, job.motion_rot + 9, back.motion_rot) &&
+         std::equal(job.motion_trans, job.motion_trans + 3, back.motion_trans);
+  fdb::Job old;
+  const bool old_off = fdb::read_job(scenes + "/general/job0.txt", old, error) &&
+                       fdb::read_history_faults(scenes + "/general", 0, old, error) &&
+                       old.temporal_en == 0 && old.hist_errors.empty() && old.write_errors.empty();
+  check(written && same && old_off, "temporal_case_files",
+        "written %d, read back equal %d, release job file reads as temporal off %d %s", written,
+        same, old_off, error.c_str());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1852,6 +2574,21 @@ int main(int argc, char** argv) {
   test_strip_select();
   test_strip_push(scenes, build);
   test_strip_files(scenes, build);
+  test_temporal_word();
+  test_temporal_identity(build);
+  test_temporal_static_scene(scenes, build);
+  test_temporal_age(build);
+  test_temporal_threshold(build);
+  test_temporal_chroma_sites(build);
+  test_temporal_faults(build);
+  test_temporal_take(build);
+  test_temporal_off(scenes, build);
+  test_temporal_bound(build);
+  test_temporal_window(build);
+  test_temporal_positions(build);
+  test_temporal_walk(scenes, build);
+  test_temporal_push(build);
+  test_temporal_files(scenes);
 
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
