@@ -1810,7 +1810,7 @@ void test_strip_files(const std::string& scenes, const fdb::BuildParams& build) 
 // lands on the same eye pixel, and references whose depth is constant but for
 // full-height hole columns. The holes, their depths and the values that
 // history must bring back then follow by hand.
-constexpr int FLAT_CODE = 2000;
+constexpr int FLAT_CODE = 200;
 
 int flat_luma(int x, int y, int frame) { return 200 + 3 * (x % 128) + 5 * y + 40 * frame; }
 int flat_cb(int j, int i, int frame) { return 300 + 2 * j + 7 * i + 30 * frame; }
@@ -2346,9 +2346,14 @@ void test_temporal_window(const fdb::BuildParams& base_build) {
   const std::vector<int> first = {10, 11, 12}, second = {20, 21, 22};
   uint64_t drops[2] = {}, expected[2] = {};
   bool flag[2] = {};
+  double shifts[2] = {};
   for (int k = 0; k < 2; ++k) {
     fdb::Job job = flat_job(width, height);
-    const double shift_mm = k == 0 ? 5.0 : 40.0;
+
+    // One row at the near plane, or 5.3 at the flat depth
+    const double depth_mm = 1.0 / fdb::Geometry(job, build).inverse_depth(FLAT_CODE);
+    const double shift_mm = k == 0 ? 700.0 / 100.0 : 5.3 * depth_mm / 100.0;
+    shifts[k] = shift_mm;
     fdb::Job moved = job;
     moved.motion_trans[1] = to_reg(shift_mm, 20);
     const FlatRun run = run_flat({job, moved}, {first, second}, build);
@@ -2372,8 +2377,8 @@ void test_temporal_window(const fdb::BuildParams& base_build) {
         }
   }
   check(!flag[0] && drops[0] == 0 && flag[1] && drops[1] == expected[1] && expected[1] > 0,
-        "temporal_window", "5 mm: flag %d, %llu drops; 40 mm: flag %d, %llu drops, %llu by the "
-        "double map", flag[0], (unsigned long long)drops[0], flag[1],
+        "temporal_window", "%.1f mm: flag %d, %llu drops; %.1f mm: flag %d, %llu drops, %llu by "
+        "the double map", shifts[0], flag[0], (unsigned long long)drops[0], shifts[1], flag[1],
         (unsigned long long)drops[1], (unsigned long long)expected[1]);
 }
 
