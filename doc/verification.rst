@@ -62,7 +62,7 @@ The harness contains the following models and checks.
    * - Component
      - Behaviour
    * - AXI memory model
-     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts
+     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts. A second read port for the history streams has its own latency, reordering and random source, and returns the data that an address held before any write whose response has not been sent (``make test-top-axi-mem``). No top-level test drives it yet
    * - Protocol checks
      - Stable payload while valid waits, ARSIZE and AWSIZE 5, INCR, length and 256-byte boundary, WLAST placement, ID range, at most 32 reads outstanding
    * - Register driver

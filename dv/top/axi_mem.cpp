@@ -12,28 +12,31 @@ constexpr uint32_t BURST_INCR = 1;
 constexpr uint32_t SIZE_32B = 5;
 constexpr int BEAT_BYTES = 32;
 
-void AxiMemory::reset() {
-  bursts.clear();
-  current = -1;
-  aw_queue.clear();
-  w_queue.clear();
-  w_last_queue.clear();
-  b_queue.clear();
-  read_out = ReadDrive();
-  write_out = WriteDrive();
-  last_read = ReadPins();
-  last_write = WritePins();
-  last_valid = false;
+static void check_burst(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst) {
+  if (size != SIZE_32B) TB_ERROR("AXI %s: size %u, expected 5", channel, size);
+  if (burst != BURST_INCR) TB_ERROR("AXI %s: burst type %u, expected INCR", channel, burst);
+  if (addr % BEAT_BYTES) TB_ERROR("AXI %s: address 0x%llx not beat aligned", channel, (unsigned long long)addr);
+  if ((addr % 256) + uint64_t(len + 1) * BEAT_BYTES > 256)
+    TB_ERROR("AXI %s: burst at 0x%llx of %u beats crosses a 256-byte boundary", channel, (unsigned long long)addr,
+             len + 1);
 }
 
 // ----------------------------------------------------------------------------
-// Outputs for the coming edge
+// Read port
 // ----------------------------------------------------------------------------
-void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
-  read_out.arready = random.chance(config.arready_rate);
+void ReadPort::reset() {
+  bursts.clear();
+  current = -1;
+  out = ReadDrive();
+  last = ReadPins();
+  last_valid = false;
+}
+
+void ReadPort::drive(ReadDrive& read, uint64_t cycle) {
+  out.arready = random.chance(config.arready_rate);
 
   // a beat on R stays until taken
-  if (!read_out.rvalid && !random.chance(config.rvalid_gap)) {
+  if (!out.rvalid && !random.chance(config.rvalid_gap)) {
     eligible.clear();
     for (int i = 0; i < int(bursts.size()); i++)
       if (bursts[i].ready_cycle <= cycle) eligible.push_back(i);
@@ -42,15 +45,84 @@ void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
     if (keep && !random.chance(config.beat_switch)) pick = current;
     else if (!eligible.empty()) pick = eligible[random.range(0, uint32_t(eligible.size() - 1))];
     if (pick >= 0) {
-      ReadBurst& b = bursts[pick];
+      Burst& b = bursts[pick];
       current = pick;
-      read_out.rvalid = true;
-      read_out.rid = b.id;
-      std::memcpy(read_out.rdata, &b.data[size_t(b.sent) * BEAT_BYTES], BEAT_BYTES);
-      read_out.rresp = (int(b.sent) == b.error_beat) ? RESP_SLVERR : RESP_OKAY;
-      read_out.rlast = b.sent + 1 == b.beats;
+      out.rvalid = true;
+      out.rid = b.id;
+      std::memcpy(out.rdata, &b.data[size_t(b.sent) * BEAT_BYTES], BEAT_BYTES);
+      out.rresp = (int(b.sent) == b.error_beat) ? RESP_SLVERR : RESP_OKAY;
+      out.rlast = b.sent + 1 == b.beats;
     }
   }
+  read = out;
+}
+
+void ReadPort::check_stable(const ReadPins& read) const {
+  if (!last_valid) return;
+  if (last.arvalid && !last_arready &&
+      (!read.arvalid || read.arid != last.arid || read.araddr != last.araddr || read.arlen != last.arlen ||
+       read.arsize != last.arsize || read.arburst != last.arburst))
+    TB_ERROR("AXI %s: request dropped or changed while waiting for ARREADY", channel);
+}
+
+ReadPort::Burst& ReadPort::accept(const ReadPins& pins, uint64_t cycle) {
+  check_burst(channel, pins.araddr, pins.arlen, pins.arsize, pins.arburst);
+  if (int(bursts.size()) >= config.max_reads)
+    TB_ERROR("AXI %s: more than %d reads outstanding", channel, config.max_reads);
+  if (pins.arid >= uint32_t(config.max_reads)) TB_ERROR("AXI %s: ARID %u out of range", channel, pins.arid);
+  for (const Burst& b : bursts)
+    if (b.id == pins.arid) TB_ERROR("AXI %s: ARID %u reused while its burst is outstanding", channel, pins.arid);
+
+  Burst burst;
+  burst.id = pins.arid;
+  burst.addr = pins.araddr;
+  burst.beats = pins.arlen + 1;
+  burst.ready_cycle = cycle + random.range(config.latency_min, config.latency_max);
+  burst.data.assign(size_t(burst.beats) * BEAT_BYTES, 0);
+  bursts.push_back(std::move(burst));
+  return bursts.back();
+}
+
+void ReadPort::fail(Burst& burst) { burst.error_beat = int(random.range(0, burst.beats - 1)); }
+
+bool ReadPort::take_beat(const ReadPins& read) {
+  if (!out.rvalid || !read.rready) return false;
+  Burst& b = bursts[current];
+  b.sent++;
+  out.rvalid = false;
+  if (b.sent == b.beats) {
+    bursts.erase(bursts.begin() + current);
+    current = -1;
+  }
+  return true;
+}
+
+void ReadPort::end_cycle(const ReadPins& read) {
+  last = read;
+  last_arready = out.arready;
+  last_valid = true;
+}
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+void AxiMemory::reset() {
+  port.reset();
+  history.reset();
+  aw_queue.clear();
+  w_queue.clear();
+  w_last_queue.clear();
+  b_queue.clear();
+  write_out = WriteDrive();
+  last_write = WritePins();
+  last_valid = false;
+}
+
+// ----------------------------------------------------------------------------
+// Outputs for the coming edge
+// ----------------------------------------------------------------------------
+void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
+  port.drive(read, cycle);
 
   // write channel backpressure
   write_out.awready = !random.chance(config.write_stall);
@@ -62,8 +134,15 @@ void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
     write_out.bresp = b_queue.front().resp;
   }
 
-  read = read_out;
   write = write_out;
+}
+
+void AxiMemory::drive_history(ReadDrive& read) {
+  if (!history_enabled) {
+    read = ReadDrive();
+    return;
+  }
+  history.drive(read, cycle);
 }
 
 // ----------------------------------------------------------------------------
@@ -71,20 +150,11 @@ void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
 // ----------------------------------------------------------------------------
 void AxiMemory::sample(const ReadPins& read, const WritePins& write, uint64_t now) {
   cycle = now;
-  check_stable(read, write);
+  port.check_stable(read);
+  check_stable(write);
 
-  if (read.arvalid && read_out.arready) accept_read(read);
-
-  if (read_out.rvalid && read.rready) {
-    ReadBurst& b = bursts[current];
-    b.sent++;
-    stats.read_beats++;
-    read_out.rvalid = false;
-    if (b.sent == b.beats) {
-      bursts.erase(bursts.begin() + current);
-      current = -1;
-    }
-  }
+  if (port.request(read)) accept_read(read);
+  if (port.take_beat(read)) stats.read_beats++;
 
   if (write.awvalid && write_out.awready) accept_write_address(write);
   if (write.wvalid && write_out.wready) {
@@ -105,31 +175,25 @@ void AxiMemory::sample(const ReadPins& read, const WritePins& write, uint64_t no
     b_queue.pop_front();
   }
 
-  last_read = read;
+  port.end_cycle(read);
   last_write = write;
-  last_arready = read_out.arready;
   last_awready = write_out.awready;
   last_wready = write_out.wready;
   last_valid = true;
 }
 
-void AxiMemory::check_burst(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst) {
-  if (size != SIZE_32B) TB_ERROR("AXI %s: size %u, expected 5", channel, size);
-  if (burst != BURST_INCR) TB_ERROR("AXI %s: burst type %u, expected INCR", channel, burst);
-  if (addr % BEAT_BYTES) TB_ERROR("AXI %s: address 0x%llx not beat aligned", channel, (unsigned long long)addr);
-  if ((addr % 256) + uint64_t(len + 1) * BEAT_BYTES > 256)
-    TB_ERROR("AXI %s: burst at 0x%llx of %u beats crosses a 256-byte boundary", channel, (unsigned long long)addr,
-             len + 1);
+void AxiMemory::sample_history(const ReadPins& read, uint64_t now) {
+  if (!history_enabled) return;
+  cycle = now;
+  history.check_stable(read);
+  if (history.request(read)) accept_history_read(read);
+  if (history.take_beat(read)) stats.history_beats++;
+  history.end_cycle(read);
 }
 
-void AxiMemory::check_stable(const ReadPins& read, const WritePins& write) {
+void AxiMemory::check_stable(const WritePins& write) {
   if (!last_valid) return;
-  const ReadPins& lr = last_read;
   const WritePins& lw = last_write;
-  if (lr.arvalid && !last_arready &&
-      (!read.arvalid || read.arid != lr.arid || read.araddr != lr.araddr || read.arlen != lr.arlen ||
-       read.arsize != lr.arsize || read.arburst != lr.arburst))
-    TB_ERROR("AXI AR: request dropped or changed while waiting for ARREADY");
   if (lw.awvalid && !last_awready &&
       (!write.awvalid || write.awid != lw.awid || write.awaddr != lw.awaddr || write.awlen != lw.awlen ||
        write.awsize != lw.awsize || write.awburst != lw.awburst))
@@ -144,19 +208,7 @@ void AxiMemory::check_stable(const ReadPins& read, const WritePins& write) {
 // Read requests
 // ----------------------------------------------------------------------------
 void AxiMemory::accept_read(const ReadPins& pins) {
-  check_burst("AR", pins.araddr, pins.arlen, pins.arsize, pins.arburst);
-  if (int(bursts.size()) >= config.max_reads)
-    TB_ERROR("AXI AR: more than %d reads outstanding", config.max_reads);
-  if (pins.arid >= uint32_t(config.max_reads)) TB_ERROR("AXI AR: ARID %u out of range", pins.arid);
-  for (const ReadBurst& b : bursts)
-    if (b.id == pins.arid) TB_ERROR("AXI AR: ARID %u reused while its burst is outstanding", pins.arid);
-
-  ReadBurst burst;
-  burst.id = pins.arid;
-  burst.addr = pins.araddr;
-  burst.beats = pins.arlen + 1;
-  burst.ready_cycle = cycle + random.range(config.latency_min, config.latency_max);
-  burst.data.assign(size_t(burst.beats) * BEAT_BYTES, 0);
+  ReadPort::Burst& burst = port.accept(pins, cycle);
 
   bool outside = false, early = false;
   ByteOwner first;
@@ -181,7 +233,7 @@ void AxiMemory::accept_read(const ReadPins& pins) {
              (unsigned long long)pins.araddr, first.slot, plane_name(first.plane), first.row);
   }
   if (first.slot >= 0 && read_errors.count(BurstKey(first.slot, first.plane, first.row, first.column / 256))) {
-    burst.error_beat = int(random.range(0, burst.beats - 1));
+    port.fail(burst);
     stats.read_errors++;
     if (int(read_errors_per_slot.size()) <= first.slot) read_errors_per_slot.resize(first.slot + 1, 0);
     read_errors_per_slot[first.slot]++;
@@ -203,7 +255,54 @@ void AxiMemory::accept_read(const ReadPins& pins) {
   }
   if (on_read && first.slot >= 0) on_read(first);
   stats.read_bursts++;
-  bursts.push_back(std::move(burst));
+}
+
+// ----------------------------------------------------------------------------
+// History reads
+// ----------------------------------------------------------------------------
+uint8_t* AxiMemory::written_byte(uint64_t addr) {
+  std::vector<uint8_t>& page = pages[addr >> 12];
+  if (page.empty()) page.assign(4096, 0);
+  return &page[addr & 4095];
+}
+
+uint8_t AxiMemory::history_byte(uint64_t addr) const {
+  auto page = pages.find(addr >> 12);
+  return page == pages.end() ? 0 : page->second[addr & 4095];
+}
+
+// Each byte is the oldest data that a pending write still holds for it, so
+// a read ahead of a write response never sees that write.
+void AxiMemory::accept_history_read(const ReadPins& pins) {
+  ReadPort::Burst& burst = history.accept(pins, cycle);
+  bool stale = false;
+  for (size_t i = 0; i < burst.data.size(); i++) {
+    const uint64_t addr = pins.araddr + i;
+    uint8_t data = history_byte(addr);
+    bool pending = false;
+    for (const WriteResponse& r : b_queue)
+      if (addr >= r.addr && addr < r.addr + r.old.size()) {
+        data = r.old[addr - r.addr];
+        pending = true;
+        break;
+      }
+    if (!pending && !aw_queue.empty()) {
+      const WriteBurst& w = aw_queue.front();
+      if (addr >= w.addr && addr < w.addr + w.old.size()) {
+        data = w.old[addr - w.addr];
+        pending = true;
+      }
+    }
+    stale = stale || pending;
+    if (pages.find(addr >> 12) == pages.end() && !pending) stats.unwritten_bytes++;
+    burst.data[i] = data;
+  }
+  if (stale) stats.stale_reads++;
+  if (history_read_errors.count(pins.araddr & ~uint64_t(255))) {
+    history.fail(burst);
+    stats.history_errors++;
+  }
+  stats.history_bursts++;
 }
 
 // ----------------------------------------------------------------------------
@@ -227,6 +326,12 @@ void AxiMemory::accept_write_beat(const std::vector<uint8_t>& beat, bool last) {
              (unsigned long long)b.addr);
 
   uint64_t addr = b.addr + uint64_t(b.received) * BEAT_BYTES;
+  if (history_enabled)
+    for (int i = 0; i < BEAT_BYTES; i++) {
+      uint8_t* byte = written_byte(addr + i);
+      b.old.push_back(*byte);
+      *byte = beat[i];
+    }
   bool outside = false;
   for (int i = 0; i < BEAT_BYTES; i++) {
     ByteOwner owner;
@@ -248,6 +353,8 @@ void AxiMemory::accept_write_beat(const std::vector<uint8_t>& beat, bool last) {
     WriteResponse response;
     response.ready_cycle = cycle + random.range(config.write_resp_min, config.write_resp_max);
     response.resp = b.error ? RESP_SLVERR : RESP_OKAY;
+    response.addr = b.addr;
+    response.old = std::move(b.old);
     if (b.error) {
       stats.write_errors++;
       if (int(write_errors_per_slot.size()) <= b.slot) write_errors_per_slot.resize(b.slot + 1, 0);

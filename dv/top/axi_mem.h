@@ -7,6 +7,7 @@
 #include <deque>
 #include <functional>
 #include <set>
+#include <unordered_map>
 #include <vector>
 
 #include "plane_tracker.h"
@@ -70,6 +71,49 @@ struct MemStats {
   uint64_t read_bytes_outside = 0, write_bytes_outside = 0, early_reads = 0;
   uint64_t mesh_bursts = 0, mesh_errors = 0;
   uint64_t pose_bursts = 0, pose_errors = 0;
+  uint64_t history_bursts = 0, history_beats = 0, history_errors = 0;
+  uint64_t stale_reads = 0, unwritten_bytes = 0;
+};
+
+// ----------------------------------------------------------------------------
+// One read port: request checks, latency, reordering across IDs
+// ----------------------------------------------------------------------------
+class ReadPort {
+public:
+  struct Burst {
+    uint32_t id;
+    uint64_t addr;
+    uint32_t beats;
+    uint32_t sent = 0;
+    uint64_t ready_cycle;
+    int error_beat = -1;
+    std::vector<uint8_t> data;
+  };
+
+  // CHANNEL names the AR channel in messages ("AR" for the first port)
+  ReadPort(const char* channel, const MemConfig& config, Random& random)
+      : channel(channel), config(config), random(random) {}
+
+  void reset();
+  void drive(ReadDrive& read, uint64_t cycle);
+  void check_stable(const ReadPins& read) const;
+  bool request(const ReadPins& read) const { return read.arvalid && out.arready; }
+  Burst& accept(const ReadPins& read, uint64_t cycle);  // data left zero for the caller
+  void fail(Burst& burst);                              // answers one random beat with SLVERR
+  bool take_beat(const ReadPins& read);                 // true when a beat was taken at the edge
+  void end_cycle(const ReadPins& read);
+  int outstanding() const { return int(bursts.size()); }
+
+private:
+  const char* channel;
+  const MemConfig& config;
+  Random& random;
+  std::vector<Burst> bursts;
+  std::vector<int> eligible;  // bursts past their latency, kept to avoid an allocation per cycle
+  int current = -1;           // burst whose beat is on the R channel
+  ReadDrive out;
+  ReadPins last;
+  bool last_valid = false, last_arready = false;
 };
 
 class AxiMemory {
@@ -81,57 +125,75 @@ public:
   std::vector<int> read_errors_per_slot, write_errors_per_slot;
   std::function<void(const ByteOwner&)> on_read;  // first byte of every accepted read burst
 
-  AxiMemory(PlaneTracker& tracker, Random& random) : tracker(tracker), random(random) {}
+  // Second read port for the history streams. It draws from its own random
+  // source, so the first port behaves the same with it or without it. While
+  // it is enabled every written byte is kept, and a read returns the data that
+  // was there before any write whose response has not been sent.
+  bool history_enabled = false;
+  MemConfig history_config;
+  std::set<uint64_t> history_read_errors;  // 256-byte spans answered with SLVERR on that port
+
+  AxiMemory(PlaneTracker& tracker, Random& random, uint64_t history_seed = 0x9e3779b97f4a7c15ull)
+      : tracker(tracker), random(random), history_random(history_seed), port("AR", config, random),
+        history("history AR", history_config, history_random) {}
 
   void reset();
   void drive(ReadDrive& read, WriteDrive& write);                     // outputs for the coming edge
   void sample(const ReadPins& read, const WritePins& write, uint64_t cycle);  // handshakes at the edge
-  int reads_outstanding() const { return int(bursts.size()); }
-  bool quiet() const { return bursts.empty() && aw_queue.empty() && w_queue.empty() && b_queue.empty(); }
+
+  // The history port's outputs and handshakes. Sample it ahead of sample() in
+  // each cycle, so that a read accepted at the edge of a write response still
+  // reads the old data, as AXI orders it only after the response.
+  void drive_history(ReadDrive& read);
+  void sample_history(const ReadPins& read, uint64_t cycle);
+
+  int reads_outstanding() const { return port.outstanding(); }
+  int history_outstanding() const { return history.outstanding(); }
+  bool quiet() const {
+    return port.outstanding() == 0 && history.outstanding() == 0 && aw_queue.empty() && w_queue.empty() &&
+           b_queue.empty();
+  }
+
+  // Memory as the history port sees it now, zero where nothing was written
+  uint8_t history_byte(uint64_t addr) const;
 
 private:
-  struct ReadBurst {
-    uint32_t id;
-    uint64_t addr;
-    uint32_t beats;
-    uint32_t sent = 0;
-    uint64_t ready_cycle;
-    int error_beat = -1;
-    std::vector<uint8_t> data;
-  };
   struct WriteBurst {
     uint64_t addr;
     uint32_t beats;
     uint32_t received = 0;
     bool error = false;
     int slot = -1;
+    std::vector<uint8_t> old;  // bytes before this burst, kept for the history port
   };
   struct WriteResponse {
     uint64_t ready_cycle;
     uint32_t resp;
+    uint64_t addr = 0;
+    std::vector<uint8_t> old;
   };
 
   PlaneTracker& tracker;
   Random& random;
-  std::vector<ReadBurst> bursts;
-  std::vector<int> eligible;  // bursts past their latency, kept to avoid an allocation per cycle
-  int current = -1;  // burst whose beat is on the R channel
+  Random history_random;
+  ReadPort port;
+  ReadPort history;
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages;  // written bytes, 4 KB pages
   std::deque<WriteBurst> aw_queue;
   std::deque<std::vector<uint8_t>> w_queue;  // beats that arrived ahead of their address
   std::deque<bool> w_last_queue;
   std::deque<WriteResponse> b_queue;
 
-  ReadDrive read_out;
   WriteDrive write_out;
-  ReadPins last_read;
   WritePins last_write;
   bool last_valid = false;
-  bool last_arready = false, last_awready = false, last_wready = false;
+  bool last_awready = false, last_wready = false;
   uint64_t cycle = 0;
 
   void accept_read(const ReadPins& pins);
+  void accept_history_read(const ReadPins& pins);
   void accept_write_address(const WritePins& pins);
   void accept_write_beat(const std::vector<uint8_t>& beat, bool last);
-  void check_stable(const ReadPins& read, const WritePins& write);
-  void check_burst(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst);
+  void check_stable(const WritePins& write);
+  uint8_t* written_byte(uint64_t addr);
 };

@@ -206,6 +206,23 @@ test-top-selftest:
 	  echo "test-top: self-test fault $$n caught ($$text)"; done
 
 # ----------------------------------------------------------------------------
+# Memory model checks
+# ----------------------------------------------------------------------------
+# The history read port's latency, order and stale reads, and the first port
+# unchanged beside it, on the memory model alone
+TOP_MEM_TEST := $(TOP_OUT)/axi_mem_test/axi_mem_test
+
+.PHONY: test-top-axi-mem
+test-top: test-top-axi-mem
+test-top-axi-mem:
+	@mkdir -p $(dir $(TOP_MEM_TEST))
+	@echo "test-top: memory model checks"
+	@g++ $(TOP_CXXFLAGS) -O1 -Wall -Wextra -Werror -DFDB_MAX_WIDTH=256 -DFDB_BAND=8 -DFDB_DEPTH_BITS=8 \
+	  -DFDB_MESH_ROWS=16 -o $(TOP_MEM_TEST) $(TOP_DV)/selftest/axi_mem_test.cpp $(TOP_DV)/axi_mem.cpp
+	@$(TOP_MEM_TEST) > $(dir $(TOP_MEM_TEST))/run.log 2>&1 || { cat $(dir $(TOP_MEM_TEST))/run.log; exit 1; }
+	@cat $(dir $(TOP_MEM_TEST))/run.log
+
+# ----------------------------------------------------------------------------
 # Shared cases
 # ----------------------------------------------------------------------------
 # Tests of one build that render the same scene with the same options share
