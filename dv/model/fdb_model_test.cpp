@@ -2382,6 +2382,56 @@ void test_temporal_window(const fdb::BuildParams& base_build) {
         (unsigned long long)drops[1], (unsigned long long)expected[1]);
 }
 
+// Depths of 2^18 and more, and W <= 0, are not mapped, and a pixel whose
+// rounded position leaves the previous frame keeps its fill without a drop
+void test_temporal_unmapped(const fdb::BuildParams& build) {
+  const int width = 128, height = 16;
+  fdb::Map identity;
+  identity.h0[0] = identity.h0[4] = int64_t(1) << fdb::MAP_XY_FRAC;
+  identity.h0[8] = int64_t(1) << fdb::MAP_W_FRAC;
+  const fdb::HistProj top = fdb::project_history(identity, 7, 5, (int64_t(1) << 18) - 1);
+  const fdb::HistProj over = fdb::project_history(identity, 7, 5, int64_t(1) << 18);
+  fdb::Map behind = identity;
+  behind.h0[8] = -1;
+  const fdb::HistProj back = fdb::project_history(behind, 7, 5, 100);
+  const bool evaluator = top.pos.ok && top.pos.u == 7 * 256 && top.pos.v == 5 * 256 &&
+                         top.q_prev == (int64_t(1) << 18) - 1 && !over.pos.ok && !back.pos.ok;
+
+  // Holes at the left edge move out of the frame, those in the middle stay
+  const std::vector<int> first = {100, 101, 102}, second = {1, 2, 3, 60, 61, 62};
+  fdb::Job job = flat_job(width, height), moved = job;
+  const fdb::Geometry flat(job, build);
+  const double depth_mm = 1.0 / flat.inverse_depth(FLAT_CODE);
+  double shift_mm = 5.3 * depth_mm / 100.0;
+  moved.motion_trans[0] = to_reg(shift_mm, 20);
+  const fdb::HistoryGeometry geometry(moved, record_of(job), build);
+  const double code_units = (1.0 / depth_mm) / (flat.inverse_depth(2) - flat.inverse_depth(1));
+  double q_prev = 0.0;
+  if (geometry.map(0, 60, 5, code_units, q_prev).u > 60.0) {
+    shift_mm = -shift_mm;
+    moved.motion_trans[0] = to_reg(shift_mm, 20);
+  }
+  const FlatRun run = run_flat({job, moved}, {first, second}, build);
+  const fdb::Result& r1 = run.results[1];
+  const fdb::Result spatial = flat_spatial(moved, 1, second, build);
+  long edge_kept = 0, middle_taken = 0;
+  for (int e = 0; e < 2; ++e)
+    for (int t = 0; t < height; ++t)
+      for (int x : second) {
+        const size_t at = size_t(t) * width + x;
+        if (x < 10)
+          edge_kept += r1.eye[e].luma[at] == spatial.eye[e].luma[at] && r1.hist_words[e][at] == 0;
+        else
+          middle_taken += fdb::word_age(r1.hist_words[e][at]) == 1;
+      }
+  check(evaluator && edge_kept == 2 * 3 * height && middle_taken == 2 * 3 * height &&
+            r1.hist_drops == 0,
+        "temporal_unmapped", "evaluator limits %d, %.1f mm sideways: %ld of %d edge pixels keep "
+        "their fill, %ld of %d middle pixels taken, %llu drops",
+        evaluator, shift_mm, edge_kept, 6 * height, middle_taken, 6 * height,
+        (unsigned long long)r1.hist_drops);
+}
+
 // Fixed history positions within 1/32 px of the binary64 map at the same q,
 // and the binary64 map equal to the exact geometry of the registers
 void test_temporal_positions(const fdb::BuildParams& base_build) {
@@ -2590,6 +2640,7 @@ int main(int argc, char** argv) {
   test_temporal_off(scenes, build);
   test_temporal_bound(build);
   test_temporal_window(build);
+  test_temporal_unmapped(build);
   test_temporal_positions(build);
   test_temporal_walk(scenes, build);
   test_temporal_push(build);
