@@ -49,7 +49,7 @@ include dv/mutants/mutants.mk
 include $(wildcard dv/formal/formal.mk)
 include pnr/pnr.mk
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test regress clean
 all: lint test elab
 
 LINT_TOP     ?= fdb_top
@@ -83,6 +83,10 @@ lint-regs:
 test: $(TEST_TARGETS)
 	@echo "test: targets $(TEST_TARGETS)"
 	@echo "test: $(words $(TEST_TARGETS)) passed, 0 failed"
+
+# Long runs that every release adds to make test
+regress: regress-top measure-full mutants-equiv
+	@echo "regress: regress-top, measure-full and mutants-equiv passed"
 
 clean:
 	rm -rf $(BUILD)

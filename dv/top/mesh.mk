@@ -70,8 +70,7 @@ endef
 define mesh_test
 $(call mesh_case,$(2),$(3),$(4))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-case-$(call mesh_key,$(2),$(3),$(4))
 $(call mesh_scene,$(1),$(2),$(3),$(4))
 	@$(if $(6),$(call mesh_model_check,$(1),$(6),'$(6)'),true)
@@ -98,8 +97,8 @@ define mesh_plain_tests
 $(call mesh_case,b32d12,off,$(MESH_SMALL))
 $(call mesh_case,b32d12,identity,$(MESH_SMALL))
 .PHONY: test-top-mesh-off test-top-mesh-identity
-test-top: test-top-mesh-off test-top-mesh-identity
-TOP_TESTS_b32d12 += mesh-off mesh-identity
+$(call top_goal,mesh-off,b32d12)
+$(call top_goal,mesh-identity,b32d12)
 
 test-top-mesh-off: top-build-b32d12 top-case-$(call mesh_key,b32d12,off,$(MESH_SMALL)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,mesh-off,b32d12,off,$(MESH_SMALL))
@@ -204,8 +203,7 @@ MESH_RD_ERRORS := --rd-err 0:10:1:0 --rd-err 0:11:2:0 --rd-err 0:2:40:0
 define mesh_error_test
 $(call mesh_case,$(2),$(3),$(4))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-scene-$(call mesh_key,$(2),$(3),$(4)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,$(1),$(2),$(3),$(4))
 	@mkdir -p $(TOP_OUT)/$(1)/zeroed

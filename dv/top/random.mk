@@ -29,7 +29,7 @@ TOP_RANDOM_NAMES := $(foreach s,$(TOP_RANDOM_SEEDS),random$(firstword $(subst :,
 .PHONY: test-top-random
 test-top: test-top-random
 test-top-random:
-	@cat $(foreach n,$(TOP_RANDOM_NAMES),$(TOP_OUT)/$(n)/figures.txt)
+	@cat $(foreach n,$(filter-out $(TOP_REGRESS),$(TOP_RANDOM_NAMES)),$(TOP_OUT)/$(n)/figures.txt)
 
 # $(call top_counters_check,FOLDER,TEST,AWK CONDITION,WHAT) fails unless some job's
 # model counters meet the condition
@@ -59,8 +59,7 @@ endef
 # $(call top_random_test,SEED,CONFIG,KIND)
 define top_random_test
 .PHONY: test-top-random$(1)
-test-top-random: test-top-random$(1)
-TOP_TESTS_$(2) += random$(1)
+$(call top_goal,random$(1),$(2),test-top-random)
 test-top-random$(1): TOP_SEED := $(1)
 test-top-random$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/random$(1) && mkdir -p $(TOP_OUT)/random$(1)
@@ -86,8 +85,7 @@ $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(word 1,$(subst :
 # $(call top_window_test,NAME,CONFIG)
 define top_window_test
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) (window scene, build $(2))"

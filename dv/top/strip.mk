@@ -31,8 +31,7 @@ endef
 define strip_motion_test
 $(call top_case_rule,$(call top_case_key,$(2),$(3)),$(2),$(3))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-case-$(call top_case_key,$(2),$(3)) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
@@ -64,8 +63,7 @@ STRIP_TIE_KEY := $(call top_case_key,b8d8,strips_tie)
 define strip_tie_test
 $(call top_case_rule,$(STRIP_TIE_KEY),b8d8,strips_tie)
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_b8d8 += $(1)
+$(call top_goal,$(1),b8d8)
 test-top-$(1): top-build-b8d8 top-case-$(STRIP_TIE_KEY)
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/dump
 	@echo "test-top: $(1) (strips_tie scene, build b8d8)"

@@ -43,7 +43,20 @@ else
 $(error TOP_SIM must be verilator or team)
 endif
 
-.PHONY: test-top test-top-selftest top-rtl-present
+.PHONY: test-top regress-top test-top-selftest top-rtl-present
+
+# Top-level tests that run in make regress instead of make test. Each is a
+# long run whose checks shorter tests of make test also make.
+TOP_REGRESS  := wrap8 wrap-default full-latency full-throughput default-latency default-throughput default-fullpose \
+                mesh-radial-default mesh-minify-default mesh-offset512-default random204 random214 \
+                middle-general middle-bandedge
+
+# $(call top_goal,NAME,CONFIG[,GOAL]) files test-top-NAME under make regress
+# when listed, otherwise under GOAL (test-top) and the coverage data
+define top_goal
+$(if $(filter $(1),$(TOP_REGRESS)),regress-top: test-top-$(1),$(or $(3),test-top): test-top-$(1)
+TOP_TESTS_$(2) += $(1))
+endef
 
 # make test starts the top-level tests ahead of the unit tests, and the
 # longest runs first, so that on a few cores none of them is left to run
@@ -52,7 +65,8 @@ TEST_TARGETS := test-top $(TEST_TARGETS)
 TOP_FIRST    := wrap-default wrap8 default-latency default-throughput default-fullpose mesh-offset512-default mesh-radial-default \
                 mesh-minify-default layout-tall layout-latency layout-throughput random204 random214 \
                 default-bandedge middle-general
-test-top: $(addprefix test-top-,$(TOP_FIRST))
+test-top: $(addprefix test-top-,$(filter-out $(TOP_REGRESS),$(TOP_FIRST)))
+regress-top: $(addprefix test-top-,$(filter $(TOP_REGRESS),$(TOP_FIRST)))
 
 # ----------------------------------------------------------------------------
 # Shared steps
@@ -244,12 +258,11 @@ top_case_link = ln -s ../cases/$(2)/$(3) $(TOP_OUT)/$(1)/$(3)
 # Tests
 # ----------------------------------------------------------------------------
 # $(call top_test,NAME,CONFIG,SCENE,OPTIONS[,SCENE_OPTIONS]) runs the harness on the
-# shared case of SCENE. Tests named in TOP_OUTSIDE_CI are left out of test-top.
+# shared case of SCENE.
 define top_test
 $(call top_case_rule,$(call top_case_key,$(2),$(3),$(5)),$(2),$(3),$(5))
 .PHONY: test-top-$(1)
-$(if $(filter $(1),$(TOP_OUTSIDE_CI)),,test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1))
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-case-$(call top_case_key,$(2),$(3),$(5))
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
@@ -266,8 +279,7 @@ TOP_RD_ERRORS := --rd-err 0:2:40:0 --rd-err 0:3:7:0 --rd-err 0:4:20:0 --wr-err 0
 define top_error_test
 $(call top_case_rule,$(call top_case_key,$(2),$(3),$(5)),$(2),$(3),$(5))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(5)) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
@@ -347,8 +359,7 @@ $(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency
 $(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
 $(eval $(call top_test,narrow-throughput,b32d12,multiframe,--isp burst --check-frame-time,$(TOP_NARROW) --frames 3))
 
-# Full frames at the default build take tens of minutes, so they run outside CI.
-TOP_OUTSIDE_CI := full-latency full-throughput
+# Full frames at the default build take tens of minutes
 TOP_FULL       := --width 2048 --height 2048 --frames 2
 
 $(eval $(call top_test,full-latency,default,multiframe,--isp paced --check-latency --max-cycles 40000000,$(TOP_FULL)))
@@ -402,8 +413,7 @@ strip_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(
 define strip_test
 $(call top_case_rule,$(call top_case_key,$(2),$(3),$(4)),$(2),$(3),$(4))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(4)) $(TOP_OUT)/fdb_ref
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)/zeroed $(TOP_OUT)/$(1)/seen
 	@echo "test-top: $(1) ($(3) scene with strips, build $(2))"

@@ -60,8 +60,7 @@ wrap_run = $(call wrap_plan,$(1),$(4),$(5)); \
 define wrap_test
 $(call top_case_rule,$(call top_case_key,$(2),$(3),$(4)),$(2),$(3),$(4))
 .PHONY: test-top-$(1)
-test-top: test-top-$(1)
-TOP_TESTS_$(2) += $(1)
+$(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-case-$(call top_case_key,$(2),$(3),$(4))
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
