@@ -8,6 +8,11 @@ MUTANTS_COUNT      ?= 30
 MUTANTS_FLAGS      ?=
 MUTANTS_DRAW_FLAGS ?=
 
+# Survivors that name an equivalence proof pass without it, and make regress
+# runs the proofs (mutants-equiv). MUTANTS_PROVE=1 proves them with their rows.
+MUTANTS_PROVE      ?= 0
+MUTANTS_DEFER       = $(if $(filter 1,$(MUTANTS_PROVE)),,--defer-proofs)
+
 # Warnings stay non-fatal in a mutant's build, because a fault that only draws
 # a lint warning still has to be caught by the test. Mutant builds carry no
 # coverage counters, which change no check. They split the step arrays of the
@@ -15,7 +20,7 @@ MUTANTS_DRAW_FLAGS ?=
 # verilation of the reverse, band and projection testbenches.
 MUTANTS_MAKE    = --make-var 'VERILATOR=$(VERILATOR) -Wno-fatal $$(ROOT)/rtl/lint/split.vlt' --make-var COVERAGE=0
 MUTANTS_RUN     = python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT) \
-                  $(MUTANTS_MAKE) $(MUTANTS_FLAGS)
+                  $(MUTANTS_MAKE) $(MUTANTS_DEFER) $(MUTANTS_FLAGS)
 
 .PHONY: mutants mutants-unit mutants-draw
 
@@ -38,7 +43,7 @@ mutants-draw:
 # is a prerequisite of another joins that target's group (MUTANTS_JOIN), whose
 # baseline then runs it as part of the larger target.
 MUTANTS_GROUP  ?= 12
-MUTANTS_JOIN   ?= fwd-band-small:test-fwd-band test-xfm-sim:test-xfm
+MUTANTS_JOIN   ?= fwd-band-small:test-fwd-band
 comma          := ,
 MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) -v joins='$(MUTANTS_JOIN)' \
                     'BEGIN { joined = split(joins, pairs, " "); for (i = 1; i <= joined; i++) { split(pairs[i], pair, ":"); into[pair[1]] = pair[2] } } \
@@ -59,7 +64,7 @@ mutants-parallel: $(addprefix mutants-of-,$(MUTANTS_ORDER))
 
 $(addprefix mutants-of-,$(MUTANTS_GROUPS)): mutants-of-%:
 	cd $(ROOT) && python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --out $(MUTANTS_OUT)/$* \
-	  $(MUTANTS_MAKE) $(MUTANTS_FLAGS) $(addprefix --id ,$(call mutants_ids,$*))
+	  $(MUTANTS_MAKE) $(MUTANTS_DEFER) $(MUTANTS_FLAGS) $(addprefix --id ,$(call mutants_ids,$*))
 
 # ----------------------------------------------------------------------------
 # Equivalent mutants

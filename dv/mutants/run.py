@@ -241,7 +241,9 @@ def run_row(args, files, row, limit):
                 detail = first_match(test_log, r"(^|\s)(FAIL|ERROR|Error|Fatal|FATAL)\b|Assertion failed|watchdog|mismatch")
 
     verdict = "ok"
-    if result in ("survived", "timeout"):
+    if result == "survived" and row["equivalent"] and args.defer_proofs:
+        verdict, detail = "deferred", f"proof {row['equivalent']} left to mutants-equiv"
+    elif result in ("survived", "timeout"):
         if row["equivalent"]:
             verdict = "equivalent" if run_equivalence(args, folder, row, original) else "FAIL"
             if verdict == "FAIL":
@@ -291,6 +293,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--record", action="store_true", help="write results into the table")
     parser.add_argument("--equiv", action="store_true", help="only prove the rows named equivalent")
+    parser.add_argument("--defer-proofs", action="store_true",
+                        help="pass a survivor that names a proof, leaving the proof to --equiv")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
     summary_path = args.summary or os.path.join(args.out, "summary.tsv")
