@@ -48,8 +48,9 @@ endif
 # Top-level tests that run in make regress instead of make test. Each is a
 # long run whose checks shorter tests of make test also make.
 TOP_REGRESS  := wrap8 wrap-default full-latency full-throughput default-latency default-throughput default-fullpose \
-                mesh-radial-default mesh-minify-default mesh-offset512-default random204 random214 \
-                middle-general middle-bandedge
+                default-bandedge mesh-radial-default mesh-minify-default mesh-offset40-default mesh-offset512-default \
+                mesh-zrows strip-latency-default strip-throughput-default layout-latency layout-throughput \
+                random204 random214 middle-general middle-bandedge
 
 # $(call top_goal,NAME,CONFIG[,GOAL]) files test-top-NAME under make regress
 # when listed, otherwise under GOAL (test-top) and the coverage data
