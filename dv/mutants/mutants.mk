@@ -39,10 +39,12 @@ mutants-draw:
 # without a mutant first, and then its rows one after another in one folder,
 # where the compiler cache rebuilds only what a mutant changes. The cache
 # cannot serve one group from another, because the generated code holds the
-# source paths of its copy, so every target stays in one group. A target that
-# is a prerequisite of another joins that target's group (MUTANTS_JOIN), whose
-# baseline then runs it as part of the larger target.
-MUTANTS_GROUP  ?= 12
+# source paths of its copy, so each group pays for its own baseline. Groups of
+# six split the ten rows of rev-small in two, so that on two cores no single
+# group outlasts the rest of the campaign. A target that is a prerequisite of
+# another joins that target's group (MUTANTS_JOIN), whose baseline then runs
+# it as part of the larger target.
+MUTANTS_GROUP  ?= 6
 MUTANTS_JOIN   ?= fwd-band-small:test-fwd-band
 comma          := ,
 MUTANTS_SETS   := $(shell awk -F'\t' -v size=$(MUTANTS_GROUP) -v joins='$(MUTANTS_JOIN)' \
