@@ -23,7 +23,8 @@ whose expected values come from independent implementations of the
 specification written in the testbench.
 
 The make targets below run the checks. ``make lint test elab`` is the
-per-change suite.
+per-change suite, which CI runs, and ``make regress`` adds the long runs that
+every release must also pass (section 11.3).
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +36,9 @@ per-change suite.
    * - ``elab``
      - Structural checks of each shipped build by the synthesis tool: no latch, combinational loop, undriven or multiply driven net
    * - ``test``
-     - Every unit test and the top-level tests
+     - Every unit test and the top-level tests that section 11.3 does not list
+   * - ``regress``
+     - The top-level tests of section 11.3, ``measure-full`` and ``mutants-equiv``
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, xring, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
@@ -43,7 +46,7 @@ per-change suite.
    * - ``test-top-random``
      - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``measure-full``
-     - Frame time and eye-row latency on full 2048 × 2048 frames at the default build, outside the per-change suite
+     - Frame time and eye-row latency on full 2048 × 2048 frames at the default build, run by ``make regress``
    * - ``mutants``
      - The mutation campaign of section 8
    * - ``mutants-equiv``
@@ -909,6 +912,14 @@ they cannot change the design. Both were proved by ``mutants-equiv-rtl``, and
 table holds 52 rows, of which 46 are killed, four are proved equivalent
 (m027, m036, m050, m058) and two are waived (m034, m042).
 
+The seven killed rows of the generator and its ring that named ``test-xfm``
+(m033, m049, m051, m053, m056, m057, m059) now name ``test-xfm-sim``, the
+simulator rerun of both generator testbenches. Each was run against it and
+killed, in 11 to 23 s of wall time per row after an unchanged run of 18 s,
+while ``test-xfm-d8`` took 32 to 46 s per row after an unchanged run of 62 s.
+The four proved rows still run their tests in the campaign, and their proofs
+run in ``make regress`` (``mutants-equiv``).
+
 9 Coverage and proofs
 =====================
 
@@ -997,9 +1008,11 @@ in simulation.
 
 The top-level tests run on the five builds below, which span MAX_WIDTH 256 to
 2048, BAND 8 to 32 and DEPTH_BITS 8 to 12. Frames use the full width of
-their build, except where a test names a narrower frame. In the per-change suite the default build runs 2048 × 128 frames,
+their build, except where a test names a narrower frame. The default build runs 2048 × 128 frames,
 the layout build 512 × 256 and the middle build 1024 × 256, and band-edge
-frames are 128 rows high. ``test-top-layout-tall`` runs two 128 × 2048
+frames are 128 rows high. The middle build's tests, most tests of the
+default build and the latency and frame time tests of the layout build run
+in ``make regress`` (section 11.3). ``test-top-layout-tall`` runs two 128 × 2048
 frames, the largest height, at the layout build. ``make measure-full`` runs
 two full 2048 × 2048 frames at the default build.
 
@@ -1190,8 +1203,8 @@ whole design is verilated once per build and per CI run. The tests of the
 builds that coverage counts run instrumented in ``make test``, so
 ``make coverage`` only merges and checks their data.
 
-The choices below keep the CPU of a run down. None of them changes what is
-built, run or checked.
+The choices below keep the CPU of a run down. None of them changes what
+``make test`` and ``make regress`` check together.
 
 .. list-table::
    :header-rows: 1
@@ -1214,6 +1227,12 @@ built, run or checked.
      - Few long runs are left to finish alone
    * - The generated code stays at -O1
      - At -O2 the C++ compile of the default harness took 407 s of CPU instead of 192 s, for a test-top-default-latency run 3% shorter
+   * - Long top-level tests whose checks shorter tests also make run in ``make regress`` (section 11.3)
+     - The two wrap tests alone took about 21 minutes of CPU, and the middle build's harness is built only for its two tests
+   * - Each mutation row names the fastest target seen to kill it, and the proofs of the equivalent rows run in ``make regress``
+     - Seven generator rows take about 20 s each in ``test-xfm-sim`` instead of minutes in ``test-xfm``, and the proof of m050 alone took 5.6 minutes of CPU
+   * - ``.ci/run`` keeps the compiler cache in the build folder (``CCACHE_DIR``) and installs ccache
+     - The cache works with an empty home folder, and the Verilator runtime objects and unchanged files of each mutation group are compiled once per run
 
 A profile of the top-level runs (``perf``) put 95 to 97% of their CPU in the
 Verilated model itself and under 3% in the harness and its checks, so the
@@ -1342,6 +1361,58 @@ to about 30%, so only figures taken side by side are compared.
    * - Mutation campaign
      - about 1,600
      - Verilation of a mutant (20 to 29 s for rev-small) cannot come from the cache, whole rebuilds took 30 to 86 s a row, and a simulator row 2 to 8 s
+
+11.3 Tests of make regress
+--------------------------
+
+The top-level tests below run in ``make regress`` and not in ``make test``.
+Each is a long run, and the tests of ``make test`` named next to it make its
+checks on shorter frames or at another build. The exception is the wrap of
+the running row and knot row numbers, which only the two wrap tests pass, so
+a change to that logic should also be run with ``make regress``. Every other
+top-level test and every unit test runs in ``make test``, and so in CI. A new
+test is placed in ``make regress`` by adding its name to ``TOP_REGRESS`` in
+``dv/top/top.mk``. Every release must pass both targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test-top-...``)
+     - Build
+     - Nearest tests of ``make test``
+   * - wrap8, wrap-default
+     - b8d8, default
+     - Reset in mid-frame (reset, strip-reset, mesh-reset), jobs with the mesh on and off (mesh-change), frames back to back (backtoback)
+   * - full-latency, full-throughput (``measure-full``)
+     - default
+     - The latency and frame time checks of the tests below and of every random seed
+   * - default-latency, default-throughput, layout-latency, layout-throughput
+     - default, layout
+     - general, generalahead, backtoback, narrow-throughput, strip-latency-layout, strip-throughput-layout, and every random seed, which checks the eye-row latency
+   * - strip-latency-default, strip-throughput-default
+     - default
+     - strip-latency-layout, strip-throughput-layout
+   * - default-fullpose
+     - default
+     - layout-fullpose
+   * - default-bandedge
+     - default
+     - bandedge, bandedge8, layout-bandedge
+   * - mesh-radial-default, mesh-minify-default, mesh-offset40-default, mesh-offset512-default
+     - default
+     - mesh-radial-layout, mesh-minify-layout, mesh-offset40-layout, mesh-offset512-layout
+   * - mesh-zrows (known failure)
+     - default
+     - strip-zrows-layout (a range of exactly ZROWS rows), mesh-zrows1
+   * - random204, random214
+     - default
+     - The band and beyond seeds of the other builds (101 to 113, 201, 212)
+   * - middle-general, middle-bandedge
+     - middle
+     - general, bandedge and bandedge8 at BAND 32 and 8, layout-bandedge
+
+``make regress`` also runs ``mutants-equiv``, the equivalence proofs of the
+mutation table's proved rows (section 8).
 
 12 Per-strip poses
 ==================

@@ -67,7 +67,7 @@ make lint test elab
 ```
 
 `lint` runs Verilator and slang on the three shipped builds, `test` runs the
-unit testbenches and the top-level tests at five builds (MAX_WIDTH 256 to
+unit testbenches and the top-level tests at four builds (MAX_WIDTH 256 to
 2048, BAND 8 to 32, DEPTH_BITS 8 to 12) with a random regression on fixed
 seeds, and `elab` runs the synthesis tool's structural checks. Give make
 `-j$(nproc)`, because every Verilator build compiles in make's own job slots.
@@ -81,9 +81,21 @@ and cover point report of the data that `make test` left) and
 start and end of each part. Their times are listed in the verification plan
 (section 11).
 
-These targets run outside CI: `make measure-full` (two full 2048 x 2048
-frames), `make synth` and `make synth-unit UNIT=<module>` (synthesis at the
-default build, or the layout build with `SYN_BUILD=layout`), and `make pnr`
+The release regression is:
+
+```
+make regress
+```
+
+It runs the long top-level tests that `make test` leaves out (the wrap tests,
+the full frames of `make measure-full`, most tests of the default build, the
+latency and frame time tests of the layout build, and the middle build), and
+the equivalence proofs of the mutation table. The verification plan lists them (section 11.3). A
+release must pass both the test command and `make regress`.
+
+These targets also run outside CI: `make synth` and
+`make synth-unit UNIT=<module>` (synthesis at the default build, or the
+layout build with `SYN_BUILD=layout`), and `make pnr`
 (place and route of the layout build unit by unit, with sign-off checks,
 equivalence of each routed netlist and the gate-level tests, described in
 `pnr/README.rst`). The programs behind each step and their versions are listed
