@@ -1327,6 +1327,16 @@ compiler cache (``make -j2 mutants-parallel``, with layouts running on the
 other cores). The eight-core run of the final tree shared the machine with the
 gate-level checks of a layout run for its first 16 minutes.
 
+A run of the tree with the tests of ``make regress`` (section 11.3) moved out
+of ``make test``, mutation rows on their fastest killing targets, the
+compiler cache in the build folder and mutation groups of six rows, pinned to
+two cores, passed every part in 120.0 minutes (lint 3.4, test 73.6, elab 0.1,
+formal 6.8, coverage 0.1, mutants 35.9). The other six cores ran a second
+``.ci/run`` and several unit builds at the same time, with a load average
+near 11, so this figure is not comparable with the quiet runs above, and no
+quiet two-core run of this tree was made. The aim of an hour on two cores is
+not shown to be met (known issues).
+
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of
 CPU while the other six cores of the machine ran other work. The four-core

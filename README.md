@@ -186,7 +186,7 @@ release 1.1.
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC (least: `fdb_xfm` WC setup +186.5 ps, `fdb_rd` BC hold +3.6 ps), table below | `pnr` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved, `fdb_rev` from the end of a reset (`pnr/README.rst`, section 7.1) | `pnr` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8, mesh and strip scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores, above the hour aimed at (known issues); 43.1 minutes on 8 cores (final tree) (verification plan, section 11.1) | `.ci/run` |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores at release 1.2, above the hour aimed at (known issues); 120.0 minutes on 2 cores for the current tree beside another run on the other six cores, not yet measured on a quiet machine; 43.1 minutes on 8 cores at release 1.2 (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
