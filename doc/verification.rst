@@ -1335,7 +1335,8 @@ formal 6.8, coverage 0.1, mutants 35.9). The other six cores ran a second
 ``.ci/run`` and several unit builds at the same time, with a load average
 near 11, so this figure is not comparable with the quiet runs above, and no
 quiet two-core run of this tree was made. The aim of an hour on two cores is
-not shown to be met (known issues).
+not shown to be met (known issues). Line and branch coverage of ``make test``
+stayed at 99.2% and 98.0% (``make coverage``), the figures of release 1.2.
 
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of
