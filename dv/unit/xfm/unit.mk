@@ -11,7 +11,7 @@ XFM_VFLAGS  := --binary --assert --timing -Wall -O1 $(UNIT_VERILATOR_CC) \
 
 
 # Expected strip maps come from the model's transform generator
-XFM_MODEL   := $(addprefix $(ROOT)/dv/model/,fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp)
+XFM_MODEL   := $(addprefix $(ROOT)/dv/model/,fdb_fixed.cpp fdb_double.cpp fdb_xfm_model.cpp fdb_model.cpp fdb_temporal.cpp)
 
 # Builds: folder, defines
 XFM_BUILDS  := d12:2048:32:12 d8:256:8:8
