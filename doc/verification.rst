@@ -42,7 +42,9 @@ every release must also pass (section 11.3).
    * - ``test-<unit>``
      - One unit's testbench (ctrl, xfm, xring, rd, fwd, rev, wr, blend, hfill, mesh, zring, model)
    * - ``test-top-<name>``
-     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4, the tests of section 10 and the strip tests of section 12)
+     - One top-level test (general, generalahead, identity, rotation, bandedge, bandedge8, readerror, readerrornext, posechange, reset, backtoback, window, window8, the mesh tests of section 2.3, the wrap tests of section 2.4, the reset tests of section 4, the tests of section 10 and the strip tests of section 12)
+   * - ``test-top-resetwait``
+     - The nine tests of section 4 that reset the block while an AXI valid waits for its ready
    * - ``test-top-random``
      - The random seeds of section 2.1, each also runnable alone as ``test-top-random<seed>``
    * - ``measure-full``
@@ -65,9 +67,11 @@ The harness contains the following models and checks.
    * - Component
      - Behaviour
    * - AXI memory model
-     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts. A second read port for the history streams has its own latency, reordering and random source, and returns the data that an address held before any write whose response has not been sent (``make test-top-axi-mem``). No top-level test drives it yet
+     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts, and ARREADY, AWREADY or WREADY held low from a chosen handshake on. A second read port for the history streams has its own latency, reordering and random source, and returns the data that an address held before any write whose response has not been sent (``make test-top-axi-mem``). No top-level test drives it yet
    * - Protocol checks
      - Stable payload while valid waits, ARSIZE and AWSIZE 5, INCR, length and 256-byte boundary, WLAST placement, ID range, at most 32 reads outstanding
+   * - Reset checks
+     - Every AXI valid and ready of both masters and the register slave, and ``o_irq``, low in every cycle with ``i_rst_n`` low, the first included, sampled after the model is evaluated with the reset low and before the clock edge. ``o_frame_done`` low and the eye row counters at 0xFFFF and 0 from the second reset cycle on
    * - Register driver
      - AXI4-Lite with random valid and ready delays, programs and pushes jobs, reads status, counters and completion entries
    * - ISP model
@@ -636,6 +640,8 @@ Every corner case of the requirements has a directed test.
      - ``test-top-posechange``: the second job is pushed while the first drains and its ISP rows arrive late
    * - Reset of the block in mid-traffic and an access in the first cycle after reset
      - Every unit test with handshakes, ``test-top-reset``, and ``test-top-wrap8`` between two wraps of the running numbers (section 2.4)
+   * - No port accepts a transfer while the block is in reset
+     - Nine tests, ``test-top-reset-CHwait8`` at b8d8 and ``test-top-reset-CHwait-default`` and ``-layout`` at those builds, for CH = ar, aw and w (``make test-top-resetwait``). The slave holds ARREADY low from the 20th read burst, AWREADY from the 4th write burst or WREADY from the 24th write beat, and once the master's valid has waited two cycles the block is reset for three cycles. The reset checks of section 2 apply from the first of them, and the run then repeats both 128 × 32 jobs of the multiframe scene against the model
 
 5 Invariants
 ============
@@ -1033,7 +1039,7 @@ two full 2048 × 2048 frames at the default build.
      - 256
      - 8
      - 8
-     - backtoback, rotation, bandedge8, readerrornext, reset, narrow-latency8, wrap8
+     - backtoback, rotation, bandedge8, readerrornext, reset, reset-arwait8, reset-awwait8, reset-wwait8, narrow-latency8, wrap8
    * - middle
      - 1024
      - 16
@@ -1043,12 +1049,12 @@ two full 2048 × 2048 frames at the default build.
      - 512
      - 8
      - 12
-     - layout-latency, layout-throughput, layout-bandedge, layout-tall, layout-fullpose
+     - layout-latency, layout-throughput, layout-bandedge, layout-tall, layout-fullpose, reset-arwait-layout, reset-awwait-layout, reset-wwait-layout
    * - default
      - 2048
      - 32
      - 12
-     - default-latency, default-throughput, default-bandedge, default-fullpose, wrap-default, full-latency and full-throughput (``make measure-full``)
+     - default-latency, default-throughput, default-bandedge, default-fullpose, wrap-default, reset-arwait-default, reset-awwait-default, reset-wwait-default, full-latency and full-throughput (``make measure-full``)
 
 The general and multiframe scenes are drawn for these builds with a focal
 length of half the width, and at least 64 pixels, the smallest that a push

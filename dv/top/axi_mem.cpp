@@ -33,7 +33,7 @@ void ReadPort::reset() {
 }
 
 void ReadPort::drive(ReadDrive& read, uint64_t cycle) {
-  out.arready = random.chance(config.arready_rate);
+  out.arready = random.chance(config.arready_rate) && !config.hold_arready;
 
   // a beat on R stays until taken
   if (!out.rvalid && !random.chance(config.rvalid_gap)) {
@@ -125,8 +125,8 @@ void AxiMemory::drive(ReadDrive& read, WriteDrive& write) {
   port.drive(read, cycle);
 
   // write channel backpressure
-  write_out.awready = !random.chance(config.write_stall);
-  write_out.wready = !random.chance(config.write_stall);
+  write_out.awready = !random.chance(config.write_stall) && !config.hold_awready;
+  write_out.wready = !random.chance(config.write_stall) && !config.hold_wready;
   if (!write_out.bvalid && !b_queue.empty() && b_queue.front().ready_cycle <= cycle &&
       !random.chance(config.write_stall)) {
     write_out.bvalid = true;

@@ -63,6 +63,9 @@ struct MemConfig {
   uint32_t write_resp_min = 20;  // cycles from the last beat to the response
   uint32_t write_resp_max = 120;
   int max_reads = 32;
+  bool hold_arready = false;  // ready held low while set
+  bool hold_awready = false;
+  bool hold_wready = false;
 };
 
 struct MemStats {

@@ -81,6 +81,8 @@ struct Options {
   uint32_t late_pace = 0;
   std::vector<BurstKey> read_errors, write_errors;
   int64_t reset_after_reads = -1;
+  std::string reset_in_wait;                 // ar, aw or w: reset while that valid waits
+  int64_t reset_wait_after = 0;              // handshakes on that channel before its ready is held low
   int reset_in_frame = -1;
   uint64_t wrap_rows = 0, wrap_knot_rows = 0;  // moduli of the running row and knot row numbers
   int wrap_margin = 0;                          // frames past the wraps
@@ -137,6 +139,18 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--rd-err") o.read_errors.push_back(parse_burst(next()));
     else if (a == "--wr-err") o.write_errors.push_back(parse_burst(next()));
     else if (a == "--reset-after-reads") o.reset_after_reads = std::atoll(next());
+    else if (a == "--reset-in-wait") {
+      char channel[3] = {0};
+      long long count = -1;
+      const char* text = next();
+      std::sscanf(text, "%2[a-z]:%lld", channel, &count);
+      o.reset_in_wait = channel;
+      o.reset_wait_after = count;
+      if (count < 0 || (o.reset_in_wait != "ar" && o.reset_in_wait != "aw" && o.reset_in_wait != "w")) {
+        std::fprintf(stderr, "--reset-in-wait needs ar, aw or w and a count of handshakes, got %s\n", text);
+        std::exit(2);
+      }
+    }
     else if (a == "--frames") o.frames = std::atoi(next());
     else if (a == "--reset-in-frame") o.reset_in_frame = std::atoi(next());
     else if (a == "--wrap") {
@@ -192,11 +206,12 @@ static Options parse_options(int argc, char** argv) {
     std::fprintf(stderr, "no job0.txt in %s\n", o.case_dir.c_str());
     std::exit(2);
   }
-  if (o.reset_in_frame >= 0 && o.reset_after_reads >= 0) {
-    std::fprintf(stderr, "--reset-in-frame and --reset-after-reads exclude each other\n");
+  if ((o.reset_in_frame >= 0) + (o.reset_after_reads >= 0) + !o.reset_in_wait.empty() > 1) {
+    std::fprintf(stderr, "--reset-in-frame, --reset-after-reads and --reset-in-wait exclude each other\n");
     std::exit(2);
   }
-  if (o.reset_between_wraps && (!o.wrap_rows || o.reset_in_frame >= 0 || o.reset_after_reads >= 0)) {
+  if (o.reset_between_wraps && (!o.wrap_rows || o.reset_in_frame >= 0 || o.reset_after_reads >= 0 ||
+                                !o.reset_in_wait.empty())) {
     std::fprintf(stderr, "--reset-between-wraps needs --wrap and no other reset option\n");
     std::exit(2);
   }
@@ -404,6 +419,7 @@ private:
   int reset_left = 0;
   int reset_held = 0;
   bool reset_done_once = false;
+  int wait_cycles = 0;  // cycles in a row in which the valid of a held ready waited
 
   int pushed = 0;         // jobs pushed since reset
   int done = 0;           // frames done since reset
@@ -448,6 +464,7 @@ private:
   void start_reset(int cycles);
   void tick();
   void check_reset_outputs();
+  void hold_ready();
   void watch_eye_rows();
   void sequence();
   void boot();
@@ -538,7 +555,9 @@ void Harness::start_reset(int cycles) {
   phase = Phase::Reset;
   reset_left = cycles;
   reset_held = 0;
+  wait_cycles = 0;
   mem.reset();
+  mem.config.hold_arready = mem.config.hold_awready = mem.config.hold_wready = false;
   mem.read_errors_per_slot.clear();
   mem.write_errors_per_slot.clear();
   mem.stats = MemStats();
@@ -564,18 +583,43 @@ void Harness::start_reset(int cycles) {
 // but not all of its rows.
 bool Harness::reset_due() const {
   if (opt.reset_after_reads >= 0) return int64_t(mem.stats.read_bursts) >= opt.reset_after_reads;
+  if (!opt.reset_in_wait.empty()) return wait_cycles >= 2;
   const int slot = opt.reset_in_frame;
   if (slot < 0 || done != slot || !eye_seen || slot >= pushed) return false;
   return eye_seq[0] == job_seq(slot) && eye_rows[0] > 0 && int(eye_rows[0]) < plan[slot]->out_height;
 }
 
+// Once the chosen channel has had its handshakes, the slave holds that ready low, so that the
+// master's valid waits for it when the reset comes.
+void Harness::hold_ready() {
+  const std::string& channel = opt.reset_in_wait;
+  if (channel == "ar" && int64_t(mem.stats.read_bursts) >= opt.reset_wait_after) mem.config.hold_arready = true;
+  if (channel == "aw" && int64_t(mem.stats.write_bursts) >= opt.reset_wait_after) mem.config.hold_awready = true;
+  if (channel == "w" && int64_t(mem.stats.write_beats) >= opt.reset_wait_after) mem.config.hold_wready = true;
+}
+
+// AXI valids and readies and o_irq must be low from the first cycle with i_rst_n low, the other
+// outputs once the reset has been held over a clock edge.
 void Harness::check_reset_outputs() {
-  if (top->o_rd_arvalid || top->o_rd_rready || top->o_wr_awvalid || top->o_wr_wvalid || top->o_wr_bready)
-    TB_ERROR("reset: an AXI master valid or ready is high");
-  if (top->o_csr_awready || top->o_csr_wready || top->o_csr_bvalid || top->o_csr_arready || top->o_csr_rvalid)
-    TB_ERROR("reset: a CSR valid or ready is high");
+  std::string master, slave;
+  auto note = [](std::string& list, const char* name, bool high) {
+    if (high) list += list.empty() ? name : std::string(", ") + name;
+  };
+  note(master, "o_rd_arvalid", top->o_rd_arvalid);
+  note(master, "o_rd_rready", top->o_rd_rready);
+  note(master, "o_wr_awvalid", top->o_wr_awvalid);
+  note(master, "o_wr_wvalid", top->o_wr_wvalid);
+  note(master, "o_wr_bready", top->o_wr_bready);
+  note(slave, "o_csr_awready", top->o_csr_awready);
+  note(slave, "o_csr_wready", top->o_csr_wready);
+  note(slave, "o_csr_bvalid", top->o_csr_bvalid);
+  note(slave, "o_csr_arready", top->o_csr_arready);
+  note(slave, "o_csr_rvalid", top->o_csr_rvalid);
+  if (!master.empty()) TB_ERROR("reset cycle %d: AXI master valid or ready high (%s)", reset_held, master.c_str());
+  if (!slave.empty()) TB_ERROR("reset cycle %d: CSR valid or ready high (%s)", reset_held, slave.c_str());
+  if (top->o_irq) TB_ERROR("reset cycle %d: o_irq is high", reset_held);
+  if (reset_held == 0) return;
   if (top->o_frame_done) TB_ERROR("reset: o_frame_done is high");
-  if (top->o_irq) TB_ERROR("reset: o_irq is high");
   if (uint32_t(top->o_eye_seq) != 0xFFFFFFFFu || top->o_eye_rows)
     TB_ERROR("reset: eye counters seq 0x%08x rows 0x%08x, expected 0xffffffff and 0", uint32_t(top->o_eye_seq),
              uint32_t(top->o_eye_rows));
@@ -629,7 +673,7 @@ void Harness::tick() {
 
   // handshakes at the coming edge
   if (in_reset) {
-    if (reset_held > 0) check_reset_outputs();
+    check_reset_outputs();
   } else {
     ReadPins rp;
     rp.arvalid = top->o_rd_arvalid;
@@ -654,6 +698,10 @@ void Harness::tick() {
     if ((rp.arvalid && rd.arready) || (rd.rvalid && rp.rready) || (wp.awvalid && wd.awready) ||
         (wp.wvalid && wd.wready) || (wd.bvalid && wp.bready))
       last_progress = cycle;
+    const MemConfig& held = mem.config;
+    bool waits = (held.hold_arready && rp.arvalid) || (held.hold_awready && wp.awvalid) ||
+                 (held.hold_wready && wp.wvalid);
+    wait_cycles = waits ? wait_cycles + 1 : 0;
     mem.sample(rp, wp, cycle);
 
     CsrPins cp;
@@ -1182,13 +1230,17 @@ int Harness::run() {
   while (phase != Phase::Done) {
     tick();
     if (phase == Phase::Run) sequence();
+    if (!opt.reset_in_wait.empty() && !reset_done_once && phase == Phase::Run) hold_ready();
 
     if (!reset_done_once && phase == Phase::Run && reset_due()) {
       reset_done_once = true;
       TB_INFO("reset in mid-traffic: %d jobs pushed, %d done, %llu reads and %llu writes issued, %d reads outstanding",
               pushed, done, (unsigned long long)mem.stats.read_bursts, (unsigned long long)mem.stats.write_bursts,
               mem.reads_outstanding());
-      start_reset(int(random.range(3, 12)));
+      if (!opt.reset_in_wait.empty())
+        TB_INFO("reset for 3 cycles while the valid of channel %s has waited %d cycles for its ready, held low "
+                "after %lld handshakes", opt.reset_in_wait.c_str(), wait_cycles, (long long)opt.reset_wait_after);
+      start_reset(opt.reset_in_wait.empty() ? int(random.range(3, 12)) : 3);
       last_progress = cycle;
     }
 
@@ -1231,7 +1283,7 @@ int Harness::run() {
       TB_ERROR("evaluator %d reported no position (monitor not bound or evaluator idle)", i);
     for (int slot = tracker.first_live(); slot < done; slot++) pos_monitor().check_row_count(i, slot);
   }
-  if ((opt.reset_after_reads >= 0 || opt.reset_in_frame >= 0) && !reset_done_once)
+  if ((opt.reset_after_reads >= 0 || opt.reset_in_frame >= 0 || !opt.reset_in_wait.empty()) && !reset_done_once)
     TB_ERROR("the mid-traffic reset never happened");
   check_wraps();
   if (opt.expect_rotation && !pos_monitor().zero_increment_maps)

@@ -325,6 +325,21 @@ $(eval $(call top_error_test,readerrornext,b8d8,multiframe,--isp burst --rd-err 
 $(eval $(call top_test,posechange,b32d12,multiframe,--jobs 2 --isp burst --late-from 1 --late-delay 2000 --late-pace 400))
 $(eval $(call top_test,reset,b8d8,multiframe,--isp 150 --reset-after-reads 400))
 
+# A reset of three cycles while ARVALID, AWVALID or WVALID waits for its ready,
+# which the slave holds low from the given number of handshakes on, at each
+# shipped build (name suffix:harness build)
+TOP_WAIT_RESETS := ar:20 aw:4 w:24
+TOP_WAIT_BUILDS := 8:b8d8 -default:default -layout:layout
+TOP_WAIT_SCENE  := --width 128 --height 32 --frames 2
+top_wait_name    = reset-$(firstword $(subst :, ,$(1)))wait$(firstword $(subst :, ,$(2)))
+top_wait_test    = $(eval $(call top_test,$(call top_wait_name,$(1),$(2)),$(lastword $(subst :, ,$(2))),multiframe,\
+                     --isp burst --reset-in-wait $(1),$(TOP_WAIT_SCENE)))
+TOP_WAIT_TESTS  := $(foreach b,$(TOP_WAIT_BUILDS),$(foreach w,$(TOP_WAIT_RESETS),$(call top_wait_name,$(w),$(b))))
+
+$(foreach b,$(TOP_WAIT_BUILDS),$(foreach w,$(TOP_WAIT_RESETS),$(call top_wait_test,$(w),$(b))))
+.PHONY: test-top-resetwait
+test-top-resetwait: $(addprefix test-top-,$(TOP_WAIT_TESTS))
+
 # ----------------------------------------------------------------------------
 # Builds across the parameter range
 # ----------------------------------------------------------------------------
