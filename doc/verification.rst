@@ -67,7 +67,7 @@ The harness contains the following models and checks.
    * - Component
      - Behaviour
    * - AXI memory model
-     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts, and ARREADY, AWREADY or WREADY held low from a chosen handshake on. A second read port for the history streams has its own latency, reordering and random source, and returns the data that an address held before any write whose response has not been sent (``make test-top-axi-mem``). No top-level test drives it yet
+     - Read latency uniform from 200 to 600 cycles per burst, responses reordered across IDs, random RVALID gaps, error responses on chosen bursts, a fixed latency on chosen read bursts, 30% random backpressure on AWREADY, WREADY and BVALID, write errors on chosen bursts, and ARREADY, AWREADY or WREADY held low from a chosen handshake on. A second read port for the history streams has its own latency, reordering and random source, and returns the data that an address held before any write whose response has not been sent (``make test-top-axi-mem``). No top-level test drives it yet
    * - Protocol checks
      - Stable payload while valid waits, ARSIZE and AWSIZE 5, INCR, length and 256-byte boundary, WLAST placement, ID range, at most 32 reads outstanding
    * - Reset checks
@@ -473,6 +473,9 @@ exactly with the model and checks positions and the Y-PSNR margin.
    * - mesh-readerror
      - b32d12
      - Error responses on two mesh bursts and one reference burst, against the model run on zeroed knots
+   * - mesh-lateerror
+     - b8d8
+     - Three 64 × 72 jobs, the first with output rows 0 to 32 lit and the rest unlit, so its reverse warpers hold the last texture rows until the frame ends. Its last read burst, CbCr row 35 of reference 1, fails with a latency of 2,000 cycles. The harness fails unless that burst is the job's last read burst and every frame completes after the RLAST of each of its bursts, and logs both cycles. DONE_INFO must show RD_ERR for job 0 and none for job 2, which takes the same bank
    * - mesh-change
      - b32d12
      - Radial, disabled, minifying and partly outside jobs queued while the previous frame drains, later frames delivered late

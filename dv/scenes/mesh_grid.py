@@ -15,7 +15,8 @@ KNOT_BITS = 21
 MESH_FRAC = KNOT_FRAC + 2 * CELL_LOG2
 
 KINDS = ("identity", "radial", "pincushion", "minify", "minify16", "offset40", "offset512",
-         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard", "unlit", "offset1", "crop")
+         "zrows", "zrows1", "rolled", "back", "partial", "apart", "guard", "unlit", "offset1", "crop",
+         "upper")
 
 
 # ============================================================================
@@ -202,6 +203,12 @@ def make_mesh(kind, width, height, mesh_rows):
             return x, np.where(y < turn, y, y - 48.0)
     elif kind == "unlit":
         same = lambda x, y: (x, y + 2.0 * height)
+    elif kind == "upper":
+        # Output rows through the last knot row of the upper half show the view, and the knot
+        # rows below it lie a frame below the view, so every later output row is unlit.
+        last = max(CELL, height // 2 // CELL * CELL)
+        same = lambda x, y: (x, np.where(y <= last, y, y + 32.0 * height))
+        note = "rows 0 to %d lit" % last
     elif kind == "partial":
         same = lambda x, y: (x + 0.3 * width + 0.37, y - 0.2 * height + 0.21)
     elif kind == "apart":

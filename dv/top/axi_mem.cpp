@@ -83,6 +83,12 @@ ReadPort::Burst& ReadPort::accept(const ReadPins& pins, uint64_t cycle) {
   return bursts.back();
 }
 
+int ReadPort::outstanding(int slot) const {
+  int count = 0;
+  for (const Burst& b : bursts) count += std::get<0>(b.key) == slot;
+  return count;
+}
+
 void ReadPort::fail(Burst& burst) { burst.error_beat = int(random.range(0, burst.beats - 1)); }
 
 bool ReadPort::take_beat(const ReadPins& read) {
@@ -91,6 +97,7 @@ bool ReadPort::take_beat(const ReadPins& read) {
   b.sent++;
   out.rvalid = false;
   if (b.sent == b.beats) {
+    if (on_last) on_last(b);
     bursts.erase(bursts.begin() + current);
     current = -1;
   }
@@ -232,7 +239,15 @@ void AxiMemory::accept_read(const ReadPins& pins) {
     TB_ERROR("AXI AR: burst at 0x%llx (job %d %s row %d) read before its row is ready",
              (unsigned long long)pins.araddr, first.slot, plane_name(first.plane), first.row);
   }
-  if (first.slot >= 0 && read_errors.count(BurstKey(first.slot, first.plane, first.row, first.column / 256))) {
+  const BurstKey key(first.slot, first.plane, first.row, first.column / 256);
+  if (first.slot >= 0) burst.key = key;
+  auto timed = first.slot >= 0 ? timed_reads.find(key) : timed_reads.end();
+  if (timed != timed_reads.end()) {
+    burst.ready_cycle = cycle + timed->second.latency;
+    timed->second.accepted = cycle;
+    timed->second.seen = true;
+  }
+  if (first.slot >= 0 && read_errors.count(key)) {
     port.fail(burst);
     stats.read_errors++;
     if (int(read_errors_per_slot.size()) <= first.slot) read_errors_per_slot.resize(first.slot + 1, 0);

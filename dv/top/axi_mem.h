@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <set>
 #include <unordered_map>
 #include <vector>
@@ -90,6 +91,7 @@ public:
     uint32_t sent = 0;
     uint64_t ready_cycle;
     int error_beat = -1;
+    BurstKey key = BurstKey(-1, -1, -1, -1);  // job, plane, row and chunk of the first byte
     std::vector<uint8_t> data;
   };
 
@@ -106,6 +108,8 @@ public:
   bool take_beat(const ReadPins& read);                 // true when a beat was taken at the edge
   void end_cycle(const ReadPins& read);
   int outstanding() const { return int(bursts.size()); }
+  int outstanding(int slot) const;
+  std::function<void(const Burst&)> on_last;  // at the RLAST handshake of every burst
 
 private:
   const char* channel;
@@ -128,6 +132,15 @@ public:
   std::vector<int> read_errors_per_slot, write_errors_per_slot;
   std::function<void(const ByteOwner&)> on_read;  // first byte of every accepted read burst
 
+  // Chosen read bursts answered after a fixed latency, and the cycles of their
+  // AR and RLAST handshakes
+  struct TimedRead {
+    uint32_t latency = 0;
+    uint64_t accepted = 0, last = 0;
+    bool seen = false, done = false;
+  };
+  std::map<BurstKey, TimedRead> timed_reads;
+
   // Second read port for the history streams. It draws from its own random
   // source, so the first port behaves the same with it or without it. While
   // it is enabled every written byte is kept, and a read returns the data that
@@ -138,7 +151,14 @@ public:
 
   AxiMemory(PlaneTracker& tracker, Random& random, uint64_t history_seed = 0x9e3779b97f4a7c15ull)
       : tracker(tracker), random(random), history_random(history_seed), port("AR", config, random),
-        history("history AR", history_config, history_random) {}
+        history("history AR", history_config, history_random) {
+    port.on_last = [this](const ReadPort::Burst& burst) {
+      auto timed = timed_reads.find(burst.key);
+      if (timed == timed_reads.end()) return;
+      timed->second.last = cycle;
+      timed->second.done = true;
+    };
+  }
 
   void reset();
   void drive(ReadDrive& read, WriteDrive& write);                     // outputs for the coming edge
@@ -151,6 +171,7 @@ public:
   void sample_history(const ReadPins& read, uint64_t cycle);
 
   int reads_outstanding() const { return port.outstanding(); }
+  int reads_outstanding(int slot) const { return port.outstanding(slot); }
   int history_outstanding() const { return history.outstanding(); }
   bool quiet() const {
     return port.outstanding() == 0 && history.outstanding() == 0 && aw_queue.empty() && w_queue.empty() &&

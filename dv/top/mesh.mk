@@ -199,6 +199,16 @@ $(eval $(call mesh_test,mesh-unlit,b32d12,unlit$(comma)unlit$(comma)identity$(co
 # partly outside job behind a radial one, each later frame delivered late.
 MESH_RD_ERRORS := --rd-err 0:10:1:0 --rd-err 0:11:2:0 --rd-err 0:2:40:0
 
+# $(call mesh_zeroed,NAME,CONFIG,ERRORS) runs the model on a copy of the case whose failed bursts are zeroed
+define mesh_zeroed
+	@mkdir -p $(TOP_OUT)/$(1)/zeroed
+	@cp $(TOP_OUT)/$(1)/mesh/job*.txt $(TOP_OUT)/$(1)/mesh/t*.raw $(TOP_OUT)/$(1)/zeroed/
+	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/mesh \
+	  --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(3)
+	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed \
+	  > $(TOP_OUT)/$(1)/model.log 2>&1 || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+endef
+
 # $(call mesh_error_test,NAME,CONFIG,KINDS,SCENE_OPTIONS,ERRORS,FAILED BURSTS)
 define mesh_error_test
 $(call mesh_case,$(2),$(3),$(4))
@@ -206,18 +216,39 @@ $(call mesh_case,$(2),$(3),$(4))
 $(call top_goal,$(1),$(2))
 test-top-$(1): top-build-$(2) top-scene-$(call mesh_key,$(2),$(3),$(4)) $(TOP_OUT)/fdb_ref
 $(call mesh_scene,$(1),$(2),$(3),$(4))
-	@mkdir -p $(TOP_OUT)/$(1)/zeroed
-	@cp $(TOP_OUT)/$(1)/mesh/job*.txt $(TOP_OUT)/$(1)/mesh/t*.raw $(TOP_OUT)/$(1)/zeroed/
-	@$(TOP_OUT)/$(2)/obj/Vfdb_top --case $(TOP_OUT)/$(1)/mesh \
-	  --prepare-error-case $(TOP_OUT)/$(1)/zeroed $(5)
-	@$(TOP_OUT)/fdb_ref $(call top_model_opt,$(2)) $(TOP_OUT)/$(1)/zeroed \
-	  > $(TOP_OUT)/$(1)/model.log 2>&1 || { cat $(TOP_OUT)/$(1)/model.log; exit 1; }
+$(call mesh_zeroed,$(1),$(2),$(5))
 	@$(call mesh_run_check,$(1),$(2),$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/mesh --expect $(TOP_OUT)/$(1)/zeroed \
 	  --isp paced $(5),{ awk '$$$$1 == "mesh_read_errors" && $$$$2 == $(6) { hit = 1 } END { exit !hit }' \
 	  $(TOP_OUT)/$(1)/report.txt || { echo "test-top: $(1) FAIL$(comma) $(6) mesh bursts should have failed"; false; }; })
 endef
 
 $(eval $(call mesh_error_test,mesh-readerror,b32d12,radial,$(MESH_SMALL),$(MESH_RD_ERRORS),2))
+
+# Job 0 lights its output rows through row 32 and leaves the rows below unlit,
+# so its reverse warpers hold the texture band's free limit until they finish
+# the frame, after its last depth burst. Its last read burst is then CbCr row 35
+# of reference 1, which its output does not need, and that burst fails after
+# 2,000 cycles. The harness fails unless it is the job's last read burst and
+# unless every frame completes after the RLAST of each of its bursts. DONE_INFO
+# must give RD_ERR to job 0 and not to job 2, the next job of the same bank.
+MESH_LATE_KINDS := upper$(comma)off$(comma)off
+MESH_LATE_SCENE := --width 64 --height 72
+MESH_LATE_ERROR := --rd-err 0:4:35:0 --rd-slow 0:4:35:0:2000
+
+define mesh_late_error_test
+$(call mesh_case,b8d8,$(MESH_LATE_KINDS),$(MESH_LATE_SCENE))
+.PHONY: test-top-mesh-lateerror
+$(call top_goal,mesh-lateerror,b8d8)
+test-top-mesh-lateerror: top-build-b8d8 top-scene-$(call mesh_key,b8d8,$(MESH_LATE_KINDS),$(MESH_LATE_SCENE)) $(TOP_OUT)/fdb_ref
+$(call mesh_scene,mesh-lateerror,b8d8,$(MESH_LATE_KINDS),$(MESH_LATE_SCENE))
+$(call mesh_zeroed,mesh-lateerror,b8d8,$(MESH_LATE_ERROR))
+	@$(call mesh_run_check,mesh-lateerror,b8d8,$(TOP_OUT)/mesh-lateerror,--case $(TOP_OUT)/mesh-lateerror/mesh \
+	  --expect $(TOP_OUT)/mesh-lateerror/zeroed --isp burst $(MESH_LATE_ERROR),\
+	  grep -E "of latency|last read burst|the RLAST of" $(TOP_OUT)/mesh-lateerror/run.log) \
+	  || { grep -E "of latency|last read burst|the RLAST of" $(TOP_OUT)/mesh-lateerror/run.log; false; }
+endef
+
+$(eval $(call mesh_late_error_test))
 
 # ----------------------------------------------------------------------------
 # Meshes with strips

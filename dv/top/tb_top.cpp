@@ -80,6 +80,7 @@ struct Options {
   uint32_t late_delay = 0;
   uint32_t late_pace = 0;
   std::vector<BurstKey> read_errors, write_errors;
+  std::map<BurstKey, uint32_t> timed_reads;  // read bursts answered after a fixed latency
   int64_t reset_after_reads = -1;
   std::string reset_in_wait;                 // ar, aw or w: reset while that valid waits
   int64_t reset_wait_after = 0;              // handshakes on that channel before its ready is held low
@@ -138,7 +139,16 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--late-pace") o.late_pace = std::strtoul(next(), nullptr, 0);
     else if (a == "--rd-err") o.read_errors.push_back(parse_burst(next()));
     else if (a == "--wr-err") o.write_errors.push_back(parse_burst(next()));
-    else if (a == "--reset-after-reads") o.reset_after_reads = std::atoll(next());
+    else if (a == "--rd-slow") {
+      int j, p, r, c;
+      unsigned cycles;
+      const char* text = next();
+      if (std::sscanf(text, "%d:%d:%d:%d:%u", &j, &p, &r, &c, &cycles) != 5 || !cycles) {
+        std::fprintf(stderr, "--rd-slow needs job:plane:row:chunk:cycles, got %s\n", text);
+        std::exit(2);
+      }
+      o.timed_reads[BurstKey(j, p, r, c)] = cycles;
+    } else if (a == "--reset-after-reads") o.reset_after_reads = std::atoll(next());
     else if (a == "--reset-in-wait") {
       char channel[3] = {0};
       long long count = -1;
@@ -376,6 +386,7 @@ public:
     top = std::make_unique<Vfdb_top>(context);
     mem.read_errors.insert(opt.read_errors.begin(), opt.read_errors.end());
     mem.write_errors.insert(opt.write_errors.begin(), opt.write_errors.end());
+    for (const auto& timed : opt.timed_reads) mem.timed_reads[timed.first].latency = timed.second;
     if (opt.read_latency_max) {
       mem.config.latency_min = opt.read_latency_min;
       mem.config.latency_max = opt.read_latency_max;
@@ -389,6 +400,8 @@ public:
     mem.on_read = [this](const ByteOwner& owner) {
       watch_mesh_read(owner);
       watch_pose_read(owner);
+      if (int(last_reads.size()) <= owner.slot) last_reads.resize(owner.slot + 1);
+      last_reads[owner.slot] = {owner, cycle};
     };
     row_time = 1.1 * jobs[0].width;
     for (const Job& job : jobs) mesh_case |= job.mesh_keys;
@@ -420,6 +433,13 @@ private:
   int reset_held = 0;
   bool reset_done_once = false;
   int wait_cycles = 0;  // cycles in a row in which the valid of a held ready waited
+
+  // per slot, the last read burst accepted and its cycle
+  struct LastRead {
+    ByteOwner owner;
+    uint64_t cycle = 0;
+  };
+  std::vector<LastRead> last_reads;
 
   int pushed = 0;         // jobs pushed since reset
   int done = 0;           // frames done since reset
@@ -465,6 +485,7 @@ private:
   void tick();
   void check_reset_outputs();
   void hold_ready();
+  void report_timed_reads();
   void watch_eye_rows();
   void sequence();
   void boot();
@@ -572,6 +593,7 @@ void Harness::start_reset(int cycles) {
   pushed = done = done_checked = 0;
   refused = 0;
   pose_bursts.clear();
+  last_reads.clear();
   busy_sequence = false;
   done_cycles.clear();
   push_cycles.clear();
@@ -827,6 +849,10 @@ void Harness::frame_done() {
     TB_INFO("frame %d done", slot);
   }
   done_cycles.push_back(cycle);
+  if (!opt.timed_reads.empty()) {
+    int open = mem.reads_outstanding(slot);
+    if (open) TB_ERROR("frame %d done with %d of its read bursts still to complete their RLAST", slot, open);
+  }
   running_rows += uint64_t(tracker.job(slot)->height);
   running_knot_rows += tracker.job(slot)->mesh_en ? uint64_t(tracker.job(slot)->knot_rows) : 0;
 
@@ -1286,6 +1312,7 @@ int Harness::run() {
   if ((opt.reset_after_reads >= 0 || opt.reset_in_frame >= 0 || !opt.reset_in_wait.empty()) && !reset_done_once)
     TB_ERROR("the mid-traffic reset never happened");
   check_wraps();
+  report_timed_reads();
   if (opt.expect_rotation && !pos_monitor().zero_increment_maps)
     TB_ERROR("no evaluator ran a map between cameras that share a centre");
   if (opt.expect_identity && !pos_monitor().identity_maps) TB_ERROR("no evaluator ran a map between identical cameras");
@@ -1307,6 +1334,38 @@ void Harness::check_wraps() {
   if (!opt.reset_between_wraps) return;
   check("running rows", "before the reset", rows_before_reset, opt.wrap_rows);
   check("running knot rows", "before the reset", knot_rows_before_reset, opt.wrap_knot_rows);
+}
+
+// A read burst of fixed latency shows a frame's completion against a late response only when it is
+// the last read burst of its job.
+void Harness::report_timed_reads() {
+  for (const auto& entry : mem.timed_reads) {
+    int slot, plane, row, chunk;
+    std::tie(slot, plane, row, chunk) = entry.first;
+    const AxiMemory::TimedRead& timed = entry.second;
+    if (!timed.seen || !timed.done || slot >= int(last_reads.size())) {
+      TB_ERROR("read burst %d:%d:%d:%d of fixed latency: %s", slot, plane, row, chunk,
+               timed.seen ? "no RLAST handshake" : "never requested");
+      continue;
+    }
+    TB_INFO("read burst %d:%d:%d:%d (%s row %d) of latency %u: AR in cycle %llu, RLAST in cycle %llu", slot, plane,
+            row, chunk, plane_name(plane), row, timed.latency, (unsigned long long)timed.accepted,
+            (unsigned long long)timed.last);
+    const LastRead& last = last_reads[slot];
+    const BurstKey last_key(last.owner.slot, last.owner.plane, last.owner.row, last.owner.column / 256);
+    if (last_key != entry.first)
+      TB_ERROR("read burst %d:%d:%d:%d is not the last read burst of job %d, which was %s row %d chunk %d in cycle %llu",
+               slot, plane, row, chunk, slot, plane_name(last.owner.plane), last.owner.row, last.owner.column / 256,
+               (unsigned long long)last.cycle);
+    else
+      TB_INFO("job %d: read burst %d:%d:%d:%d is its last read burst", slot, slot, plane, row, chunk);
+    if (slot < int(done_cycles.size())) {
+      const uint64_t done_cycle = done_cycles[slot];
+      const char* order = done_cycle < timed.last ? "before" : done_cycle == timed.last ? "in the cycle of" : "after";
+      TB_INFO("frame %d done in cycle %llu, %s the RLAST of read burst %d:%d:%d:%d", slot,
+              (unsigned long long)done_cycle, order, slot, plane, row, chunk);
+    }
+  }
 }
 
 void Harness::summary() {
