@@ -244,8 +244,8 @@ A burst takes an ARID that has no burst outstanding, and the ID is free again
 once the RLAST beat of its burst has been accepted. At most 32 bursts are
 therefore outstanding, and an ID is never issued twice before its RLAST. The
 block takes the lowest free ID, which the slave must not rely on. An ID can be
-issued again from the third cycle after its RLAST handshake. ARVALID stays
-high with stable fields until ARREADY.
+issued again from the third cycle after its RLAST handshake. Outside reset,
+ARVALID stays high with stable fields until ARREADY.
 
 Data is delivered to the block's consumers in the order the bursts were
 requested, so the data of a burst that completes early is held until every
@@ -363,9 +363,10 @@ When both eyes have a burst ready the address channel alternates between them.
 The order between the eyes is otherwise free.
 
 At most 32 bursts wait for a response and at most eight for their data.
-``o_wr_bready`` is high whenever a burst is outstanding. Responses return in
-order because one ID is used. A response other than OKAY (EXOKAY included)
-counts one write error and flags the frame, and the frame still completes.
+Outside reset, ``o_wr_bready`` is high whenever a burst is outstanding.
+Responses return in order because one ID is used. A response other than OKAY
+(EXOKAY included) counts one write error and flags the frame, and the frame
+still completes.
 
 With TEMPORAL.ENABLE set each eye also writes its history row with every
 luma row, in bursts that cover the same pixels (section 3.4). Within an eye

@@ -138,7 +138,9 @@ module fdb_wr
     end
   end
 
-  assign o_wr_awvalid = awvalid_r;
+  // The valids and BREADY are gated with the reset, because their registers
+  // clear only at the edge that ends the first reset cycle.
+  assign o_wr_awvalid = awvalid_r && i_rst_n;
   assign o_wr_awid    = '0;
   assign o_wr_awaddr  = awaddr_r;
   assign o_wr_awlen   = AXI_LEN_BITS'(awlen_r);
@@ -162,6 +164,7 @@ module fdb_wr
   logic   [$clog2(WOUT_DEPTH+1)-1:0] wout_level;
   logic                              wout_ready;
   logic   [         AXI_DATA_BITS:0] wout_data;
+  logic                              wout_valid;
 
   fdb_fifo #(
       .WIDTH($bits(wbeat_t)),
@@ -233,15 +236,16 @@ module fdb_wr
       .i_valid(read_r),
       .o_ready(wout_ready),
       .i_data ({read_last_r, read_beat}),
-      .o_valid(o_wr_wvalid),
+      .o_valid(wout_valid),
       .i_ready(i_wr_wready),
       .o_data (wout_data),
       .o_level(wout_level)
   );
 
-  assign o_wr_wdata = wout_data[AXI_DATA_BITS-1:0];
-  assign o_wr_wlast = wout_data[AXI_DATA_BITS];
-  assign o_wr_wstrb = '1;
+  assign o_wr_wvalid = wout_valid && i_rst_n;
+  assign o_wr_wdata  = wout_data[AXI_DATA_BITS-1:0];
+  assign o_wr_wlast  = wout_data[AXI_DATA_BITS];
+  assign o_wr_wstrb  = '1;
 
   // ==========================================================================
   // Response channel
@@ -268,7 +272,7 @@ module fdb_wr
       .o_level(bq_level)
   );
 
-  assign o_wr_bready = bq_valid;
+  assign o_wr_bready = bq_valid && i_rst_n;
   assign b_fire      = i_wr_bvalid && bq_valid;
 
   // ==========================================================================
@@ -383,6 +387,9 @@ module fdb_wr
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bank_release))
   else $error("two banks released at once");
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_wr_awvalid && !o_wr_wvalid && !o_wr_bready))
+  else $error("write valid or ready high in a reset cycle");
 `endif
 
 endmodule

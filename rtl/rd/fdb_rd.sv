@@ -318,7 +318,9 @@ module fdb_rd
     end
   end
 
-  assign o_rd_arvalid = arvalid_r;
+  // ARVALID and RREADY are gated with the reset, because their registers
+  // clear only at the edge that ends the first reset cycle.
+  assign o_rd_arvalid = arvalid_r && i_rst_n;
   assign o_rd_arid    = RD_ID_BITS'(arid_r);
   assign o_rd_araddr  = araddr_r;
   assign o_rd_arlen   = AXI_LEN_BITS'(arlast_r);
@@ -404,7 +406,7 @@ module fdb_rd
     end
   end
 
-  assign o_rd_rready  = rready_r;
+  assign o_rd_rready  = rready_r && i_rst_n;
   assign beat_fill    = fill_beat_r[beat_id_r];
   assign beat_entry   = beat_fill[BEAT_BITS-1] ? id_upper_r[beat_id_r] : id_lower_r[beat_id_r];
   assign beat_err_any = id_err_r[beat_id_r] || beat_err_r;
@@ -853,6 +855,9 @@ module fdb_rd
   a_no_rready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> (!o_rd_rready && !o_rd_arvalid))
   else $error("read channel active during reset");
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_rd_rready && !o_rd_arvalid))
+  else $error("read valid or ready high in a reset cycle");
 `endif
 
 endmodule

@@ -970,8 +970,8 @@ module tb_fdb_rd;
       for (int j = 0; j < MAX_JOBS; j++) begin
         err_job_seen[j] = 0;
       end
+      check(!arvalid && !rready, "read channel valid or ready during reset");
       if (in_reset) begin
-        check(!arvalid && !rready, "read channel valid or ready during reset");
         check(!pose_valid, "pose beat during reset");
       end
       in_reset = 1'b1;

@@ -556,8 +556,11 @@ module tb_wr;
   // Reset behaviour
   // ==========================================================================
   always @(posedge clk) begin
-    if (!rst_n && !rst_n_r && (awvalid || wvalid || bready || pix_ready != 2'b00)) begin
-      fail("valid or ready high during reset");
+    if (!rst_n && (awvalid || wvalid || bready)) begin
+      fail("AXI valid or ready high in a reset cycle");
+    end
+    if (!rst_n && !rst_n_r && pix_ready != 2'b00) begin
+      fail("pixel ready high during reset");
     end
   end
 
