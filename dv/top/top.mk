@@ -196,7 +196,7 @@ TOP_ST_FAULTS := 1:"samples differ from the model" 2:"read before its row is rea
                  6:"samples differ from the model" 7:"size 4, expected 5" \
                  8:"share a centre but increment" 9:"identical cameras but base entry" \
                  10:"DONE_INFO of job 1" 11:"frame done with no job outstanding" \
-                 12:"CNT_RD_ERR" 13:"watchdog"
+                 12:"CNT_RD_ERR" 13:"watchdog" 14:"reset cycle 0: AXI master valid or ready high (o_wr_bready)"
 
 test-top: test-top-selftest
 test-top-selftest:

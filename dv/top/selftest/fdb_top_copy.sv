@@ -177,13 +177,13 @@ module fdb_top
 
   assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && !bvalid_r;
   assign o_csr_wready = o_csr_awready;
-  assign o_csr_bvalid = bvalid_r;
+  assign o_csr_bvalid = i_rst_n && bvalid_r;
   assign o_csr_bresp = 2'b00;
   assign o_csr_arready = i_rst_n && !rvalid_r;
-  assign o_csr_rvalid = rvalid_r;
+  assign o_csr_rvalid = i_rst_n && rvalid_r;
   assign o_csr_rdata = rdata_r;
   assign o_csr_rresp = rresp_r;
-  assign o_irq = |(irq_status & irq_enable);
+  assign o_irq = i_rst_n && |(irq_status & irq_enable);
 
   function automatic logic [32:0] read_reg(input logic [11:0] addr);
     logic [31:0] value;
@@ -334,27 +334,32 @@ module fdb_top
     end
   end
 
-  assign o_rd_arvalid = state == S_AR;
+  assign o_rd_arvalid = i_rst_n && state == S_AR;
   assign o_rd_arid = read_id;
   assign o_rd_araddr = src_addr;
   assign o_rd_arlen = 8'(beats - 1);
   assign o_rd_arsize = fault == 7 ? 3'd4 : 3'd5;
   assign o_rd_arburst = 2'b01;
-  assign o_rd_rready = state == S_R;
+  assign o_rd_rready = i_rst_n && state == S_R;
 
-  assign o_wr_awvalid = state == S_AW;
+  assign o_wr_awvalid = i_rst_n && state == S_AW;
   assign o_wr_awid = 1'b0;
   assign o_wr_awaddr = (fault == 3 && row == 3 && chunk == 0) ? dst_addr + 40'h10_0000 : dst_addr;
   assign o_wr_awlen = 8'(beats - 1);
   assign o_wr_awsize = 3'd5;
   assign o_wr_awburst = 2'b01;
-  assign o_wr_wvalid = state == S_W;
+  assign o_wr_wvalid = i_rst_n && state == S_W;
   assign o_wr_wdata   = (burst_error && fault != 6) ? '0 :
                         (fault == 1 && row == 2 && chunk == 0 && beat == 0 && task_index == 0) ? buffer[beat[2:0]] ^ 256'd1 :
                         buffer[beat[2:0]];
   assign o_wr_wstrb = '1;
   assign o_wr_wlast = fault == 4 ? beat == beats - 2 : beat == beats - 1;
-  assign o_wr_bready = state == S_B;
+
+  // Fault 14 raises BREADY in the first reset cycle only, which the fault runs
+  // start from zeroed state.
+  logic reset_seen_r;
+  always_ff @(posedge i_clk) if (!i_rst_n) reset_seen_r <= 1'b1;
+  assign o_wr_bready = i_rst_n ? state == S_B : fault == 14 && !reset_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
