@@ -649,7 +649,7 @@ Every corner case of the requirements has a directed test.
    * - Reset of the block in mid-traffic and an access in the first cycle after reset
      - Every unit test with handshakes, ``test-top-reset``, and ``test-top-wrap8`` between two wraps of the running numbers (section 2.4)
    * - No port accepts a transfer while the block is in reset
-     - Nine tests, ``test-top-reset-CHwait8`` at b8d8 and ``test-top-reset-CHwait-default`` and ``-layout`` at those builds, for CH = ar, aw and w (``make test-top-resetwait``). The slave holds ARREADY low from the 20th read burst, AWREADY from the 4th write burst or WREADY from the 24th write beat, and once the master's valid has waited two cycles the block is reset for three cycles. The reset checks of section 2 apply from the first of them, and the run then repeats both 128 × 32 jobs of the multiframe scene against the model
+     - Nine tests, ``test-top-reset-CHwait8`` at b8d8 and ``test-top-reset-CHwait-default`` and ``-layout`` at those builds, for CH = ar, aw and w (``make test-top-resetwait``). The slave holds ARREADY low after the 20th read burst, AWREADY after the 4th write burst or WREADY after the 24th write beat, and once the master's valid has waited two cycles the block is reset for three cycles. The reset checks of section 2 apply from the first of them, and the run then repeats both 128 × 32 jobs of the multiframe scene against the model
 
 5 Invariants
 ============
