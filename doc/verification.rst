@@ -81,7 +81,7 @@ The harness contains the following models and checks.
    * - Position monitor
      - Bound into every projective evaluator, compares each mapped position with the double-precision path, and requires each evaluator to announce every row of every frame exactly once
    * - Invariant checks
-     - Each reference byte read once per frame and never before its row is ready, each eye byte written once per frame, nothing written outside the eye planes
+     - Each reference byte read once per frame and never before its row is ready, each eye byte written once per frame, nothing written outside the eye planes, and no frame done before the RLAST handshake of every read burst that it issued
    * - Watchdog
      - Fails a run that makes no progress for a set number of cycles
 
@@ -475,7 +475,7 @@ exactly with the model and checks positions and the Y-PSNR margin.
      - Error responses on two mesh bursts and one reference burst, against the model run on zeroed knots
    * - mesh-lateerror
      - b8d8
-     - Three 64 × 72 jobs, the first with output rows 0 to 32 lit and the rest unlit, so its reverse warpers hold the last texture rows until the frame ends. Its last read burst, CbCr row 35 of reference 1, fails with a latency of 2,000 cycles. The harness fails unless that burst is the job's last read burst and every frame completes after the RLAST of each of its bursts, and logs both cycles. DONE_INFO must show RD_ERR for job 0 and none for job 2, which takes the same bank
+     - Three 64 × 72 jobs, the first with output rows 0 to 32 lit and the rest unlit, so its reverse warpers hold the last texture rows until the frame ends. Its last read burst, CbCr row 35 of reference 1, fails with a latency of 2,000 cycles. The harness fails unless that burst is the job's last read burst, and logs its AR and RLAST cycles and the frame's completion against them. DONE_INFO must show RD_ERR for job 0 and none for job 2, which takes the same bank
    * - mesh-change
      - b32d12
      - Radial, disabled, minifying and partly outside jobs queued while the previous frame drains, later frames delivered late

@@ -228,9 +228,9 @@ $(eval $(call mesh_error_test,mesh-readerror,b32d12,radial,$(MESH_SMALL),$(MESH_
 # so its reverse warpers hold the texture band's free limit until they finish
 # the frame, after its last depth burst. Its last read burst is then CbCr row 35
 # of reference 1, which its output does not need, and that burst fails after
-# 2,000 cycles. The harness fails unless it is the job's last read burst and
-# unless every frame completes after the RLAST of each of its bursts. DONE_INFO
-# must give RD_ERR to job 0 and not to job 2, the next job of the same bank.
+# 2,000 cycles. The harness fails unless it is the job's last read burst, and
+# DONE_INFO must give RD_ERR to job 0 and not to job 2, the next job of the
+# same bank.
 MESH_LATE_KINDS := upper$(comma)off$(comma)off
 MESH_LATE_SCENE := --width 64 --height 72
 MESH_LATE_ERROR := --rd-err 0:4:35:0 --rd-slow 0:4:35:0:2000

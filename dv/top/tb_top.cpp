@@ -849,10 +849,8 @@ void Harness::frame_done() {
     TB_INFO("frame %d done", slot);
   }
   done_cycles.push_back(cycle);
-  if (!opt.timed_reads.empty()) {
-    int open = mem.reads_outstanding(slot);
-    if (open) TB_ERROR("frame %d done with %d of its read bursts still to complete their RLAST", slot, open);
-  }
+  const int open = mem.reads_outstanding(slot);
+  if (open) TB_ERROR("frame %d done with %d of its read bursts still to complete their RLAST", slot, open);
   running_rows += uint64_t(tracker.job(slot)->height);
   running_knot_rows += tracker.job(slot)->mesh_en ? uint64_t(tracker.job(slot)->knot_rows) : 0;
 
