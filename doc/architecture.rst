@@ -1259,8 +1259,8 @@ pixel register, which is packed while the frame is active, both rings have a
 free beat and the descriptor queue has room, so neither eye waits on the
 other. The register can take the first pixel of a frame before the frame
 starts. The step from one row address to the next is added a cycle ahead of
-its use. Up to 32 bursts wait for a response and eight
-for their data. Row t of an eye counts one cycle after the response of its last
+its use. Up to 32 bursts wait for a response and nine
+for their data (interface document, section 2.4). Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
 final responses, together with the bank release. The packers start a frame at
 the take, because they read only the job's sizes and plane addresses. Frame

@@ -362,7 +362,8 @@ even row the CbCr and luma bursts of the same pixels alternate, CbCr first.
 When both eyes have a burst ready the address channel alternates between them.
 The order between the eyes is otherwise free.
 
-At most 32 bursts wait for a response and at most eight for their data.
+At most 32 bursts wait for a response and at most nine for their data, a
+burst waiting for its data from its AW handshake to its WLAST handshake.
 ``o_wr_bready`` is high whenever a burst is outstanding. Responses return in
 order because one ID is used. A response other than OKAY (EXOKAY included)
 counts one write error and flags the frame, and the frame still completes.
