@@ -1318,6 +1318,8 @@ outcome is fixed as below.
 The first read that shows each kind of change is given below as its sample
 cycle S (section 2.2), or for a port as the first cycle that shows it. E is the
 cycle of the event and C the cycle in which a register write takes effect.
+For a write error, E is the cycle after its B handshake. The cycle of a read
+error is internal.
 
 .. list-table::
    :header-rows: 1
