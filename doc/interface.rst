@@ -242,9 +242,9 @@ disabled reads no pose table.
 
 A burst takes an ARID that has no burst outstanding, and the ID is free again
 once the RLAST beat of its burst has been accepted. At most 32 bursts are
-therefore outstanding, and an ID is never issued twice before its RLAST. The
-block takes the lowest free ID, which the slave must not rely on. An ID can be
-issued again from the third cycle after its RLAST handshake. ARVALID stays
+therefore outstanding, and an ID is never issued twice before its RLAST. A
+burst presented in cycle c takes the lowest ID whose last RLAST handshake was
+in cycle c − 3 or earlier, which the slave must not rely on. ARVALID stays
 high with stable fields until ARREADY.
 
 Data is delivered to the block's consumers in the order the bursts were
@@ -256,8 +256,8 @@ not yet delivered.
 
 A plane issues its next burst only when all of the conditions below hold. The
 order between planes is free. One burst is chosen per cycle, round robin among
-the planes that may proceed, and a plane that was chosen does not request in
-the next cycle.
+the planes that may proceed. A plane whose burst is accepted in its first
+cycle on the channel presents none in the next cycle.
 
 .. list-table::
    :header-rows: 1
