@@ -354,9 +354,11 @@ written.
 
 The block presents an address only when every beat of its burst is buffered.
 The burst is passed to the W channel at the same moment, so its W beats may
-come before the AW handshake, as AXI4 allows. AWVALID never waits for WREADY,
-so a slave that needs the address first still works. W beats follow AW order,
-one burst at a time, without gaps caused by the datapath. Within an eye,
+come before the AW handshake, as AXI4 allows. When every earlier burst has
+sent its last beat, the first W beat of a burst is presented two cycles after
+its AWVALID rises, so W never leads its address. AWVALID never waits for
+WREADY, so a slave that needs the address first still works. W beats follow AW
+order, one burst at a time, without gaps caused by the datapath. Within an eye,
 bursts are issued in the order in which their last beat is buffered, so on an
 even row the CbCr and luma bursts of the same pixels alternate, CbCr first.
 When both eyes have a burst ready the address channel alternates between them.
