@@ -1383,11 +1383,10 @@ bound exceeds BAND raises the history band flag (section 8).
 =========
 
 The figures below are for the default build at 2048 × 2048 and 90 frames per
-second, with MESH_ROWS 32. A frame must complete in at most 1.1 × W × H
-cycles, measured as the steady-state interval between frame-done events with
-back-to-back jobs. With the mesh enabled the limit holds for meshes that keep
-pace (section 3.8), and the frame time of a mesh that raises the pace event is
-reported rather than held to it.
+second, with MESH_ROWS 32. Frames complete within the frame-time limit of the
+interface document (section 6.1). With the mesh enabled the limit holds for
+meshes that keep pace (section 3.8), and the frame time of a mesh that raises
+the pace event is reported rather than held to it.
 
 .. list-table::
    :header-rows: 1

@@ -1434,6 +1434,10 @@ bank is released and the completion entry is queued in the same cycle, so the
 generator can take the job for that bank from the next cycle. Frames complete
 in order.
 
+Back-to-back frames of at least 2 · BAND rows and 4,096 pixels complete at
+intervals of at most 1.1 × W × H cycles each, with reads of 200 to 600 cycles
+and 30% write backpressure. The frame time of smaller frames is free.
+
 6.2 Pixels
 ----------
 

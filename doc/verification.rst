@@ -609,7 +609,7 @@ The customer's targets and where each is measured are listed below.
      - Harness, per eye, against the ray caster's true view; model self-test on the general scene and on the four rolling-shutter scenes
    * - A fast head turn corrected with its strip poses is measurably closer to the true view than with the job's pose alone
      - Model self-test ``strip_yaw_correction`` on the yaw turn of 8° across the readout (256 × 512, four strips of 128 rows): double-path Y-PSNR of 30.70 and 30.84 dB per eye with the strip poses and 16.89 and 16.86 dB with the job's pose alone, at least 1 dB apart required
-   * - A frame in at most 1.1 × W × H cycles
+   * - Frame time within the limit of the interface document (section 6.1)
      - Harness, largest interval between consecutive frame-done pulses with back-to-back jobs, every reference row ready at the start, reads of 200 to 600 cycles reordered and 30% write backpressure, at MAX_WIDTH 256, 512 and 2048, on 64-pixel frames at MAX_WIDTH 256, and with the radial mesh at the ring's limit and the minifying mesh at the default and layout builds (section 2.3)
    * - Each eye row within 48 row times of its reference row becoming ready
      - Harness, per eye row, from the later of the row-done pulse of the matching reference row and the push of its job to the eye row counter passing it, with the ISP delivering one row every 1.1 × W cycles, at MAX_WIDTH 256, 512, 1024 and 2048, at MAX_WIDTH 256 and BAND 32 with the job pushed as its ISP frame starts and 3500 cycles ahead, on 64-pixel frames at BAND 8 and 32 with the job pushed as its ISP frame starts, in every random seed with a paced ISP, and for the mesh tests of section 2.3 by the rule of the interface document (section 6.4)
@@ -1638,7 +1638,7 @@ positions and table reads as in section 12, and the tests are listed below.
      - An offset mesh on eye 1 and crop meshes on both eyes, three frames back to back, each completing with planes equal to the model (P2)
    * - strip-throughput-default, strip-throughput-layout, strip-latency-default, strip-latency-layout
      - default, layout
-     - Frame time (at most 1.1 × W × H) and eye-row latency (48 row times), measured as by ``test-top-default-throughput`` and ``test-top-default-latency``
+     - Frame time and eye-row latency within the limits of the interface document (sections 6.1 and 6.4), measured as by ``test-top-default-throughput`` and ``test-top-default-latency``
    * - random408, random409, random414, random420
      - b8d8, layout
      - Random seeds that draw STRIP_ROWS, the frame height and a head motion per job (section 2.1)
