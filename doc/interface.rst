@@ -1621,7 +1621,7 @@ frame that many output rows later. With the mesh disabled R(t) = t.
    * - Row time
      - 1.1 × W cycles
    * - Limit
-     - 48 row times for every output row, while both references deliver their rows no faster than one per row time and no pace event is raised for the eye in the frame
+     - 48 row times for every output row of a job pushed after STATUS.idle is first set following a reset, while both references deliver their rows no faster than one per row time and no pace event is raised for the eye in the frame
 
 A reference whose rows all arrive at once (a frame already in memory) makes
 rows ready faster than the block can write them, because the block writes
