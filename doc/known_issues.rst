@@ -158,4 +158,4 @@ The feature below is specified in the interface document and not yet built.
    * - Item
      - Reason
    * - Temporal hole filling (interface document, section 6.7)
-     - Specified and not yet built in the RTL, whose units are being built one by one, so the registers at 0x060 to 0x068 and 0x300 to 0x35C still return SLVERR and TEMPORAL.ENABLE has no effect.
+     - Specified and not yet built in the RTL, whose units are being built one by one, so the registers at 0x060 to 0x068 and 0x300 to 0x35C still return SLVERR and TEMPORAL.ENABLE has no effect. Bit 4 of IRQ_STATUS and IRQ_ENABLE, ERR_FLAGS bits 9 to 11 and DONE_INFO bits 24 to 27 read as zero.
