@@ -500,7 +500,12 @@ fails an ARID reused before the RLAST of its burst and more than 32 IDs in
 flight. A monitor checks the address rules of the interface document
 (section 2.3) and stable fields while ARVALID waits, and each error pulse must
 come once per failed burst and name the bank that still holds the burst's
-job. Every session logs its peak number of IDs in flight and of bursts in
+job. A stream's frame count may pass a job only once every burst of the job
+in its plane has had its RLAST handshake, and every count must equal the
+number of jobs at the end of each session. In one session the last luma burst
+of a job fails on its RLAST beat 2,000 cycles after its address, and the luma
+stream must not count that job before the burst is delivered and its error
+pulse has named the job's bank in an earlier cycle. Every session logs its peak number of IDs in flight and of bursts in
 flight, counted from the address handshake to the last beat at the
 destination.
 

@@ -55,6 +55,7 @@ module tb_fdb_rd_fv;
     force u_fv.u_dut.stream_last_beat = last_beat;
     force u_fv.u_dut.stream_block = block;
     force u_fv.u_dut.stream_addr = address;
+    force u_fv.u_dut.stream_eof = '0;
   end
 
   // The streams no longer see their grants, so their own checks are off.

@@ -54,7 +54,7 @@ module fdb_rd
     output logic                                           o_rd_err,
     output logic                                           o_rd_err_bank,
     output logic                                           o_busy,
-    // Frames each stream has issued in full
+    // Frames of each stream whose every burst has been delivered
     output logic    [              8:0][     SEQ_BITS-1:0] o_stream_frames
 );
 
@@ -96,6 +96,9 @@ module fdb_rd
   logic [STREAMS-1:0][TEX_SLOT_BITS-1:0] stream_ring;
   logic [STREAMS-1:0]                    stream_row_end;
   logic [STREAMS-1:0]                    stream_bank;
+  logic [STREAMS-1:0]                    stream_eof;
+  logic [STREAMS-1:0]                    stream_skip;
+  logic [STREAMS-1:0][     SEQ_BITS-1:0] stream_issued;
 
   for (genvar k = 0; k < PLANE_STREAMS; k++) begin : g_stream
     localparam bit MESH = k >= REF_STREAMS;
@@ -136,7 +139,9 @@ module fdb_rd
         .o_ring_slot  (stream_ring[k]),
         .o_row_end    (stream_row_end[k]),
         .o_bank       (stream_bank[k]),
-        .o_frames     (o_stream_frames[k])
+        .o_frame_end  (stream_eof[k]),
+        .o_skip       (stream_skip[k]),
+        .o_frames     (stream_issued[k])
     );
   end
 
@@ -155,7 +160,9 @@ module fdb_rd
       .o_last_beat(stream_last_beat[POSE_STREAM]),
       .o_ref      (pose_ref),
       .o_bank     (stream_bank[POSE_STREAM]),
-      .o_frames   (o_stream_frames[POSE_STREAM])
+      .o_frame_end(stream_eof[POSE_STREAM]),
+      .o_skip     (stream_skip[POSE_STREAM]),
+      .o_frames   (stream_issued[POSE_STREAM])
   );
 
   assign stream_block[POSE_STREAM]   = '0;
@@ -181,6 +188,7 @@ module fdb_rd
   logic [  BEAT_BITS-1:0]                    grant_last;
   logic                                      grant_upper;
   logic                                      grant_row_end;
+  logic                                      grant_eof;
   logic [ BLOCK_BITS-1:0]                    grant_block;
   logic [AXI_ADDR_BITS-1:0]                  grant_addr;
   logic [TEX_SLOT_BITS-1:0]                  grant_ring;
@@ -272,6 +280,7 @@ module fdb_rd
 
   assign grant_upper   = |(grant_pick & stream_upper);
   assign grant_row_end = |(grant_pick & stream_row_end);
+  assign grant_eof     = |(grant_pick & stream_eof);
   assign grant_bank    = |(grant_pick & stream_bank);
   assign alloc_next    = alloc_ptr_r + 1'b1;
 
@@ -341,6 +350,7 @@ module fdb_rd
   logic [   BLOCK_BITS-1:0] meta_block_r  [ORDERS];
   logic [TEX_SLOT_BITS-1:0] meta_ring_r   [ORDERS];
   logic                     meta_row_end_r[ORDERS];
+  logic                     meta_eof_r    [ORDERS];
   logic                     meta_bank_r   [ORDERS];
 
   always_ff @(posedge i_clk) begin
@@ -351,6 +361,7 @@ module fdb_rd
       meta_block_r  [alloc_ptr_r] <= grant_block;
       meta_ring_r   [alloc_ptr_r] <= grant_ring;
       meta_row_end_r[alloc_ptr_r] <= grant_row_end && !grant_upper;
+      meta_eof_r    [alloc_ptr_r] <= grant_eof && !grant_upper;
       meta_bank_r   [alloc_ptr_r] <= grant_bank;
     end
     if (two_free) begin
@@ -360,6 +371,7 @@ module fdb_rd
       meta_block_r  [alloc_next] <= grant_block;
       meta_ring_r   [alloc_next] <= grant_ring;
       meta_row_end_r[alloc_next] <= grant_row_end;
+      meta_eof_r    [alloc_next] <= grant_eof;
       meta_bank_r   [alloc_next] <= grant_bank;
     end
   end
@@ -527,6 +539,7 @@ module fdb_rd
   logic [WORD_IDX_BITS-1:0] out_word_r;
   logic [TEX_SLOT_BITS-1:0] out_ring_r;
   logic                     out_row_last_r;
+  logic                     out_eof_r;
   logic                     out_bank_r;
   logic                     out_err_r;
   logic                     out_first_r;
@@ -549,6 +562,7 @@ module fdb_rd
     out_word_r     <= {meta_block_r[retire_ptr_r], meta_upper_r[retire_ptr_r], retire_beat_r};
     out_ring_r     <= meta_ring_r[retire_ptr_r];
     out_row_last_r <= meta_row_end_r[retire_ptr_r] && retire_last;
+    out_eof_r      <= meta_eof_r[retire_ptr_r] && retire_last;
     out_bank_r     <= meta_bank_r[retire_ptr_r];
     out_err_r      <= err_r[retire_ptr_r];
     out_first_r    <= (retire_beat_r == '0) && !meta_upper_r[retire_ptr_r];
@@ -730,6 +744,65 @@ module fdb_rd
   assign o_pose_err   = pose_err_r;
 
   // ==========================================================================
+  // Frame counts
+  // ==========================================================================
+  // A stream counts a frame in the cycle after the last beat of the frame's
+  // last burst is delivered. Entries retire in request order, so every
+  // burst of the frame has had its RLAST handshake by then and its error
+  // pulse has been raised. A frame that issues no burst (mesh or strips
+  // disabled) is marked at its start and counted once the frames before it
+  // are. The banks keep a stream at most two frames ahead of its count, so
+  // one mark per bank suffices.
+  logic                                 eof_valid_r;
+  logic [STREAM_BITS-1:0]               eof_stream_r;
+  logic [    STREAMS-1:0][SEQ_BITS-1:0] delivered_r;
+  logic [    STREAMS-1:0][         1:0] skip_r;
+  logic [    STREAMS-1:0]               eof_take;
+  logic [    STREAMS-1:0]               skip_take;
+  logic [    STREAMS-1:0]               behind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eof_valid_r <= 1'b0;
+    end else begin
+      eof_valid_r <= out_valid_r && out_eof_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    eof_stream_r <= out_stream_r;
+  end
+
+  always_comb begin
+    for (int k = 0; k < STREAMS; k++) begin
+      eof_take[k]  = eof_valid_r && (int'(eof_stream_r) == k);
+      behind[k]    = delivered_r[k] != stream_issued[k];
+      skip_take[k] = !eof_take[k] && behind[k] && skip_r[k][delivered_r[k][0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_r <= '0;
+      skip_r      <= '0;
+    end else begin
+      for (int k = 0; k < STREAMS; k++) begin
+        if (eof_take[k] || skip_take[k]) begin
+          delivered_r[k] <= delivered_r[k] + 1'b1;
+        end
+        if (skip_take[k]) begin
+          skip_r[k][delivered_r[k][0]] <= 1'b0;
+        end
+        if (stream_skip[k]) begin
+          skip_r[k][stream_issued[k][0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_stream_frames = delivered_r;
+
+  // ==========================================================================
   // Errors and status
   // ==========================================================================
   logic err_pulse_r;
@@ -748,7 +821,7 @@ module fdb_rd
       end
       busy_r <= (|stream_active) || (count_r != '0) || out_valid_r ||
                 (|tex_valid_r) || (|row_done_r) || (|crow_done_r) || !(&dep_empty) ||
-                (|mesh_valid_r) || pose_valid_r;
+                (|mesh_valid_r) || pose_valid_r || (|behind);
     end
   end
 
@@ -858,6 +931,22 @@ module fdb_rd
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_rd_rready && !o_rd_arvalid))
   else $error("read valid or ready high in a reset cycle");
+
+  // Frame counts against the frames issued, and the marks of frames without bursts
+  for (genvar k = 0; k < STREAMS; k++) begin : g_count_check
+    a_count_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      SEQ_BITS'(stream_issued[k] - delivered_r[k]) <= SEQ_BITS'(2))
+    else $error("stream %0d issued more than two frames past its count", k);
+    a_end_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eof_take[k] |-> (behind[k] && !skip_r[k][delivered_r[k][0]]))
+    else $error("stream %0d ended a frame while an earlier one was uncounted", k);
+    a_skip_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_skip[k] |-> !skip_r[k][stream_issued[k][0]])
+    else $error("stream %0d marked a frame over an uncounted mark", k);
+  end
 `endif
 
 endmodule

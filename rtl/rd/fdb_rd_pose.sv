@@ -18,6 +18,8 @@ module fdb_rd_pose
     output logic  [BURST_IDX_BITS-1:0] o_last_beat,
     output logic                       o_ref,
     output logic                       o_bank,
+    output logic                       o_frame_end,
+    output logic                       o_skip,
     output logic  [      SEQ_BITS-1:0] o_frames
 );
 
@@ -151,6 +153,8 @@ module fdb_rd_pose
   assign o_last_beat = BURST_IDX_BITS'(POSE_ENTRY_BEATS * int'(entries) - 1);
   assign o_ref       = ref_r;
   assign o_bank      = frame_r[0];
+  assign o_frame_end = table_end && ref_r;
+  assign o_skip      = start && !bank_sel.job.strip_en;
   assign o_frames    = frame_r;
 
   // ==========================================================================

@@ -28,6 +28,8 @@ module fdb_rd_stream
     output logic  [ TEX_SLOT_BITS-1:0] o_ring_slot,
     output logic                       o_row_end,
     output logic                       o_bank,
+    output logic                       o_frame_end,
+    output logic                       o_skip,
     output logic  [      SEQ_BITS-1:0] o_frames
 );
 
@@ -242,6 +244,8 @@ module fdb_rd_stream
   assign o_ring_slot = ring_r;
   assign o_row_end = row_end;
   assign o_bank = frame_r[0];
+  assign o_frame_end = frame_end;
+  assign o_skip = start && (KIND == KIND_MESH) && !bank_sel.job.mesh_en;
   assign o_frames = frame_r;
 
   // ==========================================================================

@@ -34,6 +34,8 @@ module tb_fdb_rd;
   bit err_multi;
   int hold_per_mille;
   int hold_max;
+  longint slow_addr;
+  int slow_latency;
   int dep_ready_pct;
   int tex_free_pct;
   int isp_gap_min;
@@ -169,6 +171,8 @@ module tb_fdb_rd;
       .i_err_multi     (err_multi),
       .i_hold_per_mille(hold_per_mille),
       .i_hold_max      (hold_max),
+      .i_slow_addr     (slow_addr),
+      .i_slow_latency  (slow_latency),
       .i_arvalid       (arvalid),
       .o_arready       (arready),
       .i_arid          (arid),
@@ -1009,6 +1013,93 @@ module tb_fdb_rd;
   end
 
   // ==========================================================================
+  // Frame counts
+  // ==========================================================================
+  // A stream may count a job only once every burst of the job in its plane
+  // has had its RLAST handshake. Stream k reads plane k, and the pose stream
+  // both pose tables.
+  logic [8:0][SEQ_BITS-1:0] frames_seen;
+
+  function automatic int bursts_of(int job, int stream);
+    if (stream == 8) begin
+      return (job_strips[job] != 0) ? 2 * plane_rows(job, POSE_PLANE) : 0;
+    end
+    return plane_rows(job, stream) * ((row_bytes(job, stream) + 255) / 256);
+  endfunction
+
+  function automatic int bursts_returned(int job, int stream);
+    int count;
+    count = 0;
+    foreach (arrived[address]) begin
+      int j, plane, row, column;
+      if (decode(address, j, plane, row, column) && j == job &&
+          ((plane == stream) || (stream == 8 && plane >= POSE_PLANE)) &&
+          burst_beats.exists(address) && arrived[address] == burst_beats[address]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frames_seen = '0;
+    end else begin
+      for (int k = 0; k < 9; k++) begin
+        if (stream_frames[k] != frames_seen[k]) begin
+          int job;
+          job = int'(frames_seen[k]);
+          check(stream_frames[k] == frames_seen[k] + 1'b1, $sformatf(
+                "stream %0d count moved from %0d to %0d", k, frames_seen[k], stream_frames[k]));
+          check(job < job_count, $sformatf("stream %0d counted job %0d of %0d", k, job, job_count));
+          if (job < job_count) begin
+            int returned;
+            returned = bursts_returned(job, k);
+            check(returned == bursts_of(job, k), $sformatf(
+                  "stream %0d counted job %0d with %0d of its %0d bursts returned",
+                  k,
+                  job,
+                  returned,
+                  bursts_of(job, k)
+                  ));
+          end
+          frames_seen[k] = stream_frames[k];
+        end
+      end
+    end
+  end
+
+  // In the late error session one burst returns late with an error. Its
+  // stream must not count the burst's job before the burst is delivered and
+  // its error pulse has named the job's bank in an earlier cycle. Sampled on
+  // the falling edge, when every process of the rising edge has run.
+  int  slow_stream;
+  int  slow_job;
+  bit  slow_pulsed;
+  bit  slow_counted;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      slow_pulsed  = 1'b0;
+      slow_counted = 1'b0;
+    end else if (slow_addr >= 0) begin
+      if (!slow_counted && int'(stream_frames[slow_stream]) > slow_job) begin
+        slow_counted = 1'b1;
+        check(burst_beats.exists(slow_addr) && !burst_left.exists(slow_addr), $sformatf(
+              "late error: stream %0d counted job %0d before its burst %h was delivered",
+              slow_stream, slow_job, slow_addr));
+        check(slow_pulsed, $sformatf(
+              "late error: stream %0d counted job %0d before its error pulse on bank %0d",
+              slow_stream, slow_job, slow_job % 2));
+      end
+      if (rd_err && int'(rd_err_bank) == slow_job % 2 && arrived.exists(slow_addr) &&
+          burst_beats.exists(slow_addr) && arrived[slow_addr] == burst_beats[slow_addr]) begin
+        slow_pulsed = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sessions
   // ==========================================================================
   longint release_cycle;
@@ -1162,6 +1253,10 @@ module tb_fdb_rd;
           name, pose_ar_next, pose_out_next, pose_plan.size()));
     check(int'(stream_frames[8]) == job_count, $sformatf(
           "%s: pose stream at frame %0d after %0d jobs", name, stream_frames[8], job_count));
+    for (int k = 0; k < 8; k++) begin
+      check(int'(stream_frames[k]) == job_count, $sformatf(
+            "%s: stream %0d at frame %0d after %0d jobs", name, k, stream_frames[k], job_count));
+    end
     check(pose_passed_max <= 8, $sformatf(
           "%s: %0d grants to other streams while the pose stream waited", name, pose_passed_max));
     $display("rd: %s: %0d jobs, %0d bursts, %0d errors, %0d output beats in %0d cycles", name,
@@ -1215,6 +1310,8 @@ module tb_fdb_rd;
     err_multi      = 1'b0;
     hold_per_mille = 0;
     hold_max       = 0;
+    slow_addr      = -1;
+    slow_latency   = 0;
   endfunction
 
   function automatic void traffic_random();
@@ -1579,6 +1676,20 @@ module tb_fdb_rd;
     open_session("open long poses", 200, 600, NS_MAX);
     check(rate >= real'(RD_OUTSTANDING * BURST_BEATS) / real'(lat_max + 40),
           "throughput with 200-600 cycle reads and poses below 32 bursts per longest latency");
+
+    // The last luma burst of a job fails and returns 2,000 cycles late, with
+    // every other read short and nothing throttled
+    enter_reset();
+    traffic_open(20, 40);
+    add_job(256, 4);
+    add_job(256, 4);
+    slow_stream  = 0;
+    slow_job     = 0;
+    slow_latency = 2000;
+    slow_addr    = beat_addr(0, 0, job_height[0] - 1, (row_bytes(0, 0) - 1) / 256 * 8);
+    leave_reset();
+    finish_session("late error", 3000000);
+    check(slow_counted && slow_pulsed, "late error: slow burst's job never counted or never flagged");
 
     fails += slave_fails;
     $display("rd: %0d passed, %0d failed", checks - fails, fails);

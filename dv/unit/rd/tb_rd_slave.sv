@@ -19,6 +19,8 @@ module tb_rd_slave
     input  bit                         i_err_multi,
     input  int                         i_hold_per_mille,
     input  int                         i_hold_max,
+    input  longint                     i_slow_addr,
+    input  int                         i_slow_latency,
     input  logic                       i_arvalid,
     output logic                       o_arready,
     input  logic   [   RD_ID_BITS-1:0] i_arid,
@@ -180,6 +182,7 @@ module tb_rd_slave
         int job, plane, row, column;
         int kind;
         int fail_pct;
+        bit slow;
         if (busy[i_arid]) begin
           o_fails++;
           $display("FAIL slave: ARID %0d reused before the RLAST of its burst %h", i_arid,
@@ -194,6 +197,10 @@ module tb_rd_slave
         last[i_arid]  = int'(i_arlen);
         beat[i_arid]  = 0;
         due[i_arid]   = now + longint'(pick(i_lat_min, i_lat_max));
+        slow          = longint'(i_araddr) == i_slow_addr;
+        if (slow) begin
+          due[i_arid] = now + longint'(i_slow_latency);
+        end
         order[i_arid] = accepted++;
         last_ar       = now;
         for (int i = 0; i < BURST_BEATS; i++) begin
@@ -209,8 +216,9 @@ module tb_rd_slave
         kind     = (plane >= POSE_PLANE) ? 3 : (plane >= REF_PLANES) ? 2 : (plane % 3 == 2) ? 1 : 0;
         fail_pct = (kind == 2 && i_err_knot_pct >= 0) ? i_err_knot_pct :
                    (kind == 3 && i_err_pose_pct >= 0) ? i_err_pose_pct : i_err_pct;
-        if (pick(0, 99) < fail_pct) begin
-          err_beat[i_arid][pick(0, int'(i_arlen))] = 1'b1;
+        // The slow burst fails on its RLAST beat.
+        if (slow || pick(0, 99) < fail_pct) begin
+          err_beat[i_arid][slow ? int'(i_arlen) : pick(0, int'(i_arlen))] = 1'b1;
           if (i_err_multi) begin
             for (int i = 0; i <= int'(i_arlen); i++) begin
               err_beat[i_arid][i] |= (pick(0, 3) == 0);
