@@ -877,6 +877,19 @@ the warper takes each beat. Texture beats are written as 160-bit words of
 sixteen 10-bit samples (Cb at even and Cr at odd samples for CbCr), and the
 count of complete rows increments in the cycle after the row's last write.
 
+Each stream reports a count of its finished frames to the write engine
+(section 3.4). The order table marks the entry that ends a stream's frame,
+the upper entry of a two-entry burst, and the stream's count advances two
+cycles after that entry's last beat leaves the reorder RAM. Because entries retire in
+request order and only once their burst's RLAST beat is in, every burst of the
+frame has returned by then, and each failed one has raised its error pulse
+with its first beat. A frame that reads nothing (a mesh stream with the
+mesh disabled, the pose stream with strips disabled) is marked per bank at
+its start and counted as soon as the count reaches it. The banks keep a stream
+within two frames of its count, so one mark per bank suffices. Retirement
+never waits for a completion, so the counts cannot hold up the reads they
+count.
+
 The mesh streams are numbered 6 + e for eye e. A mesh stream starts frame n
 like the others, reads NKR knot rows of NK · 8 bytes rounded up to whole beats
 when the job has the mesh enabled and none when it has not, and delivers its

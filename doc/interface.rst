@@ -1118,7 +1118,9 @@ An event sets the flags of the bank of the frame it belongs to, so an error in
 the first rows of frame n + 1 while frame n drains is reported with n + 1 only.
 The take of a job clears the flags of the bank it will fill. An event for that
 bank in the same cycle is lost, because the frame it belongs to has already
-completed.
+completed. A read error is never such an event, because a frame completes
+only once every read burst that it issued has returned and its error has been
+recorded (section 6.1).
 
 When a frame completes, its sequence number and the flags of its bank,
 including events of the same cycle, are appended to a four-entry completion
@@ -1416,14 +1418,19 @@ final, and a reverse warper starts each output row once the reverse maps of
 the row's strips are final (section 6.6). A frame is complete when both eyes
 have written every output row, every write response has returned, bank n mod 2
 is valid, and the read engine and the four post-filters have finished the
-frame (the read engine has issued every burst of it, and each post-filter has
-read its last row from the depth band). ``o_frame_done`` pulses for one cycle
-two cycles after the later of the two responses that complete the last row of
+frame. The read engine has finished a frame once every burst that it issued
+for the frame has had its RLAST handshake and the error of each such burst
+has reached the frame's flags. A post-filter has finished it once it has read
+its last row from the depth band. ``o_frame_done`` pulses for one cycle two
+cycles after the later of the two responses that complete the last row of
 each eye, or one cycle after the first cycle in which the bank valid bit shows
-in STATUS, or up to four cycles after the last of those forward-side events,
-whichever is latest, and never in the cycle after another frame's pulse. The
-forward side decides only for a frame whose output needs none of the last
-reference rows, such as a frame whose rows are all unlit. A frame with
+in STATUS, or up to four cycles after the last post-filter has finished,
+whichever is latest, and never in the cycle after another frame's pulse. On
+the read side it pulses at the earliest seven cycles after the RLAST handshake
+of the frame's last burst, and later while the reorder buffer still delivers
+the data of earlier bursts (section 2.3). The forward side decides only for a
+frame whose output needs none of the last reference rows, such as a frame
+whose rows are all unlit. A frame with
 temporal filling completes by the same rule. Its history reads all end before
 its last row can be written, because the temporal filler needs them. The frame's table
 bank is released and the completion entry is queued in the same cycle, so the

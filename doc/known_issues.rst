@@ -77,8 +77,6 @@ verification.
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
    * - Frame time of three frames measured in a transient
      - ``test-top-backtoback`` reports the longer of the two frame intervals after the first frame, 1.0124 × W × H, where it reported 1.0067 before the blenders started on their blend items. The first frame now completes 346 cycles earlier, and the next two intervals are each about 90 cycles longer while the later stages settle behind the read engine. Three frames end before the intervals have settled, so the figure depends on how the first frame started as well as on the steady rate.
-   * - A read error can follow its frame's completion
-     - A frame whose output needs none of the last reference rows, such as a frame whose rows are all unlit, can complete as soon as the read engine has issued its last texture burst, before that burst's response. An error response that returns after the frame completes is collected for the bank's next job, not for the frame that read it. No test plants such an error.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation
