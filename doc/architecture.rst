@@ -1950,8 +1950,8 @@ pixels, pose beats counted with the others).
      - 1.000 beats per clock
      - 1.000 beats per clock
    * - 200 to 600 cycles
-     - 0.448 beats per clock
-     - 0.450 beats per clock
+     - 0.447 beats per clock
+     - 0.447 beats per clock
 
 Pose beats leave the reorder buffer in order with the other streams and reach
 ``o_pose_*`` one cycle after the retire stage, with the reference and the

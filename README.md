@@ -198,7 +198,7 @@ and register file macros (64x64 and 32x46) at the layout build.
 |---|---|---|
 | `fdb_ctrl` | +188.1, 20,460, 3,184 | +261.1, 43,475, 12,065 |
 | `fdb_xfm` (with its strip ring) | +434.7, 174,984, 26,620 | +311.2, 178,661, 28,592 |
-| `fdb_rd` | +216.0, 28,445, 7,848 | +181.4, 33,965, 11,260 |
+| `fdb_rd` | +146.2, 29,536, 7,996 | +199.8, 35,081, 11,407 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +261.1, 49,054, 7,309 | +313.2, 48,343, 7,255 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
@@ -209,7 +209,7 @@ and register file macros (64x64 and 32x46) at the layout build.
 | `fdb_rev` | +130.8, 107,448, 16,012 | +181.1, 107,426, 15,994 |
 | `fdb_blend` | +274.4, 9,625, 1,398 | +329.9, 9,644, 1,398 |
 | `fdb_hfill` | +475.5, 17,657, 32,357 | +228.4, 22,601, 18,954 |
-| `fdb_wr` | +393.4, 24,437, 4,626 | +237.5, 26,926, 5,779 |
+| `fdb_wr` | +369.3, 24,439, 4,626 | +311.4, 26,925, 5,778 |
 
 The table is of the RTL of this tree. The whole layout build first missed the
 clock by 24.9 ps in the mesh seed unit of the reverse warper, whose two strip
