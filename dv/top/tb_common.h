@@ -13,6 +13,7 @@
 struct Kind {
   uint64_t count = 0;
   std::string first;
+  const char* label = "";
 };
 
 #ifndef FDB_MAX_WIDTH
@@ -40,27 +41,31 @@ public:
 
   uint64_t cycle = 0;
   int errors = 0;
+  int misses = 0;  // target figures missed, counted apart from errors
   uint64_t per_kind = 5;
   std::map<const char*, Kind> kinds;
 
-  // Each kind of error, told apart by its format, is printed a few times and then only counted.
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     errors++;
-    Kind& kind = kinds[fmt];
-    if (kind.count++ >= per_kind) return;
-    char text[512];
     va_list args;
     va_start(args, fmt);
-    std::vsnprintf(text, sizeof(text), fmt, args);
+    report("ERROR", fmt, args);
     va_end(args);
-    std::fprintf(stderr, "ERROR  @%-9llu %s\n", (unsigned long long)cycle, text);
-    if (kind.count == 1) kind.first = text;
+  }
+
+  void miss(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
+    misses++;
+    va_list args;
+    va_start(args, fmt);
+    report("MISS", fmt, args);
+    va_end(args);
   }
 
   void summary() {
     for (auto& k : kinds)
       if (k.second.count > per_kind)
-        std::fprintf(stderr, "ERROR  %llu times in all: %s\n", (unsigned long long)k.second.count, k.second.first.c_str());
+        std::fprintf(stderr, "%-6s %llu times in all: %s\n", k.second.label, (unsigned long long)k.second.count,
+                     k.second.first.c_str());
   }
 
   void info(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
@@ -71,9 +76,22 @@ public:
     std::fprintf(stdout, "\n");
     va_end(args);
   }
+
+private:
+  // Each kind of message, told apart by its format, is printed a few times and then only counted.
+  void report(const char* label, const char* fmt, va_list args) {
+    Kind& kind = kinds[fmt];
+    kind.label = label;
+    if (kind.count++ >= per_kind) return;
+    char text[512];
+    std::vsnprintf(text, sizeof(text), fmt, args);
+    std::fprintf(stderr, "%-6s @%-9llu %s\n", label, (unsigned long long)cycle, text);
+    if (kind.count == 1) kind.first = text;
+  }
 };
 
 #define TB_ERROR(...) Log::get().error(__VA_ARGS__)
+#define TB_MISS(...) Log::get().miss(__VA_ARGS__)
 #define TB_INFO(...) Log::get().info(__VA_ARGS__)
 
 // ----------------------------------------------------------------------------

@@ -60,6 +60,10 @@ constexpr uint32_t CTRL_DONE_POP = 1u << 2;
 constexpr uint32_t RESP_SLVERR = 2;
 constexpr uint32_t ERR_PUSH_BAD = 1u << 3;
 
+// Exit status of a run whose only failures are missed latency or frame time targets. Any other
+// error exits with 1, and a bad command line or case with 2.
+constexpr int STATUS_FIGURES_MISSED = 3;
+
 // ----------------------------------------------------------------------------
 // Options
 // ----------------------------------------------------------------------------
@@ -420,6 +424,9 @@ private:
   uint64_t eye_rows_checked = 0;
   double row_time = 0;
   double worst_latency = 0;
+  double latency_missed_max = 0;
+  uint64_t latency_missed_rows = 0;
+  uint64_t frame_time_missed_max = 0, frame_time_missed_frames = 0;
   std::vector<bool> latency_target;  // per slot, ISP delivers its rows no faster than one per row time
   std::vector<bool> behind;          // per slot, this job or an earlier one falls behind the forward path
   uint64_t frame_time_max = 0;
@@ -741,9 +748,12 @@ void Harness::watch_eye_rows() {
         bool paced = opt.pace_targets || !behind[slot];
         // An unlit row needs no reference row and follows the lit rows above it
         bool lit = job.ranges[e][t].lit;
-        if (opt.check_latency && latency_target[slot] && paced && lit && latency > 48.0)
-          TB_ERROR("eye %d job %d row %d: written %.1f row times after reference row %d was ready (limit 48)", e,
-                   slot, t, latency, source);
+        if (opt.check_latency && latency_target[slot] && paced && lit && latency > 48.0) {
+          TB_MISS("eye %d job %d row %d: written %.1f row times after reference row %d was ready (limit 48)", e,
+                  slot, t, latency, source);
+          latency_missed_max = std::max(latency_missed_max, latency);
+          latency_missed_rows++;
+        }
       }
     }
     eye_seq[e] = seq;
@@ -773,8 +783,11 @@ void Harness::frame_done() {
     const Job& job = *tracker.job(slot);
     bool paced = opt.pace_targets || (!job.mesh_pace[0] && !job.mesh_pace[1]);
     if (!paced) TB_INFO("frame %d: mesh pace flag expected, frame time not checked", slot);
-    if (opt.check_frame_time && paced && double(interval) > limit)
-      TB_ERROR("frame %d took %llu cycles, above 1.1 x W x H = %.0f", slot, (unsigned long long)interval, limit);
+    if (opt.check_frame_time && paced && double(interval) > limit) {
+      TB_MISS("frame %d took %llu cycles, above 1.1 x W x H = %.0f", slot, (unsigned long long)interval, limit);
+      frame_time_missed_max = std::max(frame_time_missed_max, interval);
+      frame_time_missed_frames++;
+    }
   } else {
     TB_INFO("frame %d done", slot);
   }
@@ -1237,8 +1250,18 @@ int Harness::run() {
   if (opt.expect_rotation && !pos_monitor().zero_increment_maps)
     TB_ERROR("no evaluator ran a map between cameras that share a centre");
   if (opt.expect_identity && !pos_monitor().identity_maps) TB_ERROR("no evaluator ran a map between identical cameras");
+
+  // target figures missed
+  if (latency_missed_rows)
+    std::printf("MISSED eye-row latency %.2f row times against 48, eye rows over the limit: %llu\n",
+                latency_missed_max, (unsigned long long)latency_missed_rows);
+  if (frame_time_missed_frames)
+    std::printf("MISSED frame time %.4f x W x H against 1.1, frames over the limit: %llu\n",
+                double(frame_time_missed_max) / (double(jobs[0].width) * jobs[0].height),
+                (unsigned long long)frame_time_missed_frames);
   summary();
-  return Log::get().errors ? 1 : 0;
+  if (Log::get().errors) return 1;
+  return Log::get().misses ? STATUS_FIGURES_MISSED : 0;
 }
 
 // Each phase, before and after the reset, must carry the running numbers past their wraps.
@@ -1341,6 +1364,6 @@ int main(int argc, char** argv) {
 #if VM_COVERAGE
   if (!opt.coverage.empty()) context->coveragep()->write(opt.coverage.c_str());
 #endif
-  std::printf("%s\n", rc ? "FAIL" : "PASS");
+  std::printf("%s\n", rc == 0 ? "PASS" : rc == STATUS_FIGURES_MISSED ? "FAIL (target figures only)" : "FAIL");
   return rc;
 }
