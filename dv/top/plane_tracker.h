@@ -28,6 +28,9 @@ public:
   // Row readiness from the ISP model, by reference, job slot and luma row
   std::function<bool(int, int, int)> row_ready;
 
+  // Planted fault of the harness self-checks: the next eye byte is kept with its lowest bit inverted
+  bool corrupt_next_eye_byte = false;
+
   void clear() {
     jobs.clear();
     offsets.clear();
@@ -83,7 +86,8 @@ public:
     uint8_t& n = count[owner.slot][owner.plane][index];
     if (n) TB_ERROR("eye byte 0x%llx (%s row %d) written twice", (unsigned long long)addr, plane_name(owner.plane), owner.row);
     n++;
-    written[owner.slot][owner.plane - 6][index] = data;
+    written[owner.slot][owner.plane - 6][index] = corrupt_next_eye_byte ? data ^ 1 : data;
+    corrupt_next_eye_byte = false;
     return true;
   }
 

@@ -97,6 +97,7 @@ struct Options {
   bool check_mesh_ahead = false;
   bool pace_targets = false;  // frame time and latency checked also where the mesh falls behind
   bool strip_refusals = false;  // pushes that the strip checks must refuse ahead of the first job
+  bool corrupt_eye_byte = false;  // planted fault in the first eye byte written
   std::string dump_dir;         // eye planes as written, per job slot
   uint32_t pos_mask = 0xFF;
   uint32_t read_latency_min = 0, read_latency_max = 0;
@@ -162,6 +163,7 @@ static Options parse_options(int argc, char** argv) {
     else if (a == "--check-mesh-ahead") o.check_mesh_ahead = true;
     else if (a == "--pace-targets") o.pace_targets = true;
     else if (a == "--strip-refusals") o.strip_refusals = true;
+    else if (a == "--corrupt-eye-byte") o.corrupt_eye_byte = true;
     else if (a == "--dump") o.dump_dir = next();
     else if (a == "--pos-mask") o.pos_mask = std::strtoul(next(), nullptr, 0);
     else if (a == "--read-latency") {
@@ -371,6 +373,7 @@ public:
     }
     if (opt.write_stall_percent >= 0) mem.config.write_stall = opt.write_stall_percent / 100.0;
     tracker.row_ready = [this](int r, int slot, int row) { return isp.row_ready(r, slot, row); };
+    tracker.corrupt_next_eye_byte = opt.corrupt_eye_byte;
     pos_monitor().tracker = &tracker;
     pos_monitor().code_max = (1 << build.depth_bits) - 1;
     isp.skew = opt.isp_skew;
