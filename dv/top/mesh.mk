@@ -32,11 +32,9 @@ mesh_figures = awk -v name=$(1) '/^frame_time_ratio/ { ratio = $$$$2 } /^latency
                        "Y-PSNR margin %s dB, mesh drops %d, mesh flags %d, pace flags %d\n", \
                        name, ratio, latency, pos, psnr, drops, flag, pace }' $(2)/report.txt $(TOP_OUT)/$(1)/mesh/m*_counters.txt
 
-# $(call mesh_run_check,NAME,CONFIG,FOLDER,OPTIONS,CHECK) runs the harness on the case and then CHECK,
-# as a known failure if listed
-mesh_run_check = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5) ) \
-                   && echo "test-top: $(1) passes but is listed as a known failure" \
-                   || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5))
+# $(call mesh_run_check,NAME,CONFIG,FOLDER,OPTIONS,CHECK) runs the harness on the case, as a known
+# failure if listed, and then CHECK
+mesh_run_check = $$(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5)
 
 # $(call mesh_run,NAME,CONFIG,FOLDER,OPTIONS) runs the harness on the case, as a known failure if listed
 mesh_run = $(call mesh_run_check,$(1),$(2),$(3),$(4),true)

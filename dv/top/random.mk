@@ -47,9 +47,7 @@ top_figures = awk -v name=$(2) '/^position_error_max_px/ { pos = $$$$2 } /^psnr_
 
 # $(call top_run_listed,NAME,CONFIG,OPTIONS) runs the harness on FOLDER/case, as a known failure if listed
 define top_run_listed
-	@$(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) ) \
-	  && echo "test-top: $(1) passes but is listed as a known failure" \
-	  || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)))
+	@$$(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3))
 	@$(call top_figures,$(TOP_OUT)/$(1),$(1)) | tee $(TOP_OUT)/$(1)/figures.txt
 endef
 

@@ -177,12 +177,36 @@ endef
 
 $(foreach pair,$(LINT_HARNESS),$(eval $(call lint_harness_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
 
-# $(call top_run,OBJDIR,TESTDIR,OPTIONS) runs the harness and keeps its log. State
+# $(call top_harness,OBJDIR,TESTDIR,OPTIONS) runs the harness and keeps its log. State
 # that reset does not set starts random (TOP_INIT 2) or zero (TOP_INIT 0).
-top_run = if $(1)/Vfdb_top +verilator+seed+$(TOP_SEED) +verilator+rand+reset+$(TOP_INIT) --seed $(TOP_SEED) \
-            --report $(2)/report.txt --coverage $(2)/coverage.dat $(3) > $(2)/run.log 2>&1 && grep -q "^PASS" $(2)/run.log; \
+top_harness = $(1)/Vfdb_top +verilator+seed+$(TOP_SEED) +verilator+rand+reset+$(TOP_INIT) --seed $(TOP_SEED) \
+                --report $(2)/report.txt --coverage $(2)/coverage.dat $(3) > $(2)/run.log 2>&1
+
+# $(call top_run,OBJDIR,TESTDIR,OPTIONS) runs the harness and fails on any error or missed figure
+top_run = if $(call top_harness,$(1),$(2),$(3)) && grep -q "^PASS" $(2)/run.log; \
           then tail -n 15 $(2)/run.log; \
-          else grep "^ERROR" $(2)/run.log | head -n 20; tail -n 15 $(2)/run.log; false; fi
+          else grep -E "^(ERROR|MISS)" $(2)/run.log | head -n 20; tail -n 15 $(2)/run.log; false; fi
+
+# Exit status of the harness when its only failures are missed latency or frame time targets
+TOP_FIGURES_MISSED := 3
+
+# $(call top_known_run,NAME,OBJDIR,TESTDIR,OPTIONS) runs a test of TOP_KNOWN_FAIL. It passes when
+# the harness passes or misses only target figures, which are then reported, and fails on any
+# other status. The status is a shell variable, so the call must be expanded in the recipe.
+top_known_run = { status=0; $(call top_harness,$(2),$(3),$(4)) || status=$$?; \
+  if [ $$status -eq 0 ] && grep -q "^PASS" $(3)/run.log; then \
+    tail -n 15 $(3)/run.log; echo "test-top: $(1) passes but is listed as a known failure"; \
+  elif [ $$status -eq $(TOP_FIGURES_MISSED) ]; then \
+    grep "^MISS " $(3)/run.log | head -n 5; \
+    sed -n 's/^MISSED /test-top: $(1) KNOWN FAILURE (doc\/known_issues.rst), /p' $(3)/run.log; \
+  else \
+    grep -E "^(ERROR|MISS)" $(3)/run.log | head -n 20; tail -n 15 $(3)/run.log; \
+    echo "test-top: $(1) FAIL, harness status $$status, which its known failure does not cover"; false; fi; }
+
+# $(call top_checked_run,NAME,OBJDIR,TESTDIR,OPTIONS) runs the harness, by top_known_run if the
+# test is listed. Every caller expands it in the recipe.
+top_checked_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),$(call top_known_run,$(1),$(2),$(3),$(4)),\
+                    $(call top_run,$(2),$(3),$(4)))
 
 # ----------------------------------------------------------------------------
 # Harness self-test on the copy-engine stand-in
@@ -285,9 +309,7 @@ test-top-$(1): top-build-$(2) top-case-$(call top_case_key,$(2),$(3),$(5))
 	@rm -rf $(TOP_OUT)/$(1) && mkdir -p $(TOP_OUT)/$(1)
 	@echo "test-top: $(1) ($(3) scene, build $(2))"
 	@$(call top_case_link,$(1),$(call top_case_key,$(2),$(3),$(5)),$(3))
-	@$(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)) ) \
-	  && echo "test-top: $(1) passes but is listed as a known failure" \
-	  || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4)))
+	@$$(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $(4))
 endef
 
 # The read-error test compares against the model run on references whose
@@ -309,8 +331,9 @@ test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(5)) $(TO
 	@$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) --expect $(TOP_OUT)/$(1)/zeroed $(4))
 endef
 
-# Tests that fail for a reason listed in doc/known_issues.rst; their failure
-# is reported and does not stop the suite.
+# Tests that miss a latency or frame time target for a reason listed in
+# doc/known_issues.rst. The miss is reported and does not stop the suite,
+# while any other failure of these tests does.
 TOP_KNOWN_FAIL :=
 
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
@@ -373,9 +396,31 @@ TOP_NARROW   := --width 64 --height 128
 # target
 TOP_KNOWN_FAIL += narrow-latency
 
-$(eval $(call top_test,narrow-latency,b32d12,general,--isp paced --check-latency,$(TOP_NARROW)))
+TOP_NARROW_LATENCY := --isp paced --check-latency
+
+$(eval $(call top_test,narrow-latency,b32d12,general,$(TOP_NARROW_LATENCY),$(TOP_NARROW)))
 $(eval $(call top_test,narrow-latency8,b8d8,general,--isp paced --check-latency,$(TOP_NARROW)))
 $(eval $(call top_test,narrow-throughput,b32d12,multiframe,--isp burst --check-frame-time,$(TOP_NARROW) --frames 3))
+
+# The case of narrow-latency runs again with its first eye byte corrupted in
+# the memory model. The known-failure rule must fail that run with the sample
+# mismatch, which the latency miss of the same run does not excuse.
+TOP_PLANTED     := $(TOP_OUT)/known-planted
+TOP_PLANTED_KEY := $(call top_case_key,b32d12,general,$(TOP_NARROW))
+
+.PHONY: test-top-known-planted
+test-top: test-top-known-planted
+test-top-known-planted: top-build-b32d12 top-case-$(TOP_PLANTED_KEY)
+	@rm -rf $(TOP_PLANTED) && mkdir -p $(TOP_PLANTED)
+	@echo "test-top: known-planted (narrow-latency with a corrupted eye byte, build b32d12)"
+	@if ( $(call top_known_run,narrow-latency,$(TOP_OUT)/b32d12/obj,$(TOP_PLANTED),--case $(TOP_CASES)/$(TOP_PLANTED_KEY)/general \
+	  $(TOP_NARROW_LATENCY) --corrupt-eye-byte) ) > $(TOP_PLANTED)/rule.log 2>&1; then cat $(TOP_PLANTED)/rule.log; \
+	  echo "test-top: known-planted FAIL, the known-failure rule passed a run with a corrupted eye byte"; exit 1; fi
+	@grep -q "FAIL, harness status 1," $(TOP_PLANTED)/rule.log && \
+	  grep -q "^ERROR.*samples differ from the model" $(TOP_PLANTED)/run.log || { cat $(TOP_PLANTED)/rule.log; \
+	  echo "test-top: known-planted FAIL, the rule did not fail on the sample mismatch"; exit 1; }
+	@grep -m 1 "^ERROR.*samples differ" $(TOP_PLANTED)/run.log
+	@echo "test-top: known-planted caught by the known-failure rule"
 
 # Full frames at the default build take tens of minutes
 TOP_FULL       := --width 2048 --height 2048 --frames 2
@@ -420,11 +465,9 @@ strip_counters_same = for j in $(3); do cmp -s $(TOP_OUT)/$(1)/strip/m$$$${j}_co
                         $(TOP_OUT)/$(1)/strip/m$(2)_counters.txt || \
                         { echo "test-top: $(1) FAIL, the model's counters of job $$$${j} differ from job $(2)"; exit 1; }; done
 
-# $(call strip_run,NAME,CONFIG,OPTIONS,CHECK) runs the harness on FOLDER/strip and then CHECK, as a
-# known failure if listed
-strip_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) && $(4) ) \
-              && echo "test-top: $(1) passes but is listed as a known failure" \
-              || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) && $(4))
+# $(call strip_run,NAME,CONFIG,OPTIONS,CHECK) runs the harness on FOLDER/strip, as a known failure
+# if listed, and then CHECK
+strip_run = $$(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),$(3)) && $(4)
 
 # $(call strip_test,NAME,CONFIG,SCENE,SCENE_OPTIONS,JOBS,OPTIONS[,READ ERRORS[,MODEL CHECK[,RUN CHECK]]])
 # With read errors the model runs again on a copy whose failed reference and knot bursts are zeroed.

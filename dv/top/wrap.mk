@@ -48,13 +48,11 @@ wrap_checks = $(if $(2),{ awk '$$1 == "isp_rows_ignored" && $$2 > 0 { hit = 1 } 
                 v["running_rows_before_reset"], v["running_rows_since_reset"], v["running_knot_rows_before_reset"], \
                 v["running_knot_rows_since_reset"], v["isp_rows_ignored"] }' $(TOP_OUT)/$(1)/report.txt
 
-# $(call wrap_run,NAME,CONFIG,SCENE,MESH,RESET,OPTIONS) plans and runs the test, as a known failure if listed
-wrap_command = $(call top_run,$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $$plan $(6)) && \
-               $(call wrap_checks,$(1),$(5))
+# $(call wrap_run,NAME,CONFIG,SCENE,MESH,RESET,OPTIONS) plans and runs the test, as a known failure
+# if listed, and then makes the wrap checks
 wrap_run = $(call wrap_plan,$(1),$(4),$(5)); \
-  $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call wrap_command,$(1),$(2),$(3),$(4),$(5),$(6)) ) \
-    && echo "test-top: $(1) passes but is listed as a known failure" \
-    || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call wrap_command,$(1),$(2),$(3),$(4),$(5),$(6)))
+  $(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(TOP_OUT)/$(1),--case $(TOP_OUT)/$(1)/$(3) $$plan $(6)) && \
+  $(call wrap_checks,$(1),$(5))
 
 # $(call wrap_test,NAME,CONFIG,SCENE,SCENE_OPTIONS,MESH,RESET,OPTIONS)
 define wrap_test
