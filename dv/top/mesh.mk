@@ -122,13 +122,14 @@ $(eval $(call mesh_plain_tests))
 # Radial meshes at the ring's limit are held to frame time and latency even
 # where the model raises the pace flag for them.
 # Known failures: a radial mesh at the ring's limit falls behind the forward
-# path and misses the latency and frame time targets (doc/known_issues.rst)
-TOP_KNOWN_FAIL += mesh-radial-default mesh-radial-layout
+# path and misses the latency and frame time targets at the default build and
+# the frame time target at the layout build (doc/known_issues.rst)
+TOP_KNOWN_FAIL += mesh-radial-default:latency mesh-radial-default:frame-time mesh-radial-layout:frame-time
 
 # Known failure: at the default build a range of ZROWS rows near the foot of
 # the frame leaves more rows to walk after the last reference row than the
 # latency target allows (doc/known_issues.rst)
-TOP_KNOWN_FAIL += mesh-zrows
+TOP_KNOWN_FAIL += mesh-zrows:latency
 
 $(eval $(call mesh_test,mesh-radial,b32d12,radial,$(MESH_SMALL),--isp paced --isp-delay 20000 --check-mesh-ahead))
 $(eval $(call mesh_test,mesh-radial8,b8d8,radial,$(MESH_SMALL),--isp paced))

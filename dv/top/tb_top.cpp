@@ -1254,12 +1254,12 @@ int Harness::run() {
     TB_ERROR("no evaluator ran a map between cameras that share a centre");
   if (opt.expect_identity && !pos_monitor().identity_maps) TB_ERROR("no evaluator ran a map between identical cameras");
 
-  // target figures missed
+  // target figures missed, each line led by the figure's name
   if (latency_missed_rows)
-    std::printf("MISSED eye-row latency %.2f row times against 48, eye rows over the limit: %llu\n",
-                latency_missed_max, (unsigned long long)latency_missed_rows);
+    std::printf("MISSED latency %.2f row times against 48, eye rows over the limit: %llu\n", latency_missed_max,
+                (unsigned long long)latency_missed_rows);
   if (frame_time_missed_frames)
-    std::printf("MISSED frame time %.4f x W x H against 1.1, frames over the limit: %llu\n",
+    std::printf("MISSED frame-time %.4f x W x H against 1.1, frames over the limit: %llu\n",
                 double(frame_time_missed_max) / (double(jobs[0].width) * jobs[0].height),
                 (unsigned long long)frame_time_missed_frames);
   summary();

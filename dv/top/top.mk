@@ -187,25 +187,33 @@ top_run = if $(call top_harness,$(1),$(2),$(3)) && grep -q "^PASS" $(2)/run.log;
           then tail -n 15 $(2)/run.log; \
           else grep -E "^(ERROR|MISS)" $(2)/run.log | head -n 20; tail -n 15 $(2)/run.log; false; fi
 
-# Exit status of the harness when its only failures are missed latency or frame time targets
+# Exit status of the harness when its only failures are missed latency or frame time targets.
+# It then names each missed figure on a line of its own (MISSED latency, MISSED frame-time).
 TOP_FIGURES_MISSED := 3
 
-# $(call top_known_run,NAME,OBJDIR,TESTDIR,OPTIONS) runs a test of TOP_KNOWN_FAIL. It passes when
-# the harness passes or misses only target figures, which are then reported, and fails on any
-# other status. The status is a shell variable, so the call must be expanded in the recipe.
+# $(call top_known_run,NAME,OBJDIR,TESTDIR,OPTIONS,FIGURES) runs a test of TOP_KNOWN_FAIL. It passes
+# when the harness passes or misses only the listed FIGURES, which are then reported, and fails
+# on any other status or figure. The status is a shell variable, so the call must be expanded in
+# the recipe.
 top_known_run = { status=0; $(call top_harness,$(2),$(3),$(4)) || status=$$?; \
   if [ $$status -eq 0 ] && grep -q "^PASS" $(3)/run.log; then \
     tail -n 15 $(3)/run.log; echo "test-top: $(1) passes but is listed as a known failure"; \
-  elif [ $$status -eq $(TOP_FIGURES_MISSED) ]; then \
+  elif [ $$status -eq $(TOP_FIGURES_MISSED) ] && \
+       ! grep "^MISSED " $(3)/run.log | grep -q -v -E "^MISSED ($(subst $(space),|,$(strip $(5)))) "; then \
     grep "^MISS " $(3)/run.log | head -n 5; \
     sed -n 's/^MISSED /test-top: $(1) KNOWN FAILURE (doc\/known_issues.rst), /p' $(3)/run.log; \
   else \
     grep -E "^(ERROR|MISS)" $(3)/run.log | head -n 20; tail -n 15 $(3)/run.log; \
-    echo "test-top: $(1) FAIL, harness status $$status, which its known failure does not cover"; false; fi; }
+    echo "test-top: $(1) FAIL, harness status $$status, which its known failure ($(strip $(5))) does not cover"; \
+    false; fi; }
+
+# $(call top_known_figures,NAME) lists the figures for which the test is known to fail
+top_known_figures = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_KNOWN_FAIL)))
 
 # $(call top_checked_run,NAME,OBJDIR,TESTDIR,OPTIONS) runs the harness, by top_known_run if the
 # test is listed. Every caller expands it in the recipe.
-top_checked_run = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),$(call top_known_run,$(1),$(2),$(3),$(4)),\
+top_checked_run = $(if $(call top_known_figures,$(1)),\
+                    $(call top_known_run,$(1),$(2),$(3),$(4),$(call top_known_figures,$(1))),\
                     $(call top_run,$(2),$(3),$(4)))
 
 # ----------------------------------------------------------------------------
@@ -332,8 +340,9 @@ test-top-$(1): top-build-$(2) top-scene-$(call top_case_key,$(2),$(3),$(5)) $(TO
 endef
 
 # Tests that miss a latency or frame time target for a reason listed in
-# doc/known_issues.rst. The miss is reported and does not stop the suite,
-# while any other failure of these tests does.
+# doc/known_issues.rst, one NAME:FIGURE entry (latency or frame-time) per
+# figure. The miss is reported and does not stop the suite, while any other
+# failure of these tests does.
 TOP_KNOWN_FAIL :=
 
 $(eval $(call top_test,general,b32d12,general,--isp paced --check-latency))
@@ -394,7 +403,7 @@ TOP_NARROW   := --width 64 --height 128
 
 # Known failure: the eye-row latency of 64-pixel frames at BAND 32 misses its
 # target
-TOP_KNOWN_FAIL += narrow-latency
+TOP_KNOWN_FAIL += narrow-latency:latency
 
 TOP_NARROW_LATENCY := --isp paced --check-latency
 
@@ -414,7 +423,7 @@ test-top-known-planted: top-build-b32d12 top-case-$(TOP_PLANTED_KEY)
 	@rm -rf $(TOP_PLANTED) && mkdir -p $(TOP_PLANTED)
 	@echo "test-top: known-planted (narrow-latency with a corrupted eye byte, build b32d12)"
 	@if ( $(call top_known_run,narrow-latency,$(TOP_OUT)/b32d12/obj,$(TOP_PLANTED),--case $(TOP_CASES)/$(TOP_PLANTED_KEY)/general \
-	  $(TOP_NARROW_LATENCY) --corrupt-eye-byte) ) > $(TOP_PLANTED)/rule.log 2>&1; then cat $(TOP_PLANTED)/rule.log; \
+	  $(TOP_NARROW_LATENCY) --corrupt-eye-byte,latency) ) > $(TOP_PLANTED)/rule.log 2>&1; then cat $(TOP_PLANTED)/rule.log; \
 	  echo "test-top: known-planted FAIL, the known-failure rule passed a run with a corrupted eye byte"; exit 1; fi
 	@grep -q "FAIL, harness status 1," $(TOP_PLANTED)/rule.log && \
 	  grep -q "^ERROR.*samples differ from the model" $(TOP_PLANTED)/run.log || { cat $(TOP_PLANTED)/rule.log; \
