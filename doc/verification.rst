@@ -81,6 +81,20 @@ The harness contains the following models and checks.
    * - Watchdog
      - Fails a run that makes no progress for a set number of cycles
 
+The harness reports a missed eye-row latency or frame time target (section 3)
+apart from its other checks. A run whose only failures are such misses ends
+with status 3 and names each missed figure, and a run with any other error
+ends with status 1. The tests listed as known failures (known issues,
+section 2) are named in the make variable ``TOP_KNOWN_FAIL`` together with
+the figures they miss. Such a test passes the suite with status 0, reported
+as a pass, or with status 3 where it misses only its listed figures, reported
+as a known failure with their values. Any other status or missed figure fails
+it, and the make checks that follow its run, on the report and the model's
+counters, apply to it as to every other test. ``test-top-known-planted`` runs
+the case of ``narrow-latency`` with the first eye byte written inverted in its
+lowest bit in the memory model, and requires this rule to fail the run with
+the sample mismatch.
+
 2.1 Random seeds
 ----------------
 

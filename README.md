@@ -125,11 +125,11 @@ RTL differs from that of release 1.1 in these ways:
   with its strip ring, the strip tag in the depth path, and the reverse
   warpers' two strips per output row.
 
-Four top-level tests are known failures, each a missed latency or frame time
-target with eye planes equal to the model: one on frames 64 pixels wide at
-BAND 32, two with a radial mesh at the ring's limit and one with a mesh row
-range of exactly ZROWS rows. They and the other open items are listed in
-`doc/known_issues.rst`.
+Four top-level tests are known failures, each waived for a missed latency or
+frame time target only, with eye planes, counters and flags checked and equal
+to the model: one on frames 64 pixels wide at BAND 32, two with a radial mesh
+at the ring's limit and one with a mesh row range of exactly ZROWS rows. They
+and the other open items are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -148,7 +148,7 @@ release 1.1.
 | Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0124 x W x H | `test-top-backtoback` |
 | Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0026 and 1.0031 x W x H | `test-top-mesh-minify-default`, `-layout` |
 | Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0193 x W x H | `test-top-narrow-throughput` |
-| Frame time, radial mesh at the ring's limit, layout build | 1.1 x W x H | 1.119 x W x H (known issue) | `test-top-mesh-radial-layout` |
+| Frame time, radial mesh at the ring's limit, default and layout builds | 1.1 x W x H | 1.274 and 1.119 x W x H (known issues) | `test-top-mesh-radial-default`, `-layout` |
 | Frame time, guard-band mesh magnifying eye 0 | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
 | Eye-row latency, 2048 x 128, default build | 48 row times | 40.85 row times | `test-top-default-latency` |
 | Eye-row latency, 2048 x 48, full pose range, default build | 48 row times | 40.85 row times | `test-top-default-fullpose` |
