@@ -1272,8 +1272,8 @@ pixel register, which is packed while the frame is active, both rings have a
 free beat and the descriptor queue has room, so neither eye waits on the
 other. The register can take the first pixel of a frame before the frame
 starts. The step from one row address to the next is added a cycle ahead of
-its use. Up to 32 bursts wait for a response and eight
-for their data. Row t of an eye counts one cycle after the response of its last
+its use. Up to 32 bursts wait for a response and nine
+for their data (interface document, section 2.4). Row t of an eye counts one cycle after the response of its last
 luma burst, and frame done pulses two cycles after the later of the two eyes'
 final responses, together with the bank release. The packers start a frame at
 the take, because they read only the job's sizes and plane addresses. Frame
@@ -1396,11 +1396,10 @@ bound exceeds BAND raises the history band flag (section 8).
 =========
 
 The figures below are for the default build at 2048 × 2048 and 90 frames per
-second, with MESH_ROWS 32. A frame must complete in at most 1.1 × W × H
-cycles, measured as the steady-state interval between frame-done events with
-back-to-back jobs. With the mesh enabled the limit holds for meshes that keep
-pace (section 3.8), and the frame time of a mesh that raises the pace event is
-reported rather than held to it.
+second, with MESH_ROWS 32. Frames complete within the frame-time limit of the
+interface document (section 6.1). With the mesh enabled the limit holds for
+meshes that keep pace (section 3.8), and the frame time of a mesh that raises
+the pace event is reported rather than held to it.
 
 .. list-table::
    :header-rows: 1
@@ -1950,8 +1949,8 @@ pixels, pose beats counted with the others).
      - 1.000 beats per clock
      - 1.000 beats per clock
    * - 200 to 600 cycles
-     - 0.448 beats per clock
-     - 0.450 beats per clock
+     - 0.447 beats per clock
+     - 0.447 beats per clock
 
 Pose beats leave the reorder buffer in order with the other streams and reach
 ``o_pose_*`` one cycle after the retire stage, with the reference and the

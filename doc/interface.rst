@@ -242,9 +242,9 @@ disabled reads no pose table.
 
 A burst takes an ARID that has no burst outstanding, and the ID is free again
 once the RLAST beat of its burst has been accepted. At most 32 bursts are
-therefore outstanding, and an ID is never issued twice before its RLAST. The
-block takes the lowest free ID, which the slave must not rely on. An ID can be
-issued again from the third cycle after its RLAST handshake. Outside reset,
+therefore outstanding, and an ID is never issued twice before its RLAST. A
+burst presented in cycle c takes the lowest ID whose last RLAST handshake was
+in cycle c − 3 or earlier, which the slave must not rely on. Outside reset,
 ARVALID stays high with stable fields until ARREADY.
 
 Data is delivered to the block's consumers in the order the bursts were
@@ -256,8 +256,8 @@ not yet delivered.
 
 A plane issues its next burst only when all of the conditions below hold. The
 order between planes is free. One burst is chosen per cycle, round robin among
-the planes that may proceed, and a plane that was chosen does not request in
-the next cycle.
+the planes that may proceed. A plane whose burst is accepted in its first
+cycle on the channel presents none in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -354,15 +354,18 @@ written.
 
 The block presents an address only when every beat of its burst is buffered.
 The burst is passed to the W channel at the same moment, so its W beats may
-come before the AW handshake, as AXI4 allows. AWVALID never waits for WREADY,
-so a slave that needs the address first still works. W beats follow AW order,
-one burst at a time, without gaps caused by the datapath. Within an eye,
+come before the AW handshake, as AXI4 allows. When every earlier burst has
+sent its last beat, the first W beat of a burst is presented two cycles after
+its AWVALID rises, so W never leads its address. AWVALID never waits for
+WREADY, so a slave that needs the address first still works. W beats follow AW
+order, one burst at a time, without gaps caused by the datapath. Within an eye,
 bursts are issued in the order in which their last beat is buffered, so on an
 even row the CbCr and luma bursts of the same pixels alternate, CbCr first.
 When both eyes have a burst ready the address channel alternates between them.
 The order between the eyes is otherwise free.
 
-At most 32 bursts wait for a response and at most eight for their data.
+At most 32 bursts wait for a response and at most nine for their data, a
+burst waiting for its data from its AW handshake to its WLAST handshake.
 Outside reset, ``o_wr_bready`` is high whenever a burst is outstanding.
 Responses return in order because one ID is used. A response other than OKAY
 (EXOKAY included) counts one write error and flags the frame, and the frame
@@ -1320,6 +1323,8 @@ outcome is fixed as below.
 The first read that shows each kind of change is given below as its sample
 cycle S (section 2.2), or for a port as the first cycle that shows it. E is the
 cycle of the event and C the cycle in which a register write takes effect.
+For a write error, E is the cycle after its B handshake. The cycle of a read
+error is internal.
 
 .. list-table::
    :header-rows: 1
@@ -1436,6 +1441,10 @@ its last row can be written, because the temporal filler needs them. The frame's
 bank is released and the completion entry is queued in the same cycle, so the
 generator can take the job for that bank from the next cycle. Frames complete
 in order.
+
+Back-to-back frames of at least 2 · BAND rows and 4,096 pixels complete at
+intervals of at most 1.1 × W × H cycles each, with reads of 200 to 600 cycles
+and 30% write backpressure. The frame time of smaller frames is free.
 
 6.2 Pixels
 ----------
@@ -1620,7 +1629,7 @@ frame that many output rows later. With the mesh disabled R(t) = t.
    * - Row time
      - 1.1 × W cycles
    * - Limit
-     - 48 row times for every output row, while both references deliver their rows no faster than one per row time and no pace event is raised for the eye in the frame
+     - 48 row times for every output row of a job pushed after STATUS.idle is first set following a reset, while both references deliver their rows no faster than one per row time and no pace event is raised for the eye in the frame
 
 A reference whose rows all arrive at once (a frame already in memory) makes
 rows ready faster than the block can write them, because the block writes

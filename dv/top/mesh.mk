@@ -32,11 +32,9 @@ mesh_figures = awk -v name=$(1) '/^frame_time_ratio/ { ratio = $$$$2 } /^latency
                        "Y-PSNR margin %s dB, mesh drops %d, mesh flags %d, pace flags %d\n", \
                        name, ratio, latency, pos, psnr, drops, flag, pace }' $(2)/report.txt $(TOP_OUT)/$(1)/mesh/m*_counters.txt
 
-# $(call mesh_run_check,NAME,CONFIG,FOLDER,OPTIONS,CHECK) runs the harness on the case and then CHECK,
-# as a known failure if listed
-mesh_run_check = $(if $(filter $(1),$(TOP_KNOWN_FAIL)),( $(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5) ) \
-                   && echo "test-top: $(1) passes but is listed as a known failure" \
-                   || echo "test-top: $(1) KNOWN FAILURE (doc/known_issues.rst)",$(call top_run,$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5))
+# $(call mesh_run_check,NAME,CONFIG,FOLDER,OPTIONS,CHECK) runs the harness on the case, as a known
+# failure if listed, and then CHECK
+mesh_run_check = $$(call top_checked_run,$(1),$(TOP_OUT)/$(2)/obj,$(3),$(4)) && $(5)
 
 # $(call mesh_run,NAME,CONFIG,FOLDER,OPTIONS) runs the harness on the case, as a known failure if listed
 mesh_run = $(call mesh_run_check,$(1),$(2),$(3),$(4),true)
@@ -124,13 +122,14 @@ $(eval $(call mesh_plain_tests))
 # Radial meshes at the ring's limit are held to frame time and latency even
 # where the model raises the pace flag for them.
 # Known failures: a radial mesh at the ring's limit falls behind the forward
-# path and misses the latency and frame time targets (doc/known_issues.rst)
-TOP_KNOWN_FAIL += mesh-radial-default mesh-radial-layout
+# path and misses the latency and frame time targets at the default build and
+# the frame time target at the layout build (doc/known_issues.rst)
+TOP_KNOWN_FAIL += mesh-radial-default:latency mesh-radial-default:frame-time mesh-radial-layout:frame-time
 
 # Known failure: at the default build a range of ZROWS rows near the foot of
 # the frame leaves more rows to walk after the last reference row than the
 # latency target allows (doc/known_issues.rst)
-TOP_KNOWN_FAIL += mesh-zrows
+TOP_KNOWN_FAIL += mesh-zrows:latency
 
 $(eval $(call mesh_test,mesh-radial,b32d12,radial,$(MESH_SMALL),--isp paced --isp-delay 20000 --check-mesh-ahead))
 $(eval $(call mesh_test,mesh-radial8,b8d8,radial,$(MESH_SMALL),--isp paced))

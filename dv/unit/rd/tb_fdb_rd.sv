@@ -1661,20 +1661,6 @@ module tb_fdb_rd;
     $display("rd: reset with %0d pose bursts outstanding after %0d pose beats",
              pose_ar_next - pose_out_next, pose_beats_seen);
 
-    // The last luma burst of a job fails and returns 2,000 cycles late, with
-    // every other read short and nothing throttled
-    enter_reset();
-    traffic_open(20, 40);
-    add_job(256, 4);
-    add_job(256, 4);
-    slow_stream  = 0;
-    slow_job     = 0;
-    slow_latency = 2000;
-    slow_addr    = beat_addr(0, 0, job_height[0] - 1, (row_bytes(0, 0) - 1) / 256 * 8);
-    leave_reset();
-    finish_session("late error", 3000000);
-    check(slow_counted && slow_pulsed, "late error: slow burst's job never counted or never flagged");
-
     // Throughput with short reads, nothing throttled, then the same with both
     // pose tables of every job at NS_MAX
     open_session("open short", 20, 40, 0);
@@ -1690,6 +1676,20 @@ module tb_fdb_rd;
     open_session("open long poses", 200, 600, NS_MAX);
     check(rate >= real'(RD_OUTSTANDING * BURST_BEATS) / real'(lat_max + 40),
           "throughput with 200-600 cycle reads and poses below 32 bursts per longest latency");
+
+    // The last luma burst of a job fails and returns 2,000 cycles late, with
+    // every other read short and nothing throttled
+    enter_reset();
+    traffic_open(20, 40);
+    add_job(256, 4);
+    add_job(256, 4);
+    slow_stream  = 0;
+    slow_job     = 0;
+    slow_latency = 2000;
+    slow_addr    = beat_addr(0, 0, job_height[0] - 1, (row_bytes(0, 0) - 1) / 256 * 8);
+    leave_reset();
+    finish_session("late error", 3000000);
+    check(slow_counted && slow_pulsed, "late error: slow burst's job never counted or never flagged");
 
     fails += slave_fails;
     $display("rd: %0d passed, %0d failed", checks - fails, fails);
