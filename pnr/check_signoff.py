@@ -19,7 +19,7 @@ def read(path, problems):
 
 
 def parse_signoff(text, problems):
-    figures = {"corners": {}}
+    figures = {"corners": {}, "latency": {}, "reference": {}}
     for line in text.splitlines():
         words = line.split()
         if not words:
@@ -32,11 +32,52 @@ def parse_signoff(text, problems):
             elif words[0] == "corner" and len(words) == 10:
                 figures["corners"][words[1]] = {
                     key: float(value) for key, value in zip(words[2::2], words[3::2])}
+            elif words[0] == "unit_inputs" and len(words) == 4 and words[2] == "references":
+                figures["unit_inputs"] = int(words[1])
+                figures["references"] = int(words[3])
+            elif words[0] == "hold_uncertainty" and len(words) == 2:
+                figures["hold_uncertainty"] = float(words[1])
+            elif words[0] == "register_latency" and len(words) == 6 \
+                    and words[2] == "least" and words[4] == "most":
+                figures["latency"][words[1]] = (float(words[3]), float(words[5]))
+            elif words[0] == "reference_latency" and len(words) == 4:
+                figures["reference"].setdefault(words[1], []).append((float(words[2]), words[3]))
             else:
                 problems.append(f"unparsed line in 6_signoff.rpt: {line}")
         except ValueError:
             problems.append(f"unparsed line in 6_signoff.rpt: {line}")
     return figures
+
+
+def reference_lags(figures, problems):
+    """Latest lag of a reference pin behind the earliest register, by corner.
+    A reference that lags by more than the hold uncertainty hides that much
+    hold slack on every unit input path, so it fails."""
+    lags = {}
+    for key in ("unit_inputs", "references", "hold_uncertainty"):
+        if key not in figures:
+            problems.append(f"6_signoff.rpt gives no {key}")
+    if "unit_inputs" not in figures or "hold_uncertainty" not in figures:
+        return lags
+    if figures["unit_inputs"] > 0 and figures["references"] == 0:
+        problems.append("unit inputs without a reference pin")
+    for corner in CORNERS:
+        if corner not in figures["latency"]:
+            problems.append(f"no register latency for corner {corner}")
+            continue
+        least = figures["latency"][corner][0]
+        references = figures["reference"].get(corner, [])
+        if len(references) != figures["references"]:
+            problems.append(f"{len(references)} of {figures['references']} reference latencies "
+                            f"for corner {corner}")
+        if not references:
+            continue
+        lag, pin = max((latency - least, pin) for latency, pin in references)
+        lags[corner] = lag
+        if lag > figures["hold_uncertainty"]:
+            problems.append(f"{corner} reference {pin} {lag:.1f} ps after the earliest register, "
+                            f"over the hold uncertainty of {figures['hold_uncertainty']:.1f} ps")
+    return lags
 
 
 def route_violations(text, problems):
@@ -95,12 +136,16 @@ def main():
             if value < 0:
                 problems.append(f"{corner} {key} {value:.1f} ps")
 
+    # Hold reference of the unit inputs against the earliest register
+    lags = reference_lags(figures, problems)
+
     # Summary row
     row = [args.top, str(routed), str(nets), "-" if violations is None else str(violations)]
     for corner in CORNERS:
         slack = figures["corners"].get(corner, {})
         row += [f"{slack[key]:.1f}" if key in slack else "-"
                 for key in ("setup_wns", "setup_tns", "hold_wns")]
+    row += [f"{lags[corner]:.1f}" if corner in lags else "-" for corner in CORNERS]
     row.append("pass" if not problems else "FAIL")
     args.summary.write_text(" ".join(row) + "\n")
 

@@ -56,6 +56,11 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 # a write data pin of fdb_ctrl at BC). Sign-off still times hold against zero.
 export HOLD_SLACK_MARGIN    = 5
 
+# Unit inputs count their minimum delay from the register clock pin of least
+# latency once the tree is built, which the hook finds before each repair.
+export PRE_CTS_TCL          = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------

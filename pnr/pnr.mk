@@ -78,8 +78,9 @@ pnr_die_side = awk -v area=$(2) -v util=$(PNR_UTILIZATION) -v per_um=$(PNR_PINS_
 # A layout is reused when nothing it was made from has changed since its last
 # complete flow. Timestamps cannot tell, because every unit synthesis reads
 # every file list, so a checksum of the unit's netlist, config.mk, the SDC,
-# signoff.tcl and the settings below is kept with each layout.
+# the flow's scripts and the settings below is kept with each layout.
 PNR_SIGNOFF     := $(ROOT)/pnr/signoff.tcl
+PNR_SCRIPTS     := $(PNR_SIGNOFF) $(ROOT)/pnr/hold_repair.tcl $(ROOT)/pnr/unit_inputs.tcl
 PNR_LAYOUT_KEY  = $(PNR_UTILIZATION) $(PNR_PINS_PER_UM) $(PNR_CORE_MARGIN) $(PNR_PERIOD) \
                   $(PNR_SETTINGS) $(FLOW_HOME) $(TEAM_PNR_EXE)
 
@@ -87,7 +88,7 @@ pnr-layout-%: $(PNR_SYN)/%/summary.txt
 	@set -e; out=$(PNR_DIR)/$*; mkdir -p $$out; \
 	netlist=$(PNR_SYN)/$*/netlist.v; \
 	results=$(PNR_FLOW)/results/asap7/$*/base; \
-	inputs=$$({ sha256sum $$netlist $(PNR_CONFIG) $(PNR_SDC) $(PNR_SIGNOFF) | cut -c1-64; \
+	inputs=$$({ sha256sum $$netlist $(PNR_CONFIG) $(PNR_SDC) $(PNR_SCRIPTS) | cut -c1-64; \
 	  echo '$(strip $(PNR_LAYOUT_KEY))'; } | sha256sum | cut -c1-64); \
 	if [ -f $$results/6_final.v ] && [ -f $$out/flow_seconds.txt ] \
 	  && [ "$$(cat $$out/inputs.sha 2>/dev/null)" = "$$inputs" ]; then \
@@ -133,12 +134,12 @@ pnr-layout-%: $(PNR_SYN)/%/summary.txt
 # ----------------------------------------------------------------------------
 # Results
 # ----------------------------------------------------------------------------
-PNR_TABLE_HEAD := %-10s %7s %7s %5s %9s %11s %8s %9s %11s %8s %6s %6s %6s %7s\n
+PNR_TABLE_HEAD := %-10s %7s %7s %5s %9s %11s %8s %9s %11s %8s %6s %6s %6s %6s %6s %7s\n
 
 pnr-table:
-	@{ printf '$(PNR_TABLE_HEAD)' layout routed nets drc wc_wns wc_tns wc_hold bc_wns bc_tns bc_hold check equiv flow_s run; \
+	@{ printf '$(PNR_TABLE_HEAD)' layout routed nets drc wc_wns wc_tns wc_hold bc_wns bc_tns bc_hold wc_lag bc_lag check equiv flow_s run; \
 	  for layout in $$(cat $(PNR_DIR)/layouts.txt); do \
-	    set -- $$(cat $(PNR_DIR)/$$layout/signoff.txt 2>/dev/null || echo $$layout - - - - - - - - - FAIL); \
+	    set -- $$(cat $(PNR_DIR)/$$layout/signoff.txt 2>/dev/null || echo $$layout - - - - - - - - - - - FAIL); \
 	    row="$$*"; \
 	    set -- $$(cat $(PNR_DIR)/$$layout/result.txt 2>/dev/null || echo $$layout FAIL FAIL FAIL - -); \
 	    printf '$(PNR_TABLE_HEAD)' $$row $$4 $$5 $$6; \

@@ -38,4 +38,31 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
+# ----------------------------------------------------------------------------
+# Hold reference of the unit inputs
+# ----------------------------------------------------------------------------
+source [file join [file dirname [info script]] unit_inputs.tcl]
+
+set sdc_file $::env(REPORTS_DIR)/6_signoff.sdc
+set delays [unit_input_delays $sdc_file]
+set references [lsort -unique [lmap delay $delays { lindex $delay 2 }]]
+set inputs 0
+foreach delay $delays {
+  incr inputs [llength [lindex $delay 3]]
+}
+puts $report "unit_inputs $inputs references [llength $references]"
+puts $report "hold_uncertainty [clock_hold_uncertainty $sdc_file i_clk]"
+
+lassign [latency_bounds [register_latencies]] least most
+foreach corner $::env(CORNERS) bound $least top $most {
+  puts $report [format "register_latency %s least %.1f most %.1f" $corner $bound $top]
+}
+foreach name $references {
+  foreach corner $::env(CORNERS) {
+    set arrival [rising_clock_arrival [get_pins $name] $corner]
+    puts $report [format "reference_latency %s %s %s" $corner \
+      [expr { $arrival eq "" ? "none" : [format %.1f $arrival] }] $name]
+  }
+}
+
 close $report

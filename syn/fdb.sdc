@@ -65,11 +65,14 @@ set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
 # ----------------------------------------------------------------------------
 # A unit laid out alone has inputs that are not ports of the block. Each is
 # driven by a register of a neighbouring unit on the block's own clock tree, so
-# its minimum delay is counted from the clock at a register of the unit, which
-# stands for the neighbour's register once the clock is propagated. With ideal
-# clocks this is the same budget as above. The hold uncertainty covers the
-# skew between the two registers. The list must name every data input of
-# fdb_top, because an input left out would be timed as driven from the tree.
+# its minimum delay is counted from the clock at a register of the unit. With
+# ideal clocks any register serves, and this is the same budget as above. Once
+# the clock tree is built, the layout flow moves the reference to the register
+# clock pin of least latency before each hold repair, because a later
+# reference would lend every input path its lag as hold slack. The hold
+# uncertainty covers the skew between the neighbour's register and that
+# earliest one. The list must name every data input of fdb_top, because an
+# input left out would be timed as driven from the tree.
 set block_inputs {
   i_csr_awvalid i_csr_awaddr i_csr_awprot i_csr_wvalid i_csr_wdata i_csr_wstrb
   i_csr_bready i_csr_arvalid i_csr_araddr i_csr_arprot i_csr_rready
