@@ -56,7 +56,7 @@ verification.
    * - Item
      - Reason
    * - Timing margin
-     - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +97.1 ps and the layout build with +87.1 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. Two paths of the strip work missed the clock and were fixed in the RTL. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue, and the register file now reads its addresses from a copy of those fields of its own. The whole layout build then missed by 24.9 ps in the mesh seed unit of the reverse warpers, where one operand register fed the Booth encoder that synthesis shared between the two strip multipliers, and each multiplier now has a register of its own. The least unit slack is +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable (``make synth-units``).
+     - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +84.6 ps and the layout build with +88.3 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. Two paths of the strip work missed the clock and were fixed in the RTL. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue, and the register file now reads its addresses from a copy of those fields of its own. The whole layout build then missed by 24.9 ps in the mesh seed unit of the reverse warpers, where one operand register fed the Booth encoder that synthesis shared between the two strip multipliers, and each multiplier now has a register of its own. The least unit slack is +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable (``make synth-units``).
    * - CI run above the hour aimed at on two cores
      - ``.ci/run`` took 99.1 minutes on two cores with per-strip poses (verification plan, section 11.1), inside the two-hour limit with 21 minutes to spare and above the hour aimed at (70.8 minutes before per-strip poses, 51.7 at release 1.1). The tests take 67.6 minutes, of which the two wrap tests need about 21 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. The mutation campaign took 25.9 minutes, with the generator's group started last. Started next to the reverse warper's group, as it now is, the campaign alone took 23.7 minutes on two cores from an empty compiler cache (``make -j2 mutants-parallel``, with layouts running on the other cores). No test was removed or shortened to save time. Moving the long tests to ``make regress`` and naming each mutation row's fastest killing target was not yet measured on a quiet machine. A two-core run of that tree beside another CI run on the other six cores passed in 120.0 minutes (test 73.6, mutants 35.9), at the two-hour limit.
    * - Routed reverse warper proved equal from the end of a reset only
@@ -102,7 +102,7 @@ verification.
    * - Gate-level general scene dominated by band drops
      - The 256 × 256 general scene was posed for BAND 32, so at the layout build's BAND 8 about 62,000 forward pixels are band drops and POSE is flagged (``pnr-gate-general``). The model agrees and the completion flags are compared, but fewer pixels reach the z-test than at the RTL level. The general scene sized for BAND 8 (``pnr-gate-band8``) drops none and sends 252,202 pixels to the z-test.
    * - Hold buffers on paths from the block ports
-     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at a unit register, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` on release 1.1 this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` kept 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made. On the RTL of this tree hold repair inserted 23,983 buffers in ``fdb_xfm``, 19,105 in ``fdb_tband``, 6,144 in ``fdb_ctrl`` and 5,202 in ``fdb_rd`` (``make pnr``). Most chains in ``fdb_xfm`` end at the table bank registers and at the strip ring's pose offer and pose data registers, whose data come from the read engine's pose port. Why these paths need so much delay was not traced.
+     - Hold repair inserted 56,512 buffers in ``fdb_xfm``, 26,514 in ``fdb_tband`` and 20,654 in ``fdb_rev`` at release 1.0, because every unit input had its minimum delay counted from the ideal clock edge while the clock tree puts the unit's registers 245 to 666 ps later, and a 20 ps repair margin applied to every path. Unit inputs driven inside the block are now timed from the clock at the earliest register of their unit, the 20 ps apply as hold uncertainty at the register file clock pins only, and hold is repaired to 5 ps above met (``pnr/README.rst``, section 8). In ``make pnr`` on release 1.1 this left 2,868 buffers in ``fdb_xfm``, 1,864 in ``fdb_rev`` and 1,312 in ``fdb_fwd``. The block ports, ``i_rst_n`` among them, still count from the ideal edge, so ``fdb_tband`` kept 15,663 buffers on reset paths and ``fdb_rd`` 7,041 on the read channel, reset and macro pins. Timing the reset from the tree is a change of the interface budgets or the RTL and was not made. On the RTL of this tree hold repair inserted 28,917 buffers in ``fdb_xfm``, 19,505 in ``fdb_tband``, 6,172 in ``fdb_ctrl`` and 5,397 in ``fdb_rd`` (``make pnr-layout-<unit>``, ``pnr/README.rst``, section 7.1). Most chains in ``fdb_xfm`` end at the table bank registers and at the strip ring's pose offer and pose data registers, whose data come from the read engine's pose port. Why these paths need so much delay was not traced.
    * - Codes of two strips compared as they are
      - With per-strip poses the z-test and the median order the codes of two strips by the key {code, inverted tag}, although each code is an inverse depth in its own strip's camera frame (interface document, section 6.6.3). Across a strip boundary during fast motion two surfaces a few codes apart can be ordered by their codes rather than by their distance to the eye, about 4 codes at 0.5 m for a point 45° off axis under 5° of yaw across the readout. The effect has not been measured.
    * - Pose flag of a strip taken over the whole frame

@@ -181,11 +181,11 @@ release 1.1.
 | Mutation campaign, deliberate one-line faults (30 drawn for release 1.0, 12 more over the mesh units, 12 more over the lines of per-strip poses, m016 and m017 removed when their lines were replaced) | all caught | 52 rows: 46 killed, m027, m036, m050 and m058 proved equivalent, m034 and m042 waived (each a reset value that every frame start overwrites) | `mutants-parallel`, `mutants-equiv` |
 | Proofs at small sizes: z-test on the key {code, inverted tag}, depth band, job and completion queues, read engine order, data, ID reuse and IDs in flight (4 and 8 IDs), texture band footprints, write engine bursts and packer, filtered depth ring's held rows and reads, reverse warper's row releases, the strips of a held window (at most two, consecutive), strip ring slot ownership, releases in order and once, and offers | proved | 20 proofs, all proved by k-induction (depth 1 to 4), each property also run in the simulator | `formal` |
 | Unit synthesis at 2222 ps, both builds | no negative slack | every unit, +49.3 ps worst (`fdb_dband`, layout build), table below | `synth-units` |
-| Synthesis of the default build at 2222 ps | no negative slack | 1,021,017 cells, 1,225,623 um2, worst slack +97.1 ps | `synth` |
-| Synthesis of the layout build at 2222 ps | no negative slack | 1,178,477 cells, 379,502 um2, worst slack +87.1 ps | `synth SYN_BUILD=layout` |
-| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC (least: `fdb_xfm` WC setup +186.5 ps, `fdb_rd` BC hold +3.6 ps), table below | `pnr` |
-| Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved, `fdb_rev` from the end of a reset (`pnr/README.rst`, section 7.1) | `pnr` |
-| Gate-level netlist of the layout build | pass | general, error, BAND 8, mesh and strip scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` (run by `pnr`) |
+| Synthesis of the default build at 2222 ps | no negative slack | 1,022,822 cells, 1,225,779 um2, worst slack +84.6 ps | `synth` |
+| Synthesis of the layout build at 2222 ps | no negative slack | 1,177,741 cells, 379,637 um2, worst slack +88.3 ps | `synth SYN_BUILD=layout` |
+| Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, unit inputs timed from the earliest register (least: `fdb_xfm` WC setup +205.4 ps, `fdb_hfill` BC hold +6.3 ps), table below | `pnr-layout-<unit>` |
+| Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved, `fdb_rev` from the end of a reset (`pnr/README.rst`, section 7.2) | `pnr-layout-<unit>` |
+| Gate-level netlist of the layout build | pass | general, error, BAND 8, mesh and strip scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` |
 | CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores at release 1.2, above the hour aimed at (known issues); 120.0 minutes on 2 cores for the current tree beside another run on the other six cores, not yet measured on a quiet machine; 43.1 minutes on 8 cores at release 1.2 (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
@@ -198,7 +198,7 @@ and register file macros (64x64 and 32x46) at the layout build.
 |---|---|---|
 | `fdb_ctrl` | +188.1, 20,460, 3,184 | +261.1, 43,475, 12,065 |
 | `fdb_xfm` (with its strip ring) | +434.7, 174,984, 26,620 | +311.2, 178,661, 28,592 |
-| `fdb_rd` | +216.0, 28,445, 7,848 | +181.4, 33,965, 11,260 |
+| `fdb_rd` | +146.2, 29,536, 7,996 | +199.8, 35,081, 11,407 |
 | `fdb_proj` | +304.7, 39,939, 5,881 | +314.0, 39,497, 5,812 |
 | `fdb_fwd` (with its evaluator) | +261.1, 49,054, 7,309 | +313.2, 48,343, 7,255 |
 | `fdb_dband` | +590.6, 2,008, 86,101 | +49.3, 8,022, 12,150 |
@@ -209,17 +209,20 @@ and register file macros (64x64 and 32x46) at the layout build.
 | `fdb_rev` | +130.8, 107,448, 16,012 | +181.1, 107,426, 15,994 |
 | `fdb_blend` | +274.4, 9,625, 1,398 | +329.9, 9,644, 1,398 |
 | `fdb_hfill` | +475.5, 17,657, 32,357 | +228.4, 22,601, 18,954 |
-| `fdb_wr` | +393.4, 24,437, 4,626 | +237.5, 26,926, 5,779 |
+| `fdb_wr` | +369.3, 24,439, 4,626 | +311.4, 26,925, 5,778 |
 
-The table is of the RTL of this tree. The whole layout build first missed the
+The table is of the RTL of this tree. The rows of `fdb_rd` and `fdb_wr` were
+measured again by `make synth-unit` at both builds after their reset and read
+completion changes. The whole layout build first missed the
 clock by 24.9 ps in the mesh seed unit of the reverse warper, whose two strip
 multipliers shared one Booth encoder behind one operand register. Each now
 takes the seed from a register of its own (`syn/README.rst`, section 5). The
 figures before and after the running row numbers were narrowed are in
 `syn/README.rst`, section 5.1.
 
-The layouts of the layout build are listed below (`make pnr`, unit by unit,
-because the whole build has 1,178,477 cells). Hold buffers are those that
+The layouts of the layout build are listed below (`make pnr-layout-<unit>`,
+the layout targets of `make pnr`, unit by unit, because the whole build has
+1,177,741 cells). Hold buffers are those that
 timing repair inserted, and slacks are the worst setup and hold slack in ps at
 each corner. Every layout has every net routed, no router DRC violation and a
 passed sign-off check. The flow and its settings are described in
@@ -227,17 +230,17 @@ passed sign-off check. The flow and its settings are described in
 
 | Unit | Signal nets | Hold buffers | DRC | WC setup / hold | BC setup / hold | Equivalence |
 |---|---|---|---|---|---|---|
-| `fdb_ctrl` | 63,053 | 6,144 | 0 | 531.6 / 56.9 | 911.2 / 7.5 | proved |
-| `fdb_xfm` | 258,803 | 23,983 | 0 | 186.5 / 6.4 | 651.7 / 9.3 | proved |
-| `fdb_rd` | 50,319 | 5,202 | 0 | 399.3 / 26.6 | 1059.6 / 3.6 | proved |
-| `fdb_proj` | 45,260 | 91 | 0 | 1056.8 / 18.7 | 1269.1 / 12.5 | proved |
-| `fdb_fwd` | 61,831 | 1,013 | 0 | 666.3 / 39.0 | 756.4 / 11.0 | proved |
-| `fdb_dband` | 17,554 | 890 | 0 | 367.9 / 56.6 | 639.4 / 28.7 | proved |
-| `fdb_median` | 17,933 | 349 | 0 | 879.7 / 41.4 | 1190.2 / 14.2 | proved |
-| `fdb_zring` | 7,782 | 679 | 0 | 977.7 / 36.7 | 1242.2 / 11.0 | proved |
-| `fdb_tband` | 88,923 | 19,105 | 0 | 613.5 / 38.1 | 1013.4 / 31.6 | proved |
-| `fdb_mesh` | 32,123 | 26 | 0 | 742.5 / 36.6 | 999.5 / 21.3 | proved |
-| `fdb_rev` | 134,130 | 3,385 | 0 | 610.2 / 39.5 | 754.5 / 11.5 | proved from the end of a reset |
+| `fdb_ctrl` | 63,091 | 6,172 | 0 | 536.5 / 57.9 | 916.5 / 7.5 | proved |
+| `fdb_xfm` | 263,521 | 28,917 | 0 | 205.4 / 9.9 | 657.2 / 8.7 | proved |
+| `fdb_rd` | 51,498 | 5,397 | 0 | 433.5 / 18.6 | 868.4 / 8.9 | proved |
+| `fdb_proj` | 45,404 | 235 | 0 | 1056.9 / 13.0 | 1269.0 / 12.5 | proved |
+| `fdb_fwd` | 61,999 | 1,181 | 0 | 671.9 / 39.6 | 758.6 / 11.0 | proved |
+| `fdb_dband` | 20,299 | 3,626 | 0 | 223.4 / 56.4 | 545.3 / 24.7 | proved |
+| `fdb_median` | 18,472 | 888 | 0 | 886.0 / 32.7 | 1190.6 / 11.1 | proved |
+| `fdb_zring` | 8,121 | 1,018 | 0 | 969.0 / 69.8 | 1238.1 / 10.9 | proved |
+| `fdb_tband` | 89,355 | 19,505 | 0 | 502.1 / 38.4 | 1007.4 / 14.8 | proved |
+| `fdb_mesh` | 32,123 | 26 | 0 | 742.5 / 35.9 | 999.5 / 21.3 | proved |
+| `fdb_rev` | 134,275 | 3,530 | 0 | 613.8 / 38.4 | 755.8 / 9.8 | proved from the end of a reset |
 | `fdb_blend` | 11,065 | 12 | 0 | 748.1 / 46.2 | 794.6 / 13.7 | proved |
-| `fdb_hfill` | 35,297 | 740 | 0 | 682.7 / 37.9 | 1085.6 / 6.4 | proved |
-| `fdb_wr` | 32,089 | 508 | 0 | 748.9 / 34.0 | 1021.8 / 14.2 | proved |
+| `fdb_hfill` | 35,245 | 685 | 0 | 683.6 / 11.9 | 1085.0 / 6.3 | proved |
+| `fdb_wr` | 32,766 | 974 | 0 | 741.0 / 23.8 | 1012.8 / 6.7 | proved |
