@@ -72,6 +72,8 @@ verification.
      - An unlit output row needs no reference row and is walked after the rows above it at one output row per OUT_W cycles, so a mesh whose lower output rows are unlit ends its frame that many rows after its last lit row (``test-top-mesh-offset40-layout`` reports 52.5 row times for its unlit rows, which are not held to 48).
    * - Eye-row latency slightly above release 1.0 on narrow frames
      - A reverse warper reads the filtered depth ring, where release 1.0 took the post-filter's stream, and a cell that reaches the row still being written waits until the ring has written every column the cell can read. On 128-pixel frames this adds about 0.4 row times (random seed 104: 47.56 row times against 47.17 on the RTL of release 1.0, limit 48). At 256 pixels and wider the difference is under 0.05 row times.
+   * - Late read error test tied to the burst order
+     - ``test-top-mesh-lateerror`` fails CbCr row 35 of reference 1 in job 0 and requires that burst to be the job's last read burst, which holds for the read engine's order at seed 1 on the BAND 8 build. A change of the read engine's arbitration can make another burst the last, and the test then fails with a message that names the burst, so a new burst must be chosen from the harness's burst log.
    * - A read engine unit check that rests on a random draw
      - The mesh session of ``test-rd`` requires at least one failed knot burst, and the slave fails each knot burst at random with a chance of 30%. With 30 to 45 knot bursts a session draws none in fewer than 1 in 40,000 schedules, so a change of the read engine's timing alone can still fail the test in principle. At 10%, as before, a variant of the read engine that left one of the 64 order entries unused drew none at the default build with seed 1.
    * - Latency not checked for a reference delivered at once
