@@ -40,11 +40,11 @@ other test.
    * - Item
      - Reason
    * - Eye-row latency on 64-pixel frames at BAND 32 (``test-top-narrow-latency``, known failure)
-     - With the job pushed as its ISP frame starts, 64 × 128 frames at BAND 32 write their eye rows up to 60.82 row times after the matching reference row is ready, against 48 (93.0 while each read ID was held until its burst left the reorder buffer, and 92.78 on the RTL of release 1.0). Two changes were made for these frames. The read engine frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought their frame time under its target (1.019 × W × H, ``test-top-narrow-throughput``). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, instead of the whole table bank at 2669. Together they brought BAND 8 to 38.07 row times (``test-top-narrow-latency8``) and random seed 201 to 43.04 (``test-top-random201``), and both now pass. BAND 32 did not move with the second change. At this width a row time is 70.4 cycles, so the 37 reference rows that eye row t waits for (through t + BAND + 5) take 37 of the 48 row times, and a read latency of up to 600 cycles is another 8.5. The remaining excess lies in the pipeline from the last of those rows to the write response, which was not traced again. Frames of 256 pixels meet the target at BAND 32 (``test-top-general``, 43.14 row times).
+     - With the job pushed as its ISP frame starts, 64 × 128 frames at BAND 32 write their eye rows up to 60.70 row times after the matching reference row is ready, against 48 (93.0 while each read ID was held until its burst left the reorder buffer, and 92.78 on the RTL of release 1.0). Two changes were made for these frames. The read engine frees each ID at the RLAST beat of its burst and keeps up to 64 four-beat bursts in its reorder buffer, which brought their frame time under its target (1.019 × W × H, ``test-top-narrow-throughput``). The blenders and hole fillers start on their own eye's blend items, 1691 and 1695 cycles after the take, instead of the whole table bank at 2669. Together they brought BAND 8 to 38.51 row times (``test-top-narrow-latency8``) and random seed 201 to 41.62 (``test-top-random201``), and both now pass. BAND 32 did not move with the second change. At this width a row time is 70.4 cycles, so the 37 reference rows that eye row t waits for (through t + BAND + 5) take 37 of the 48 row times, and a read latency of up to 600 cycles is another 8.5. The remaining excess lies in the pipeline from the last of those rows to the write response, which was not traced again. Frames of 256 pixels meet the target at BAND 32 (``test-top-general``, 43.26 row times).
    * - Latency of wide row ranges at the foot of the frame (``test-top-mesh-zrows``, known failure)
      - Every output row whose reference rows reach past the last frame row waits for that row, so after it arrives the eye still walks every output row whose y_hi + BAND + 5 reaches H − 1, one per row time. With the mesh disabled that is BAND + 5 rows, and with a row range of R rows about R + BAND + 5 rows. At the default build (BAND 32) a slanted mesh of range ZROWS (36 rows) on 2048 × 128 frames writes its last rows 70.2 row times after reference row 127 is ready, against 48, while the pace rule rightly finds that it keeps pace. The latency rule of the interface document (section 6.4) holds only where about R + BAND + 5 stays under 48 row times at the foot of the frame (R up to about 11 rows at BAND 32 and 35 rows at BAND 8).
    * - Radial pre-distortion at the ring's limit (``test-top-mesh-radial-default``, ``test-top-mesh-radial-layout``, known failures)
-     - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48, and the second of two frames takes 1.274 × W × H cycles with the ISP delivering at once, against 1.1. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.119 × W × H cycles with the ISP delivering at once, against 1.1. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
+     - A barrel-shaped radial mesh whose row range fills the ring does not keep pace with the forward path: the centres of the lower rows lag by up to the row range, so about a range's worth of output rows is still to be walked when the last reference row arrives, and the pace flag is raised by the rule of the interface document (section 6.2.3). The tests hold these meshes to the targets anyway. At the default build (2048 × 128) the last lit rows are written up to 87.0 row times after reference row 127 is ready, against 48, and the second of two frames takes 1.274 × W × H cycles with the ISP delivering at once, against 1.1. At the layout build (512 × 128) the latency is met (29.5 row times), but the second of two frames takes 1.120 × W × H cycles with the ISP delivering at once, against 1.1. The plan expected radial pre-distortion to keep pace where the mesh spans the view's rows; a mesh that keeps pace must have row ranges within the ring slack S, and such meshes (the minifying and offset meshes) meet both targets.
 
 3 Weaknesses and limits
 =======================
@@ -81,7 +81,7 @@ verification.
    * - Registers above the 64-load limit
      - The rule of the architecture document, section 3.5, is met on the outputs of every unit, but inside the units some registers still drive more than 64 loads: the texture band's response selects (320 to 640), the reverse warper's footprint selects (160 to 320), the generator's bank select (about 4,450) and conversion operands (300 to 350), the job queue's read and write selects and its RAM wrapper's side select (2,100 to 4,500), the read engine's beat and texture valid (404 and 344), the evaluator's shift and code registers (65 to 280), the hole filler's frame selects (116 to 148) and reciprocal registers (68 to 138), the RAM wrapper's side select at the layout build (91 to 167), and the bank selects and FIFO pointers of several units (73 to 190). Each unit and the whole block meet 2222 ps with them (``make synth-unit``, ``make synth``). A lane-group copy of the texture band's selects made its layout-build synthesis −173.7 ps, so it was not kept.
    * - Frame time of three frames measured in a transient
-     - ``test-top-backtoback`` reports the longer of the two frame intervals after the first frame, 1.0124 × W × H, where it reported 1.0067 before the blenders started on their blend items. The first frame now completes 346 cycles earlier, and the next two intervals are each about 90 cycles longer while the later stages settle behind the read engine. Three frames end before the intervals have settled, so the figure depends on how the first frame started as well as on the steady rate.
+     - ``test-top-backtoback`` reports the longer of the two frame intervals after the first frame, 1.0117 × W × H, where it reported 1.0067 before the blenders started on their blend items. The first frame now completes 346 cycles earlier, and the next two intervals are each about 90 cycles longer while the later stages settle behind the read engine. Three frames end before the intervals have settled, so the figure depends on how the first frame started as well as on the steady rate.
    * - MAX_WIDTH must be a power of two
      - The depth band splits its address into slot and word fields, so MAX_WIDTH 256, 512, 1024 and 2048 are the supported builds.
    * - Identity pose exact only for an orthogonal register rotation

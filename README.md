@@ -107,8 +107,8 @@ Release 1.2 is release 1.1 (release 1.0 with the lens-distortion mesh output
 grid) with per-strip poses for rolling-shutter cameras. It was signed off on
 `make lint test elab`, `make coverage`, `make formal`,
 `make mutants-parallel`, `make synth` and `make synth-units` at both builds,
-`make measure-full` and `make pnr`, with the results in the tables below. The
-RTL differs from that of release 1.1 in these ways:
+`make measure-full` and `make pnr`. Its RTL differs from that of release 1.1
+in these ways:
 
 - The read engine frees each read ID at the last beat of its burst and keeps
   up to 64 bursts in its reorder buffer, and the blenders and hole fillers
@@ -125,6 +125,21 @@ RTL differs from that of release 1.1 in these ways:
   with its strip ring, the strip tag in the depth path, and the reverse
   warpers' two strips per output row.
 
+Since release 1.2 the RTL has changed in two ways, and the layouts and
+syntheses below were run again on it:
+
+- The AXI valids and readies of the read and write masters are low in every
+  cycle with `i_rst_n` low, the first one included.
+- A frame completes only once every read burst it issued has had its RLAST
+  handshake and its error has reached the frame's flags, so a read error that
+  returns late is reported with its own frame.
+
+The unit layouts now time the hold of unit inputs from the earliest register
+of each unit, and the sign-off check fails a layout whose reference lies
+later than that by more than the hold uncertainty (`pnr/README.rst`). Known
+failures are waived only for their listed latency or frame time figures, and
+any other error fails them.
+
 Four top-level tests are known failures, each waived for a missed latency or
 frame time target only, with eye planes, counters and flags checked and equal
 to the model: one on frames 64 pixels wide at BAND 32, two with a radial mesh
@@ -133,32 +148,36 @@ and the other open items are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of this tree, on the scenes of the
-test suite, each by the make target it names, except where a row names
-release 1.1.
+The figures below were measured on the scenes of the test suite, each by the
+make target it names. Those of `make test` and of the layouts and syntheses
+are of the RTL of this tree. Those of the default build's long tests and the
+wrap tests, which run in `make regress`, were measured on the RTL of
+release 1.2, and a row that names release 1.1 gives that release's figure.
+Every test of `make test` ran the same number of cycles on this RTL as on
+the RTL before the two changes above.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | Eye planes, counters and flags against the bit-exact model | equal | equal in every top-level test, mesh test and random seed, the known failures included | `test-top` |
 | Identity mesh, and mesh disabled with OUT_SIZE set | equal to the mesh disabled | equal | `test-top-mesh-identity`, `test-top-mesh-off` |
-| Mapped position error against double precision | 1/32 px | 0.00268 px worst (full pose range at the default build), 0.00261 px through the radial mesh | `test-top` |
+| Mapped position error against double precision | 1/32 px | 0.00268 px worst without a mesh (full pose range at the default build), 0.00537 px worst through a mesh (`mesh-lateerror`) | `test-top` |
 | Y-PSNR below the double-precision path | at most 0.1 dB | 0.073 dB worst (window scene), 0.014 dB worst through a mesh (seed 306) | `test-top` |
 | Frame time, 3 x 2048 x 128, default build | 1.1 x W x H | 1.0064 x W x H | `test-top-default-throughput` |
 | Frame time, 3 x 512 x 256, layout build | 1.1 x W x H | 1.0025 x W x H | `test-top-layout-throughput` |
-| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0124 x W x H | `test-top-backtoback` |
-| Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0026 and 1.0031 x W x H | `test-top-mesh-minify-default`, `-layout` |
-| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0193 x W x H | `test-top-narrow-throughput` |
-| Frame time, radial mesh at the ring's limit, default and layout builds | 1.1 x W x H | 1.274 and 1.119 x W x H (known issues) | `test-top-mesh-radial-default`, `-layout` |
-| Frame time, guard-band mesh magnifying eye 0 | reported | 1.057 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
+| Frame time, 128 x 128, BAND 8 | 1.1 x W x H | 1.0117 x W x H | `test-top-backtoback` |
+| Frame time, separable minifying mesh, 2048 x 128 and 512 x 128 | 1.1 x W x H | 1.0026 and 1.0045 x W x H | `test-top-mesh-minify-default`, `-layout` |
+| Frame time, 3 x 64 x 128 | 1.1 x W x H | 1.0192 x W x H | `test-top-narrow-throughput` |
+| Frame time, radial mesh at the ring's limit, default and layout builds | 1.1 x W x H | 1.274 and 1.120 x W x H (known issues) | `test-top-mesh-radial-default`, `-layout` |
+| Frame time, guard-band mesh magnifying eye 0 | reported | 1.060 x W x H, pace flag of eye 0 | `test-top-mesh-guard` |
 | Eye-row latency, 2048 x 128, default build | 48 row times | 40.85 row times | `test-top-default-latency` |
 | Eye-row latency, 2048 x 48, full pose range, default build | 48 row times | 40.85 row times | `test-top-default-fullpose` |
 | Eye-row latency, 1024 x 256, BAND 16 | 48 row times | 25.21 row times | `test-top-middle-general` |
 | Eye-row latency, 512 x 256, layout build | 48 row times | 17.64 row times | `test-top-layout-latency` |
-| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.14 row times | `test-top-general` |
-| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.98 and 16.69 row times | `test-top-mesh-minify-default`, `-layout` |
-| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 60.82 (BAND 32, known issue) and 38.07 (BAND 8) row times | `test-top-narrow-latency`, `-narrow-latency8` |
-| Eye-row latency, 64 x 84, layout build, random poses | 48 row times | 43.04 row times | `test-top-random201` |
-| Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.46 row times | `test-top-mesh-radial-default`, `-layout` |
+| Eye-row latency, 256 x 256, BAND 32, job pushed as its frame starts | 48 row times | 43.26 row times | `test-top-general` |
+| Output-row latency, minifying mesh, default and layout builds | 48 row times | 39.98 and 16.74 row times | `test-top-mesh-minify-default`, `-layout` |
+| Eye-row latency, 64 x 128, job pushed as its frame starts | 48 row times | 60.70 (BAND 32, known issue) and 38.51 (BAND 8) row times | `test-top-narrow-latency`, `-narrow-latency8` |
+| Eye-row latency, 64 x 84, layout build, random poses | 48 row times | 41.62 row times | `test-top-random201` |
+| Output-row latency, radial mesh at the ring's limit, default and layout builds | 48 row times | 87.01 (known issue) and 29.43 row times | `test-top-mesh-radial-default`, `-layout` |
 | Output-row latency, row range of exactly ZROWS rows, default build | 48 row times | 70.18 row times (known issue) | `test-top-mesh-zrows` |
 | Full 2048 x 2048 frames, default build | 1.1 x W x H, 48 row times | 1.0068 x W x H (two frames back to back) and 40.89 row times (paced ISP), position error 0.00245 px, Y-PSNR margin -0.006 dB, on the RTL before the seed operand copy, which changes no cycle | `measure-full` |
 | Running row numbers across two wraps, reset in mid-frame between them, jobs with and without a mesh | equal to the model | 1,041 frames equal at the narrow build, 1,032 at the default build | `test-top-wrap8`, `test-top-wrap-default` |
