@@ -60,8 +60,8 @@ verification.
      - Reason
    * - Timing margin
      - Both whole builds of this tree meet 2222 ps in synthesis, the default build with +84.6 ps and the layout build with +88.3 ps (``make synth``, ``make synth SYN_BUILD=layout``), against +78.8 and +54.9 ps before per-strip poses. Two paths of the strip work missed the clock and were fixed in the RTL. The first layout-build synthesis of the generator with its strip ring missed by 112.8 ps, on the path from the head instruction's source fields through the register file's doubled macro address pins and the hazard check to the instruction queue, and the register file now reads its addresses from a copy of those fields of its own. The whole layout build then missed by 24.9 ps in the mesh seed unit of the reverse warpers, where one operand register fed the Booth encoder that synthesis shared between the two strip multipliers, and each multiplier now has a register of its own. The least unit slack is +49.3 ps, in the depth band at the layout build, whose worst path runs from the post-filter's word through the grant into a RAM wrapper's read enable (``make synth-units``).
-   * - CI run above the hour aimed at on two cores
-     - ``.ci/run`` took 99.1 minutes on two cores with per-strip poses (verification plan, section 11.1), inside the two-hour limit with 21 minutes to spare and above the hour aimed at (70.8 minutes before per-strip poses, 51.7 at release 1.1). The tests take 67.6 minutes, of which the two wrap tests need about 21 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. The mutation campaign took 25.9 minutes, with the generator's group started last. Started next to the reverse warper's group, as it now is, the campaign alone took 23.7 minutes on two cores from an empty compiler cache (``make -j2 mutants-parallel``, with layouts running on the other cores). No test was removed or shortened to save time. Moving the long tests to ``make regress`` and naming each mutation row's fastest killing target was not yet measured on a quiet machine. A two-core run of that tree beside another CI run on the other six cores passed in 120.0 minutes (test 73.6, mutants 35.9), at the two-hour limit.
+   * - CI run above the hour aimed at on two cores, and above two hours beside other work
+     - ``.ci/run`` took 99.1 minutes on two cores with per-strip poses (verification plan, section 11.1), inside the two-hour limit with 21 minutes to spare and above the hour aimed at (70.8 minutes before per-strip poses, 51.7 at release 1.1). The tests take 67.6 minutes, of which the two wrap tests need about 21 minutes of CPU, because two wraps of 14-bit rows need about 33,000 rows of 64-pixel frames at each build. The mutation campaign took 25.9 minutes, with the generator's group started last. Started next to the reverse warper's group, as it now is, the campaign alone took 23.7 minutes on two cores from an empty compiler cache (``make -j2 mutants-parallel``, with layouts running on the other cores). No test was removed or shortened to save time. Moving the long tests to ``make regress`` and naming each mutation row's fastest killing target was not yet measured on a quiet machine. A two-core run of that tree beside another CI run on the other six cores passed in 120.0 minutes (test 73.6, mutants 35.9), at the two-hour limit. A second two-core run of that tree, with layouts and tests on the other six cores, passed in 142.8 minutes (test 92.7, mutants 38.6), above the two-hour limit, and the tree with the reset and frame completion changes passed in 49.3 minutes on eight cores (verification plan, section 11.1). No quiet two-core run was made, so whether ``.ci/run`` keeps within two hours on two cores that do nothing else is not known.
    * - Routed reverse warper proved equal from the end of a reset only
      - The equivalence check of the routed ``fdb_rev`` needs more memory than the 23 GB of the machine it ran on. Compared from any power-up state, as every other unit is, its search was ended by the kernel at 13 to 19 GB in three runs, after which the checker found no relation between the registers of the two designs. Compared from the end of a reset held for two cycles (``PNR_EQUIV_RESET`` in ``pnr/pnr.mk``), it ran out of memory as well, and passed in 11 minutes once a swap file of 16 GB was added (``make pnr-layout-fdb_rev``). Its proof therefore assumes the reset that the interface requires, and a routed netlist that differs from the RTL only in a state that reset leaves unreachable would pass. The check from any power-up state was not tried with the swap file.
    * - Gaps in the proofs and mutants of the mesh

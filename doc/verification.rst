@@ -1366,6 +1366,18 @@ quiet two-core run of this tree was made. The aim of an hour on two cores is
 not shown to be met (known issues). Line and branch coverage of ``make test``
 stayed at 99.2% and 98.0% (``make coverage``), the figures of release 1.2.
 
+The same tree was run again pinned to two cores while the other six ran the
+layouts of every unit and unit and top-level tests, at a load average of 10
+to 29. It passed every part in 142.8 minutes (lint 2.9, test 92.7, elab 0.2,
+formal 8.3, coverage 0.1, mutants 38.6), above the two-hour limit of a CI run.
+The tree with the reset and frame completion changes of the read and write
+masters, the reset-wait and late read error tests and the known-failure
+rule then passed every part on eight cores in 49.3 minutes (lint 2.1,
+test 22.2, elab 0.1, formal 5.1, coverage 0.1, mutants 19.6), with
+``make regress`` running beside the mutation campaign. No quiet two-core run
+of either tree was made. Line and branch coverage of ``make test`` is 99.2%
+and 98.0% (``make coverage``) with every cover point hit.
+
 Earlier runs on two cores took 78.5 minutes at release 1.0 and 123.4 minutes
 on the tree where the mesh tests first passed. The latter used 231 minutes of
 CPU while the other six cores of the machine ran other work. The four-core

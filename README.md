@@ -205,7 +205,7 @@ the RTL before the two changes above.
 | Unit layouts of the layout build, routed, DRC clean, WC and BC | 14 of 14 | 14 of 14: every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, unit inputs timed from the earliest register (least: `fdb_xfm` WC setup +205.4 ps, `fdb_hfill` BC hold +6.3 ps), table below | `pnr-layout-<unit>` |
 | Routed unit netlists equal to their RTL | 14 of 14 | 14 of 14 proved, `fdb_rev` from the end of a reset (`pnr/README.rst`, section 7.2) | `pnr-layout-<unit>` |
 | Gate-level netlist of the layout build | pass | general, error, BAND 8, mesh and strip scenes equal to the model, every frame, eye row, write burst and DONE_INFO entry checked; every control output known after reset from X | `pnr-gate` |
-| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores at release 1.2, above the hour aimed at (known issues); 120.0 minutes on 2 cores for the current tree beside another run on the other six cores, not yet measured on a quiet machine; 43.1 minutes on 8 cores at release 1.2 (verification plan, section 11.1) | `.ci/run` |
+| CI time, `.ci/run` on a clean clone | 2 hours on 2 cores, aim 1 hour | 99.1 minutes on 2 cores at release 1.2; 142.8 minutes on 2 cores for the tree before the reset and frame completion changes, with layouts and tests on the other six cores, above the two-hour limit (known issues); 49.3 minutes on 8 cores for this tree; no quiet two-core run of this tree (verification plan, section 11.1) | `.ci/run` |
 
 The synthesis results of the units at 2222 ps are listed below, as worst
 setup slack (ps), cells and area (um2) of each unit's netlist
